@@ -1,0 +1,228 @@
+Balikesir-ACC microarchitecture
+===============================
+
+The cache is built from eight units around two tag pipes and four data banks. An
+engine request is queued per port and pipe, picked by the arbiter of its pipe, looked up
+in the tags, and served by the banks on a fixed slot schedule that is reserved when the
+request is picked. Misses go to the MSHR file, which asks the host agent or the device
+memory controller for sectors and installs them through a fill path that bypasses the
+tag pipes. The behaviour at the ports is defined in the interface specification. This
+document describes how the units meet it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Unit
+     - Modules
+     - Job
+   * - Port arbiter and coalescer
+     - ``bk_port``, ``bk_port_*``, ``bk_data_sched``
+     - Ingress checks and sector masks, store-data buffers, request queues per port and
+       pipe, same-line store merging, per-pipe arbitration, the slot reservation table,
+       response buffers and engine responses.
+   * - Tag and state pipeline
+     - ``bk_tag_pipe``, ``bk_tag_*``, ``bk_evict_plru``
+     - Tag RAM, per-sector state, pending, active and device flops, hit, miss, upgrade
+       and wait decisions, victim choice, installs, snoop outcomes.
+   * - Data array
+     - ``bk_data``, ``bk_data_*``
+     - Four banks, read-modify-write merge and the 16-lane FP32 and INT32 accumulate per
+       bank, the fill pass datapath.
+   * - MSHR file
+     - ``bk_mshr``, ``bk_mshr_*``
+     - 128 line entries, primary targets, wait buffers and replay, fill booking,
+       installs, completion acknowledges.
+   * - Host agent
+     - ``bk_host``, ``bk_host_*``
+     - Packs and unpacks the four host channels, turns snoops into pipe operations and
+       grants into fills.
+   * - Eviction and write-back
+     - ``bk_evict``, ``bk_evict_*``
+     - Victim buffer, capture reads, write-back tracker, write-backs to the host or to
+       device memory, snoop answers from the victim buffer.
+   * - Device memory and bias
+     - ``bk_mem``, ``bk_mem_*``
+     - AXI4 manager, two copies of the bias table, initialization, bias-flip sequencer.
+   * - Registers and maintenance
+     - ``bk_regs``, ``bk_maint_*``
+     - APB registers, counters, interrupts, range walker.
+
+Shared code is ``bk_pkg`` (configuration, structs and schedule constants), the RAM
+wrappers ``bk_ram_sp`` and ``bk_ram_2p``, ``bk_fifo``, ``bk_rr_arb`` and ``bk_rst_sync``.
+Every unit resets on the synchronized reset. The engine ports and the host agent stay
+idle until ``init_done`` rises after the bias table has been cleared.
+
+Request pipeline
+----------------
+
+A request is accepted into the queue of its port for pipe ``line[0]``, so the two queues
+of one port never hold the same line. The arbiter of each pipe picks one operation per
+cycle from these classes, in priority order:
+
+1. snoops
+2. victim captures
+3. replays from the wait buffers, including deferred primaries
+4. maintenance and flip probes, alternating
+5. new requests from the queue heads
+
+Within the replay and new-request classes the four ports are served round-robin.
+Maintenance gets at least one pick in 8 cycles and new requests at least one in 4 while
+they wait. An operation is picked only when every slot it may use is free, when it does
+not read a sector whose read-modify-write is still before its write slot, when its port
+has a wait-buffer entry for it (new requests only), and when the port's response buffer
+has credit for every beat it may return. Each candidate's checks are computed in the
+cycle before against the table as it will stand, corrected for that cycle's picks, and
+pipe 1's pick is computed for both outcomes of pipe 0.
+
+.. list-table:: Pipe stages (operation picked in cycle c)
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Cycle
+     - Stage
+     - Work
+   * - c
+     - arb
+     - pick, slot reservation, tag RAM address, bias table address
+   * - c+1
+     - T1
+     - tag RAM data, state flops, bias bit, 16-way compare
+   * - c+2
+     - T2
+     - outcome per sector, victim choice, victim buffer and tracker lookup, wait-buffer
+       order check, flip check, bank command registered
+   * - c+3
+     - T3
+     - bank command, state and tag writes, MSHR allocate or merge, park, victim
+       allocation, snoop result
+   * - c+4
+     - return
+     - first response beat from the bank
+
+A request accepted in cycle 0 is picked in cycle 1 at the earliest, so a hit returns its
+first beat in cycle 5. The pipe forwards its own T3 writes, every install, victim
+allocation and park to younger operations on the same set.
+
+Slot schedule
+~~~~~~~~~~~~~
+
+Sector access *k* of an operation (the *k*-th set bit of its mask) uses bank ``sector``
+in cycle c+3+*k* and the port return slot in c+4+*k*. A read-modify-write also books the
+bank for its write in c+7+*k*, reads the store-data buffer in c+3+*k* and presents the
+store data to the bank in c+4+*k*. The arbiter never books beyond c+11.
+
+A fill pass booked in cycle f reads the bank in f+7 when it needs the old data (a grant
+without data for a store), reads the store data of its primary in f+7, writes the bank in
+f+12 and returns the primary's beat in f+13. Fill bookings land at f+7 or later, so they
+never collide with an earlier pick. Fills win over picks for the same slot in the same
+cycle. The table spans 16 cycles.
+
+A snoop, capture, replay or probe that is refused because a slot is booked claims its
+slots at a later cycle, which no lower class may book, and is picked then. A snoop's
+claim also binds fills. The fill waits in the MSHR file's fill path, which in turn holds
+``host_rsp_ready`` or ``axi_r_ready`` low. This bounds a snoop's wait for the pipe to a
+few cycles under any traffic.
+
+Arrays
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Array
+     - Size
+     - Implementation
+   * - data, per bank
+     - 2048 x 512
+     - ``bk_ram_sp``, 8 x 2 macros of 256 x 256
+   * - tags, per pipe
+     - 64 x (16 x 33)
+     - ``bk_ram_2p``, read in arb, written in T3
+   * - state, pending, active, device
+     - 2048 lines x 14 bits
+     - flops with per-way write enables
+   * - pseudo-LRU
+     - 128 x 15
+     - flops
+   * - bias table, per copy
+     - 256 x 256
+     - ``bk_ram_sp``
+   * - store data, per port
+     - 32 x 576
+     - ``bk_ram_2p``
+   * - response buffer, per port
+     - 8 beats
+     - flops, credit managed
+   * - victim data
+     - 8 x 4 x 512
+     - ``bk_ram_2p``, one per bank
+   * - write-back tracker
+     - 128 x (40 + 4)
+     - flops, 64 entries per pipe searched in T2
+   * - MSHR targets
+     - 128 x 4 targets
+     - flops
+
+The wrappers map arrays over 4,096 bits to the PDK's fakeram and fakeregfile macros and
+smaller ones to flops. No array content is assumed after reset.
+
+Misses and the MSHR file
+------------------------
+
+A line has at most one MSHR entry, and a line with an active entry is never chosen as a
+victim. An entry keeps per sector its phase and the primary target. Further requests to
+a pending sector park in their port's wait buffer with the reason they wait. A request
+also parks when its port's wait buffer already holds an older request to one of its
+sectors, so a younger request never overtakes a parked one. A freed MSHR entry goes to a
+parked request before any new miss, rotating between ports.
+
+The MSHR file sends a sector request once the victim of a new entry has been captured.
+When the grant or R beat arrives the MSHR file books a fill pass, the data unit writes
+the bank and completes the primary target in that pass, and the state is installed in
+f+12. The acknowledge then goes to the host agent. When the primary's port has no
+response credit at booking, the fill still installs the sector and the primary target
+stays in the entry. It replays as a deferred primary (``BK_KIND_PRIMARY``), which needs no
+wait-buffer entry and is never parked. Because the host sends no snoop before the
+acknowledge and the active entry keeps the line from eviction, it always hits, and the
+acknowledge follows it.
+
+Victims and write-backs
+-----------------------
+
+The victim is chosen in T2 by tree pseudo-LRU among ways with no active MSHR entry,
+invalid ways first. Clean sectors are dropped. Dirty sectors get one of eight victim
+entries, which records set, way and captured mask and is filled by capture reads through
+the arbiter. A snoop to an uncaptured sector reads it from the bank at the victim's way
+and cancels its capture. A fully captured entry sends one write-back, and its line and
+mask move to a write-back tracker entry of the line's pipe (index = pipe x 64 + *i*) when
+the first flit or beat leaves. The victim entry is freed when its last flit has left or
+when snoops have taken all its sectors. The tracker entry is freed by the acknowledge or
+the B response, and until then it parks requests to its sectors.
+
+Bias and maintenance
+--------------------
+
+Each pipe reads its own copy of the bias table in T1. A flip writes both copies in a
+cycle that the arbiters leave free. The flip sequencer parks requests to its page
+through the tag pipes' flip check, watches ``mshr_page_busy`` and ``evict_page_busy``,
+walks the 16 lines with flip probes, and issues its no-data upgrades and releases under
+transaction ids 128 to 143.
+
+The range walker sends maintenance probes to every set through its pipe. A probe evicts the first
+line of the set that lies in the range and reports whether more remain. A line with an
+active MSHR entry answers busy, and the walker parks new requests to it, waits for the
+entry to retire and then evicts it. The walker reports done once it has passed every set
+and no victim or tracker entry holds a line of the range.
+
+Reset
+-----
+
+``bk_rst_sync`` asserts the internal reset asynchronously and releases it two cycles
+after ``rst_n``. The device memory unit then clears both bias tables, one row per cycle
+over 256 cycles, and raises ``init_done``. State, pending, active and device flops reset
+to zero, so the tag RAM contents do not matter.

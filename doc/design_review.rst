@@ -1,0 +1,142 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work started. Each
+fault below was shown with a concrete case, and the plan was fixed. A second review of
+the fixed plan found the five cases R1 to R5, which are settled as rules in the interface
+specification. Tests marked planned do not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 12 28 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A write parked as secondary on a pending sector is followed by a read of that sector
+       from the same port. The fill installs the sector while the read is in T2, so the
+       read hits and returns the fill data before the write replays.
+     - data corruption
+     - A request also parks when its port's wait buffer holds an older request to one of
+       its sectors.
+     - ``dr1_order`` (planned), tag pipeline model (planned)
+   * - DR2
+     - Two adds to one M sector from one port are picked on consecutive cycles, and the
+       second reads the bank before the first has written it.
+     - data corruption
+     - Nothing that reads a sector is picked while a picked read-modify-write of it has
+       not reached its write slot.
+     - ``dr2_rmw`` (planned), ``port``
+   * - DR3
+     - A snoop to a dirty sector wins arbitration after its line was evicted and before
+       the capture read, so the victim entry has no data to return.
+     - data corruption
+     - Victim entries record set, way and captured mask. A snoop to an uncaptured sector
+       reads the bank at that way and cancels the capture.
+     - ``dr3_snoop_capture`` (planned), host protocol model (planned)
+   * - DR4
+     - A victim entry whose only dirty sector is taken by a snoop sends no write-back and
+       is never freed. Eight such cases stop every dirty miss.
+     - hang
+     - A victim entry is freed when snoops have taken all its sectors.
+     - ``dr4_victim_taken`` (planned), ``evict``
+   * - DR5
+     - Scatter-add holds every victim entry for a host round trip, which limits it to
+       0.04 sectors per cycle.
+     - target miss
+     - Victim entries hold data only until it is sent. A 128-entry address-only tracker
+       waits for the acknowledge.
+     - ``perf_scatter`` (planned)
+   * - DR6
+     - Store misses hold their store-data slots for the whole miss, and 64 slots limit
+       device-bias store misses to about 0.48 sectors per cycle.
+     - target miss
+     - 32 slots per port.
+     - ``perf_store_miss`` (planned)
+   * - DR7
+     - Under full-line streaming on four ports a snoop or capture to sectors 1 to 3 always
+       finds its bank slot booked and is never picked.
+     - hang, target miss
+     - A refused higher-class operation claims its slots, which lower classes may not
+       book.
+     - ``perf_snoop_load`` (planned), ``port``
+   * - DR8
+     - Arbitration with all slot checks in one cycle needs about 25 logic levels against
+       about 16.
+     - timing failure
+     - Per-candidate checks are computed a cycle ahead, and pipe 1's pick is computed for
+       every pipe 0 outcome.
+     - ``make synth`` (planned)
+   * - DR9
+     - A store hit and a fill for a store primary on the same port both read the port's
+       store-data array in one cycle.
+     - spec contradiction
+     - The store-data read slot of each port is booked in the reservation table, by
+       fills as well.
+     - ``dr9_sdb_mix`` (planned), ``port``
+   * - DR10
+     - An engine holds response ready low while its misses fill, so the fill pass can
+       neither deliver the beat nor stall without blocking grants for the other ports.
+     - hang
+     - Per-port response buffers with credits. Without credit the fill installs the
+       sector and the primary replays later, followed by the acknowledge.
+     - ``dr10_rsp_stall`` (planned)
+   * - DR11
+     - A device-bias line's AXI write-back is still outstanding when the page flips to
+       host bias. A host snoop then gets write-back pending, and the host waits for a
+       write-back that never comes.
+     - hang, data corruption
+     - A flip waits until no victim or tracker entry holds a line of the page.
+     - ``flip_host_wb`` (planned)
+   * - R1
+     - After a flip to device bias, another agent asks the host for a sector of the page.
+       The host would snoop the owner, which answers I with an error, and the other agent
+       would read stale memory.
+     - data corruption
+     - The host keeps device-bias ownership for the flipping agent, answers every other
+       requester with an error grant and sends no snoops until the owner releases the
+       line at its flip back.
+     - ``flip_device_owner`` (planned), host protocol model (planned)
+   * - R2
+     - A no-data upgrade is granted while the newest data is still in another agent's
+       cache or in flight to the host, so the first device-memory read after the flip
+       returns stale data.
+     - data corruption
+     - The host writes the newest data to device memory and waits for it before the
+       grant. Write-back acknowledges inside the window follow the memory write.
+     - ``flip_device_data`` (planned)
+   * - R3
+     - A deferred primary waits for a wait-buffer entry that younger requests hold, while
+       the host waits for its acknowledge.
+     - hang
+     - A deferred primary replays without a wait-buffer entry and is never parked. Its
+       sector cannot be snooped or evicted before the acknowledge, so it always hits.
+     - ``dr10_rsp_stall`` (planned), ``tag_pipe``
+   * - R4
+     - The walker reaches a line with an active MSHR entry and skips it, or reports done
+       while its write-backs are still in the victim buffer or tracker.
+     - data loss
+     - The walker parks new requests to the line, waits for the entry to retire and
+       evicts it, and reports done only when no victim or tracker entry holds a line of
+       the range.
+     - ``maint_flush`` (planned)
+   * - R5
+     - A burst of fills to one bank keeps taking the slot that a refused snoop needs, so
+       the snoop response bound is missed.
+     - target miss
+     - A snoop's claim also binds fills. The fill waits in the fill path with
+       backpressure on the host response and AXI read channels.
+     - ``perf_snoop_load`` (planned), ``port``
+
+Reading of the scatter-add target
+---------------------------------
+
+The scatter-add target of at most 1.1 x 64 bytes of host-link data per stored sector is
+counted per link direction, data payload only. Every add needs the old value (a 64-byte
+read-own grant in) and sends the result out (a 64-byte write-back), so the total of both
+directions is at least 128 bytes with the message set of the requirements. The
+performance test reports each direction and the total, so the reading is visible in the
+results.

@@ -1,0 +1,224 @@
+Balikesir-ACC verification plan
+===============================
+
+The block is verified at the top level against a transaction-level reference model
+written from the interface specification, by engineers who do not read the RTL. Units
+that are hard to reach from the ports also have testbenches of their own. Where the
+model and the RTL disagree, the specification decides which of them is fixed.
+
+Reference model
+---------------
+
+The reference model is written in C and called from the testbench over DPI. It keeps,
+for every sector that a test touches, the global value history and the ownership
+history: the value in each agent's copy (the two instances and the host model's own
+agent) and in memory, and which agent holds the sector in which state as seen in grants
+and snoop responses at the host ports. Every engine read beat is checked against it.
+
+The specification leaves some orders free, so the model keeps per sector the bounded
+set of values a read may legally return, and narrows it as completions are observed.
+Requests of one port on one sector are applied in acceptance order. Requests of
+different ports or agents are applied in any order, each sector of a request atomically,
+and a multi-sector write may be seen partly. FP32 adds are computed with the host's
+binary32 addition in round-to-nearest-even, with flush-to-zero and denormals-are-zero
+off (checked at start) and NaN results replaced by 0x7FC00000. INT32 adds wrap.
+
+Top-level bench
+---------------
+
+``tb_top`` holds two ``bk_cache`` instances (``AGENT_ID`` 0 and 1), default
+configuration, or ``BK_CFG_SMALL`` by plusarg for quick runs. Around them:
+
+* Four engine drivers per instance issue random mixes of reads, writes and adds over a
+  configurable footprint, so that hits, misses, evictions and sharing between the
+  instances all happen. Request valid and response ready are throttled at random.
+* The host model is the home of every host-bias sector. It keeps a directory per
+  sector, handles one transaction per sector at a time, sends no snoop to a granted
+  sector before its acknowledge, and answers after a configurable round trip (200
+  cycles by default) at the full link rate. It also acts as a third agent that issues
+  random snoops and competing ownership requests. It checks every message it receives
+  against the protocol (flit counts, masks, expected messages) and keeps the device
+  ownership and release rules.
+* The device memory model serves AXI4 with a 120-cycle latency, one beat per cycle,
+  out of order across ids, and read and write errors injected by plusarg. It shares the
+  backing store with the host model for the addresses of the device window.
+* An APB driver per instance.
+* Interface monitors with concurrent assertions on every port: valid held and payload
+  stable until ready, no X on valid, and no transfer accepted during reset or
+  initialization.
+
+Invariants
+~~~~~~~~~~
+
+Every run checks three invariants:
+
+1. A sector is held by one writer (E or M) or by readers only (S), across all agents,
+   as seen from the grants and snoop responses at the host ports.
+2. Every dirty sector value is written back exactly once or is still held. At the end
+   of a test the host model snoops every sector an agent may hold and compares the data
+   with the model. A second write-back of one value is an error.
+3. Every accepted engine request completes within 60,000 cycles once backpressure has
+   been released. The bound covers the serial worst case of 128 MSHR entries each taking
+   two host round trips, because the third agent may take a sector back once before its
+   waiting request replays.
+
+Tests
+-----
+
+Test names are those of ``dv/tests.mk``. Every test runs on a fixed seed with
+assertions on and prints ``PASS`` as its last line.
+
+Directed tests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Checks
+   * - ``basic_rw``
+     - read, write and add hits and misses on one instance, all lengths and alignments
+   * - ``share_xfer``
+     - sharing and ownership transfer of sectors between the two instances
+   * - ``eng_err``
+     - every engine request error, with the flits consumed and no side effect
+   * - ``order_port``
+     - same-sector order from one port, write then read, merged stores
+   * - ``race_inv_rdown``
+     - snoop-invalidate while a read-own for the sector is in flight
+   * - ``race_upgrade``
+     - one-sector upgrade racing snoops to the line's shared sectors, and a
+       snoop-invalidate of the upgraded sector itself
+   * - ``store_victim``
+     - store to a line whose other sectors sit in the victim buffer
+   * - ``victim_wait``
+     - request to a sector held by the victim buffer and then by the tracker
+   * - ``mshr_full``
+     - all MSHR entries busy while all four ports replay
+   * - ``dr1_order``
+     - write parked as secondary then read of the same sector, and the same behind a
+       full MSHR file
+   * - ``dr2_rmw``
+     - back-to-back adds and writes to one sector from one and from several ports
+   * - ``dr3_snoop_capture``
+     - snoop between eviction and capture of a dirty sector
+   * - ``dr4_victim_taken``
+     - snoops take every sector of a victim entry, more than eight times in a row
+   * - ``dr9_sdb_mix``
+     - store hits and store-miss fills on one port, random mix
+   * - ``dr10_rsp_stall``
+     - long response backpressure on one port while the others miss, deferred
+       primaries and their acknowledges
+   * - ``grant_err``
+     - grants with status ERR, request completion with ERR, error recorded
+   * - ``unexpected``
+     - every unexpected host message is dropped, recorded and counted
+   * - ``host_cases``
+     - replays every counterexample of the host protocol model (``dv/tests/cases/host_*.case``)
+   * - ``flip_misses``
+     - bias flip to device bias with misses outstanding to the page
+   * - ``flip_device_owner``
+     - device-bias owner kept by the host, other agent answered with an error grant,
+       release at the flip back
+   * - ``flip_device_data``
+     - newest data in device memory before the no-data grant, write-back acknowledge
+       after the data is in device memory
+   * - ``flip_host_wb``
+     - flip to host bias with device write-backs in flight, followed by a host snoop
+   * - ``flip_refused``
+     - flip command while a flip is busy and while the window is disabled
+   * - ``axi_err``
+     - AXI read and write errors
+   * - ``maint_flush``
+     - flush and invalidate of a range under traffic, lines with active MSHR entries,
+       done only after write-backs complete
+   * - ``regs``
+     - reset values, access types, PSLVERR, W1C, counter snapshots, interrupts
+   * - ``reset_mid``
+     - reset asserted in mid-traffic, then normal traffic
+   * - ``reset_first``
+     - request presented in the first cycle after initialization, STATUS read during it
+   * - ``rand_init``
+     - random initial state of both instances, then random traffic
+
+Random tests
+~~~~~~~~~~~~
+
+``rand_small`` (reduced configuration, high contention), ``rand_share`` (two instances
+on a small shared footprint) and ``rand_long`` (default configuration, large footprint,
+all opcodes, backpressure and host snoops) run on several fixed seeds each.
+
+Performance tests
+~~~~~~~~~~~~~~~~~
+
+Each prints its figure and fails below the target of the specification's Performance
+section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Measures
+   * - ``perf_hit_latency``
+     - read-hit latency
+   * - ``perf_rd_hit``
+     - random single-sector read hits from four ports
+   * - ``perf_stream``
+     - full-line streaming reads
+   * - ``perf_miss_host``
+     - host-bias misses with the 200-cycle round trip
+   * - ``perf_miss_dev``
+     - device-bias misses with the 120-cycle memory
+   * - ``perf_scatter``
+     - scatter-add link data per stored sector, per direction and total, host and
+       device bias
+   * - ``perf_store_miss``
+     - store-miss throughput (reported, no target)
+   * - ``perf_snoop_idle``
+     - snoop latency to a clean sector on an idle block
+   * - ``perf_snoop_load``
+     - snoop latency under full-line streaming on four ports and under a burst of fills
+       to one bank
+
+Unit tests
+~~~~~~~~~~
+
+``ram``, ``fifo``, ``rr_arb`` and ``rst_sync`` check the shared primitives. ``port``
+checks the arbiter and reservation table (slot conflicts, the read-modify-write hazard,
+claims, responses, merged stores, hit latency), ``tag_pipe`` the outcome rules against a
+behavioural pipe model, ``data`` the banks and fill pass against an array model,
+``fpadd`` the accumulate lanes against the host's floating point, and ``evict`` the
+victim buffer and tracker against a message model.
+
+Cover points
+------------
+
+Each of these must be hit in the test suite:
+
+* every snoop outcome row of the specification, for both snoop kinds
+* every wait reason of the tag pipes (order, sector, victim, flip, MSHR, ways)
+* a deferred primary, and a fill that waited behind a snoop claim
+* a victim entry freed by snoops alone, and a capture cancelled by a snoop
+* MSHR file full, victim buffer full, tracker over half full, response buffer full
+* a grant split into several grants, and a grant with data for a sector still held
+* every error code
+* every register and counter read and written
+* a reset during each kind of outstanding transaction
+
+Runs
+----
+
+CI runs ``make lint`` (Verilator and slang on each shipped build), ``make test`` (every
+unit and top-level test on fixed seeds) and ``make elab`` (synthesis lint: no latch,
+combinational loop, undriven or multiply driven net). Outside CI, ``make model`` runs the
+Murphi models of the host protocol and the tag pipeline, ``make coverage`` measures line and branch coverage
+in Verilator against a 90 % goal, ``make formal`` runs the SymbiYosys proofs at reduced
+size, ``make mutants`` runs the 30 one-line faults of the mutant table against their
+tests, and ``make synth`` and ``make pnr`` build and time the netlist and the layout.
+
+Formal proofs at the reduced configuration cover the wait-buffer order per port and
+sector, exclusive ownership of a sector between the tag state and the host grants, no
+MSHR target lost or duplicated, and completion within a bound. Each proof states its
+depth when it is bounded, and each property also runs as concurrent SVA in simulation.
