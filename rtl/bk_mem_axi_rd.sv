@@ -1,0 +1,184 @@
+module bk_mem_axi_rd
+  import bk_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic       mrd_valid,
+    input  bk_mem_rd_t mrd,
+    output logic       mrd_ready,
+
+    output logic       axi_ar_valid,
+    output bk_axi_ax_t axi_ar,
+    input  logic       axi_ar_ready,
+    input  logic       axi_r_valid,
+    input  bk_axi_r_t  axi_r,
+    output logic       axi_r_ready,
+
+    output logic     mfill_valid,
+    output bk_fill_t mfill,
+    input  logic     mfill_ready,
+
+    output logic    err_valid,
+    output bk_err_t err,
+    output logic    fill_event
+);
+
+  localparam int unsigned IDS = CFG.mshrs;
+  localparam int unsigned ID_W = bk_clog2(IDS);
+  localparam int unsigned BURSTS = 4;
+
+  logic   [BK_SECTORS-1:0] issued;
+  logic   [BK_SECTORS-1:0] remaining;
+  logic   [1:0]            run_first;
+  logic   [1:0]            run_last;
+  logic   [BK_SECTORS-1:0] run_mask;
+  logic                    ar_load;
+  logic                    r_take;
+  logic                    hold_valid;
+
+  logic   [1:0]            burst_first [IDS][BURSTS];
+  logic   [1:0]            queue_head  [IDS];
+  logic   [1:0]            queue_tail  [IDS];
+  logic   [2:0]            queue_count [IDS];
+  logic   [1:0]            beat        [IDS];
+  logic   [BK_LINE_W-1:0]  id_line     [IDS];
+
+  logic   [ID_W-1:0]       r_id;
+  logic   [ID_W-1:0]       ar_id;
+  logic                    r_known;
+  logic   [1:0]            r_sector;
+
+  // first contiguous run of the sectors still to request
+  assign remaining = mrd.mask & ~issued;
+
+  always_comb begin
+    run_first = 2'd0;
+    for (int sector = BK_SECTORS - 1; sector >= 0; sector--) begin
+      if (remaining[sector]) run_first = 2'(sector);
+    end
+    run_last = run_first;
+    for (int sector = 1; sector < BK_SECTORS; sector++) begin
+      if (2'(sector) > run_first && remaining[sector] && run_last == 2'(sector - 1)) begin
+        run_last = 2'(sector);
+      end
+    end
+    run_mask = '0;
+    for (int sector = 0; sector < BK_SECTORS; sector++) begin
+      run_mask[sector] = (2'(sector) >= run_first) && (2'(sector) <= run_last);
+    end
+  end
+
+  assign ar_id = ID_W'(mrd.txn);
+  assign ar_load = mrd_valid && (remaining != '0) && (!axi_ar_valid || axi_ar_ready)
+                   && (queue_count[ar_id] != 3'(BURSTS));
+  assign mrd_ready = ar_load && ((remaining & ~run_mask) == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued <= '0;
+      axi_ar_valid <= 1'b0;
+    end else begin
+      if (ar_load) begin
+        axi_ar_valid <= 1'b1;
+        issued <= mrd_ready ? '0 : (issued | run_mask);
+      end else if (axi_ar_ready) begin
+        axi_ar_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      axi_ar.id <= BK_AXI_ID_W'(mrd.txn);
+      axi_ar.addr <= {mrd.line, run_first, 6'd0};
+      axi_ar.len <= 8'(run_last - run_first);
+      axi_ar.size <= BK_AXI_SIZE_64B;
+      axi_ar.burst <= BK_AXI_BURST_INCR;
+    end
+  end
+
+  // read data
+  assign r_id = ID_W'(axi_r.id);
+  assign r_known = (32'(axi_r.id) < IDS) && (queue_count[r_id] != 3'd0);
+  assign r_sector = burst_first[r_id][queue_head[r_id]] + beat[r_id];
+  assign axi_r_ready = !hold_valid || mfill_ready;
+  assign r_take = axi_r_valid && axi_r_ready;
+
+  // burst bookkeeping per id
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) begin
+        queue_head[id] <= '0;
+        queue_tail[id] <= '0;
+        queue_count[id] <= '0;
+        beat[id] <= '0;
+      end
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        logic push;
+        logic pop;
+        push = ar_load && (ar_id == ID_W'(id));
+        pop = r_take && r_known && (r_id == ID_W'(id)) && axi_r.last;
+        if (push) queue_tail[id] <= queue_tail[id] + 2'd1;
+        if (pop) queue_head[id] <= queue_head[id] + 2'd1;
+        queue_count[id] <= queue_count[id] + 3'(push) - 3'(pop);
+        if (r_take && r_known && (r_id == ID_W'(id))) beat[id] <= axi_r.last ? 2'd0 : beat[id] + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      burst_first[ar_id][queue_tail[ar_id]] <= run_first;
+      id_line[ar_id] <= mrd.line;
+    end
+  end
+
+  // fill output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+      err_valid <= 1'b0;
+    end else begin
+      if (r_take) hold_valid <= r_known;
+      else if (mfill_ready) hold_valid <= 1'b0;
+      err_valid <= r_take && (!r_known || axi_r.resp[1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      mfill.txn <= BK_MSHR_W'(axi_r.id);
+      mfill.sector <= r_sector;
+      mfill.has_data <= 1'b1;
+      mfill.excl <= 1'b1;
+      mfill.status <= axi_r.resp[1] ? BK_STATUS_ERR : BK_STATUS_OK;
+      mfill.data <= axi_r.data;
+      err.code <= r_known ? BK_ERR_AXI_READ : BK_ERR_AXI_ID;
+      err.addr <= r_known ? {id_line[r_id], r_sector, 6'd0} : '0;
+    end
+  end
+
+  assign mfill_valid = hold_valid;
+  assign fill_event = mfill_valid && mfill_ready;
+
+`ifndef SYNTHESIS
+  ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_ar_valid && !axi_ar_ready |=> axi_ar_valid && $stable(
+      axi_ar
+  ));
+  fill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) mfill_valid && !mfill_ready |=> mfill_valid && $stable(
+      mfill
+  ));
+  burst_inside_line :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_ar_valid |-> 32'(axi_ar.addr[7:6]) + 32'(axi_ar.len)
+                   < BK_SECTORS);
+  request_has_sectors :
+  assert property (@(posedge clk) disable iff (!rst_n) mrd_valid |-> mrd.mask != '0);
+`endif
+
+endmodule

@@ -1,0 +1,128 @@
+module bk_mem_axi_wr
+  import bk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic       mwb_valid,
+    input  bk_mem_wb_t mwb,
+    output logic       mwb_ready,
+
+    output logic       axi_aw_valid,
+    output bk_axi_ax_t axi_aw,
+    input  logic       axi_aw_ready,
+    output logic       axi_w_valid,
+    output bk_axi_w_t  axi_w,
+    input  logic       axi_w_ready,
+    input  logic       axi_b_valid,
+    input  bk_axi_b_t  axi_b,
+    output logic       axi_b_ready,
+
+    output logic        mwb_done_valid,
+    output bk_wb_done_t mwb_done
+);
+
+  logic                  busy;
+  logic [1:0]            current;
+  logic [1:0]            final_sector;
+  logic [BK_SECTORS-1:0] mask;
+  logic [1:0]            mask_first;
+  logic [1:0]            mask_last;
+  logic                  start;
+  logic                  w_load;
+  logic                  w_hole;
+
+  always_comb begin
+    mask_first = 2'd0;
+    mask_last = 2'd0;
+    for (int sector = BK_SECTORS - 1; sector >= 0; sector--) begin
+      if (mwb.mask[sector]) mask_first = 2'(sector);
+    end
+    for (int sector = 0; sector < BK_SECTORS; sector++) begin
+      if (mwb.mask[sector]) mask_last = 2'(sector);
+    end
+  end
+
+  // a message opens with its address, its beats follow from the next cycle
+  assign start = !busy && mwb_valid && (!axi_aw_valid || axi_aw_ready);
+  assign w_hole = busy && !mask[current];
+  assign w_load = busy && (!axi_w_valid || axi_w_ready) && (w_hole || mwb_valid);
+  assign mwb_ready = w_load && !w_hole;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      current <= '0;
+      final_sector <= '0;
+      mask <= '0;
+      axi_aw_valid <= 1'b0;
+      axi_w_valid <= 1'b0;
+    end else begin
+      if (start) begin
+        busy <= 1'b1;
+        current <= mask_first;
+        final_sector <= mask_last;
+        mask <= mwb.mask;
+      end else if (w_load) begin
+        current <= current + 2'd1;
+        if (current == final_sector) busy <= 1'b0;
+      end
+
+      if (start) axi_aw_valid <= 1'b1;
+      else if (axi_aw_ready) axi_aw_valid <= 1'b0;
+
+      if (w_load) axi_w_valid <= 1'b1;
+      else if (axi_w_ready) axi_w_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      axi_aw.id <= BK_AXI_ID_W'(mwb.txn);
+      axi_aw.addr <= {mwb.line, mask_first, 6'd0};
+      axi_aw.len <= 8'(mask_last - mask_first);
+      axi_aw.size <= BK_AXI_SIZE_64B;
+      axi_aw.burst <= BK_AXI_BURST_INCR;
+    end
+    if (w_load) begin
+      axi_w.data <= w_hole ? '0 : mwb.data;
+      axi_w.strb <= w_hole ? '0 : '1;
+      axi_w.last <= (current == final_sector);
+    end
+  end
+
+  // write responses
+  assign axi_b_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mwb_done_valid <= 1'b0;
+    end else begin
+      mwb_done_valid <= axi_b_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (axi_b_valid) begin
+      mwb_done.txn <= BK_TRACKER_W'(axi_b.id);
+      mwb_done.status <= axi_b.resp[1] ? BK_STATUS_ERR : BK_STATUS_OK;
+    end
+  end
+
+`ifndef SYNTHESIS
+  aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_aw_valid && !axi_aw_ready |=> axi_aw_valid && $stable(
+      axi_aw
+  ));
+  w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_w_valid && !axi_w_ready |=> axi_w_valid && $stable(
+      axi_w
+  ));
+  beat_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) mwb_valid && mwb_ready |-> mwb.sector == current);
+  last_beat_closes :
+  assert property (@(posedge clk) disable iff (!rst_n) mwb_valid && mwb_ready |-> mwb.last == (current ==
+                   final_sector));
+`endif
+
+endmodule

@@ -1,0 +1,107 @@
+module bk_mem_bias
+  import bk_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_DEFAULT,
+    localparam int unsigned ROW_BITS = 256,
+    localparam int unsigned PAGE_W = bk_clog2(CFG.bias_pages)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [BK_LINE_W-1:0]  bias_line  [BK_PIPES],
+    output logic [BK_PIPES-1:0]   bias_device,
+    input  logic [BK_ADDR_W-1:28] window_base,
+    input  logic                  window_en,
+    output logic                  init_done,
+
+    // row of each copy in the cycle after its lookup
+    output logic [ROW_BITS-1:0] row_data [BK_PIPES],
+
+    // flip writes, in a cycle the arbiter gave to the flip sequencer
+    input logic [BK_PIPES-1:0] table_write,
+    // the column bits are already applied to table_data by the sequencer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [PAGE_W-1:0]   table_page,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ROW_BITS-1:0] table_data
+);
+
+  localparam int unsigned ROWS = (CFG.bias_pages > ROW_BITS) ? CFG.bias_pages / ROW_BITS : 1;
+  localparam int unsigned DEPTH = (ROWS > 1) ? ROWS : 2;
+  localparam int unsigned ROW_W = bk_clog2(DEPTH);
+  localparam int unsigned COL_W = bk_clog2(ROW_BITS);
+  localparam int unsigned INIT_CYCLES = (CFG.init_cycles > ROWS) ? CFG.init_cycles : ROWS;
+  localparam int unsigned INIT_W = bk_clog2(INIT_CYCLES + 1);
+
+  logic [INIT_W-1:0] init_count;
+  logic              init_active;
+
+  assign init_active = !init_done;
+
+  // initialization clears every row to host bias
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_count <= '0;
+      init_done <= 1'b0;
+    end else if (init_active) begin
+      init_count <= init_count + INIT_W'(1);
+      if (init_count == INIT_W'(INIT_CYCLES - 1)) init_done <= 1'b1;
+    end
+  end
+
+  for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_copy
+    logic [PAGE_W-1:0]    page;
+    logic [ROW_W-1:0]     row;
+    logic [ROW_W-1:0]     write_row;
+    logic [COL_W-1:0]     column_q;
+    logic                 in_window;
+    logic                 in_window_q;
+    logic                 write;
+    logic [ROW_BITS-1:0]  rdata;
+
+    assign page = bias_line[pipe][4+:PAGE_W];
+    assign in_window = window_en && (bias_line[pipe][BK_LINE_W-1:20] == window_base)
+                    && ((PAGE_W >= 16) || (bias_line[pipe][19:4] >> PAGE_W) == '0);
+
+    if (ROWS > 1) begin : g_rows
+      assign row = page[PAGE_W-1:COL_W];
+      assign write_row = table_page[PAGE_W-1:COL_W];
+    end else begin : g_one_row
+      assign row = '0;
+      assign write_row = '0;
+    end
+
+    assign write = init_active || table_write[pipe];
+
+    bk_ram_sp #(
+        .DEPTH(DEPTH),
+        .WIDTH(ROW_BITS)
+    ) u_table (
+        .clk  (clk),
+        .ce   (1'b1),
+        .we   (write),
+        .addr (init_active ? ROW_W'(init_count) : (table_write[pipe] ? write_row : row)),
+        .wdata(init_active ? '0 : table_data),
+        .rdata(rdata)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_window_q <= 1'b0;
+        column_q <= '0;
+      end else begin
+        in_window_q <= in_window && !write;
+        column_q <= page[COL_W-1:0];
+      end
+    end
+
+    assign bias_device[pipe] = in_window_q && rdata[column_q];
+    assign row_data[pipe] = rdata;
+  end
+
+`ifndef SYNTHESIS
+  no_write_during_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_active |-> table_write == '0);
+`endif
+
+endmodule
