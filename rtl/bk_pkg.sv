@@ -495,7 +495,7 @@ package bk_pkg;
     logic [2:0] upgrades;
     logic [1:0] snoops;
     logic [2:0] snoop_data;
-    logic [1:0] victim_hits;
+    logic [2:0] victim_hits;
     logic       flips;
     logic [1:0] errors;
   } bk_evt_t;
@@ -520,15 +520,14 @@ package bk_pkg;
   } bk_err_t;
 
   // helpers
-  function automatic logic [BK_SECTORS-1:0] bk_sector_mask(input logic [BK_ADDR_W-1:0] addr,
+  // sectors covered by a range, cut at the end of the line
+  function automatic logic [BK_SECTORS-1:0] bk_sector_mask(input logic [7:0] offset,
                                                            input logic [8:0] len);
-    logic [8:0] first_byte;
-    logic [8:0] last_byte;
+    logic [2:0] last_sector;
     logic [BK_SECTORS-1:0] mask;
-    first_byte = {1'b0, addr[7:0]};
-    last_byte = first_byte + len - 9'd1;
+    last_sector = 3'(({1'b0, offset} + len - 9'd1) >> 6);
     for (int s = 0; s < BK_SECTORS; s++) begin
-      mask[s] = (first_byte[7:6] <= 2'(s)) && (last_byte[7:6] >= 2'(s));
+      mask[s] = (offset[7:6] <= 2'(s)) && (last_sector >= 3'(s));
     end
     return mask;
   endfunction

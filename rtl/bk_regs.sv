@@ -116,6 +116,7 @@ module bk_regs
   logic                   flip_done_flag;
   logic                   flip_refused_flag;
   logic [15:0]            err_status;
+  logic [15:0]            err_status_cleared;
   logic [BK_ADDR_W-1:0]   err_addr;
   logic [31:0]            err_count;
   logic [IRQ_CAUSES-1:0]  irq_enable;
@@ -216,6 +217,9 @@ module bk_regs
     end
   end
 
+  assign err_status_cleared = (write_access && address == ADDR_ERR_STATUS) ? (err_status & ~pwdata[15:0])
+                              : err_status;
+
   assign irq_set[IRQ_ERROR] = err_any;
   assign irq_set[IRQ_MAINT_DONE] = maint_done;
   assign irq_set[IRQ_FLIP_DONE] = flip_done;
@@ -287,12 +291,11 @@ module bk_regs
       if (flip_done) flip_done_flag <= 1'b1;
       if (flip_refused) flip_refused_flag <= 1'b1;
 
-      if (write_access && address == ADDR_ERR_STATUS) begin
-        err_status <= err_status & ~(pwdata[15:0] & write_mask[15:0]);
-      end
+      // an error in the cycle of a clearing write is recorded after the clear
+      err_status <= err_status_cleared;
       if (err_any) begin
         err_status[err_first.code] <= 1'b1;
-        if (err_status == '0) err_addr <= err_first.addr;
+        if (err_status_cleared == '0) err_addr <= err_first.addr;
       end
       if (err_any && err_count != '1) err_count <= err_count + 32'(err_new);
 
