@@ -1,0 +1,344 @@
+module bk_data
+  import bk_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // bank commands from the tag pipes, valid in T3
+    input logic         [BK_PIPES-1:0] bank_cmd_valid,
+    input bk_bank_cmd_t                bank_cmd      [BK_PIPES],
+
+    // store data per bank, one cycle after the bank read
+    input logic        [BK_SECTORS-1:0] st_valid,
+    input bk_st_data_t                  st_data [BK_SECTORS],
+
+    // fill pass
+    input logic         fill_valid,
+    input bk_fill_cmd_t fill_cmd,
+    input logic         fill_st_valid,
+    input bk_st_data_t  fill_st_data,
+
+    // completions towards the ports and store-data slot release
+    output logic    [BK_PORTS-1:0] ret_valid,
+    output bk_ret_t                ret          [BK_PORTS],
+    output logic    [BK_PORTS-1:0] sdb_free,
+    output logic    [BK_SDB_W-1:0] sdb_free_slot[BK_PORTS],
+
+    // bank data for snoop responses and victim captures
+    output logic            [BK_SECTORS-1:0] snp_data_valid,
+    output bk_sector_data_t                  snp_data      [BK_SECTORS],
+    output logic            [BK_SECTORS-1:0] cap_data_valid,
+    output bk_sector_data_t                  cap_data      [BK_SECTORS]
+);
+
+  localparam int unsigned SetW = bk_clog2(CFG.sets);
+  localparam int unsigned WayW = bk_clog2(CFG.ways);
+  localparam int unsigned RowW = SetW + WayW;
+  localparam int unsigned Rows = CFG.sets * CFG.ways;
+  localparam int unsigned Stages = BK_SECTORS;
+  localparam int unsigned Requesters = BK_PIPES * Stages + 2;
+
+  typedef struct packed {
+    logic [RowW-1:0]        row;
+    bk_bank_op_e            op;
+    logic [1:0]             port;
+    logic [BK_ENG_ID_W-1:0] eng_id;
+    bk_eng_op_e             eng_op;
+    logic [BK_SDB_W-1:0]    sdb_slot;
+    logic [BK_SNP_ID_W-1:0] tag;
+  } access_t;
+
+  function automatic logic [BK_SDB_W-1:0] slot_after(input logic [BK_SDB_W-1:0] slot, input logic [1:0] k);
+    logic [BK_SDB_W:0] next;
+    next = {1'b0, slot} + (BK_SDB_W + 1)'(k);
+    if (next >= (BK_SDB_W + 1)'(CFG.sdb_slots)) next = next - (BK_SDB_W + 1)'(CFG.sdb_slots);
+    return next[BK_SDB_W-1:0];
+  endfunction
+
+  // command delay line, stage k serves access k
+  logic         [    Stages-1:0] stage_valid [BK_PIPES];
+  bk_bank_cmd_t                  stage_cmd   [BK_PIPES] [    Stages];
+  logic         [BK_SECTORS-1:0] stage_left  [BK_PIPES] [    Stages];
+  logic         [    Stages-1:1] held_valid  [BK_PIPES];
+  bk_bank_cmd_t                  held_cmd    [BK_PIPES] [1:Stages-1];
+  logic         [BK_SECTORS-1:0] held_left   [BK_PIPES] [1:Stages-1];
+  logic         [BK_SECTORS-1:0] stage_first [BK_PIPES] [    Stages];
+  logic         [    Stages-1:0] access_valid[BK_PIPES];
+  logic         [           1:0] access_bank [BK_PIPES] [    Stages];
+  access_t                       access      [BK_PIPES] [    Stages];
+
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_pipes
+    always_comb begin
+      stage_valid[p][0] = bank_cmd_valid[p] && (bank_cmd[p].op != BK_BANK_NONE);
+      stage_cmd[p][0]   = bank_cmd[p];
+      stage_left[p][0]  = bank_cmd[p].booked;
+      for (int k = 1; k < Stages; k++) begin
+        stage_valid[p][k] = held_valid[p][k];
+        stage_cmd[p][k]   = held_cmd[p][k];
+        stage_left[p][k]  = held_left[p][k];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_valid[p] <= '0;
+      end else begin
+        for (int k = 1; k < Stages; k++) begin
+          held_valid[p][k] <= stage_valid[p][k-1] && ((stage_left[p][k-1] & ~stage_first[p][k-1]) != '0);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int k = 1; k < Stages; k++) begin
+        if (stage_valid[p][k-1]) begin
+          held_cmd[p][k]  <= stage_cmd[p][k-1];
+          held_left[p][k] <= stage_left[p][k-1] & ~stage_first[p][k-1];
+        end
+      end
+    end
+
+    for (genvar k = 0; k < Stages; k++) begin : g_stages
+      logic alternate;
+      assign stage_first[p][k] = stage_left[p][k] & (~stage_left[p][k] + BK_SECTORS'(1));
+      always_comb begin
+        access_bank[p][k] = '0;
+        for (int s = 0; s < BK_SECTORS; s++) begin
+          if (stage_first[p][k][s]) access_bank[p][k] = 2'(s);
+        end
+      end
+      assign alternate = (stage_cmd[p][k].op == BK_BANK_SNOOP) && stage_cmd[p][k].alt_mask[access_bank[p][k]];
+      assign access_valid[p][k] = stage_valid[p][k] && (stage_cmd[p][k].hit[access_bank[p][k]] || alternate);
+      always_comb begin
+        access[p][k].row = {
+          SetW'(stage_cmd[p][k].set), WayW'(alternate ? stage_cmd[p][k].alt_way : stage_cmd[p][k].way)
+        };
+        access[p][k].op = stage_cmd[p][k].op;
+        access[p][k].port = stage_cmd[p][k].port;
+        access[p][k].eng_id = stage_cmd[p][k].eng_id;
+        access[p][k].eng_op = stage_cmd[p][k].eng_op;
+        access[p][k].sdb_slot = slot_after(stage_cmd[p][k].sdb_slot, 2'(k));
+        access[p][k].tag = (stage_cmd[p][k].op == BK_BANK_CAPTURE) ?
+            BK_SNP_ID_W'(stage_cmd[p][k].victim) : stage_cmd[p][k].snp_id;
+      end
+    end
+  end
+
+  // fill pass
+  logic                             fill_read_valid;
+  logic        [               1:0] fill_read_bank;
+  logic        [          RowW-1:0] fill_read_row;
+  logic                             fill_merge_valid;
+  logic        [               1:0] fill_merge_bank;
+  bk_eng_op_e                       fill_merge_op;
+  logic        [          RowW-1:0] fill_merge_row;
+  logic        [BK_SECTOR_BITS-1:0] fill_merge_old;
+  bk_st_data_t                      fill_merge_store;
+  logic                             fill_free_valid;
+  logic        [               1:0] fill_free_port;
+  logic        [      BK_SDB_W-1:0] fill_free_slot;
+  logic                             fill_ret_valid;
+  logic        [               1:0] fill_ret_port;
+  bk_ret_t                          fill_ret;
+  logic        [BK_SECTOR_BITS-1:0] bank_rdata       [BK_SECTORS];
+  logic        [BK_SECTOR_BITS-1:0] write_data       [BK_SECTORS];
+  logic        [          RowW-1:0] write_row        [BK_SECTORS];
+  logic        [    BK_SECTORS-1:0] write_valid;
+
+  bk_data_fill #(
+      .SET_W(SetW),
+      .WAY_W(WayW)
+  ) u_fill (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fill_valid   (fill_valid),
+      .fill_cmd     (fill_cmd),
+      .fill_st_valid(fill_st_valid),
+      .fill_st_data (fill_st_data),
+      .bank_rdata   (bank_rdata),
+      .write_data   (write_data),
+      .read_valid   (fill_read_valid),
+      .read_bank    (fill_read_bank),
+      .read_row     (fill_read_row),
+      .merge_valid  (fill_merge_valid),
+      .merge_bank   (fill_merge_bank),
+      .merge_op     (fill_merge_op),
+      .merge_row    (fill_merge_row),
+      .merge_old    (fill_merge_old),
+      .merge_store  (fill_merge_store),
+      .free_valid   (fill_free_valid),
+      .free_port    (fill_free_port),
+      .free_slot    (fill_free_slot),
+      .ret_valid    (fill_ret_valid),
+      .ret_port     (fill_ret_port),
+      .ret          (fill_ret)
+  );
+
+  // banks
+  logic    [Requesters-1:0] bank_requests   [BK_SECTORS];
+  logic    [BK_SECTORS-1:0] read_tag_valid;
+  access_t                  read_tag        [BK_SECTORS];
+  logic    [BK_SECTORS-1:0] rmw_valid;
+  logic    [BK_SECTORS-1:0] fill_merge_here;
+
+  for (genvar b = 0; b < BK_SECTORS; b++) begin : g_banks
+    logic    read_enable;
+    logic    fill_read_here;
+    access_t read_access;
+    logic [RowW-1:0] read_row;
+
+    // one access per bank per cycle, so the requesters are or-ed together
+    assign fill_read_here = fill_read_valid && (fill_read_bank == 2'(b));
+    always_comb begin
+      read_access = '0;
+      for (int p = 0; p < BK_PIPES; p++) begin
+        for (int k = 0; k < Stages; k++) begin
+          bank_requests[b][p*Stages+k] = access_valid[p][k] && (access_bank[p][k] == 2'(b));
+          if (bank_requests[b][p*Stages+k]) read_access = read_access | access[p][k];
+        end
+      end
+      bank_requests[b][Requesters-2] = fill_read_here;
+      bank_requests[b][Requesters-1] = write_valid[b];
+    end
+    assign read_enable = |bank_requests[b][Requesters-2:0];
+    assign read_row = fill_read_here ? fill_read_row : read_access.row;
+
+    bk_ram_sp #(
+        .DEPTH(Rows),
+        .WIDTH(BK_SECTOR_BITS)
+    ) u_bank (
+        .clk  (clk),
+        .ce   (read_enable || write_valid[b]),
+        .we   (write_valid[b]),
+        .addr (write_valid[b] ? write_row[b] : read_row),
+        .wdata(write_data[b]),
+        .rdata(bank_rdata[b])
+    );
+
+    // read tag for the data leaving the bank next cycle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_tag_valid[b] <= 1'b0;
+      end else begin
+        read_tag_valid[b] <= read_enable && !fill_read_here;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_enable && !fill_read_here) read_tag[b] <= read_access;
+    end
+
+    // merge with store data
+    logic                             merge_valid;
+    bk_eng_op_e                       merge_op;
+    logic        [          RowW-1:0] merge_row;
+    logic        [BK_SECTOR_BITS-1:0] merge_old;
+    bk_st_data_t                      merge_store;
+
+    assign rmw_valid[b] = read_tag_valid[b] && (read_tag[b].op == BK_BANK_RMW);
+    assign fill_merge_here[b] = fill_merge_valid && (fill_merge_bank == 2'(b));
+    assign merge_valid = rmw_valid[b] || fill_merge_here[b];
+    assign merge_op = fill_merge_here[b] ? fill_merge_op : read_tag[b].eng_op;
+    assign merge_row = fill_merge_here[b] ? fill_merge_row : read_tag[b].row;
+    assign merge_old = fill_merge_here[b] ? fill_merge_old : bank_rdata[b];
+    assign merge_store = fill_merge_here[b] ? fill_merge_store : st_data[b];
+
+    bk_data_merge #(
+        .ROW_W(RowW)
+    ) u_merge (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (merge_valid),
+        .in_op    (merge_op),
+        .in_row   (merge_row),
+        .in_old   (merge_old),
+        .in_store (merge_store),
+        .out_valid(write_valid[b]),
+        .out_row  (write_row[b]),
+        .out_data (write_data[b])
+    );
+
+    // snoop and capture data
+    assign snp_data_valid[b] = read_tag_valid[b] && (read_tag[b].op == BK_BANK_SNOOP);
+    assign snp_data[b].tag = read_tag[b].tag;
+    assign snp_data[b].sector = 2'(b);
+    assign snp_data[b].data = bank_rdata[b];
+    assign cap_data_valid[b] = read_tag_valid[b] && (read_tag[b].op == BK_BANK_CAPTURE);
+    assign cap_data[b].tag = read_tag[b].tag;
+    assign cap_data[b].sector = 2'(b);
+    assign cap_data[b].data = bank_rdata[b];
+  end
+
+  // returns and slot release per port
+  logic [BK_SECTORS:0] ret_sources [BK_PORTS];
+  logic [BK_SECTORS:0] free_sources[BK_PORTS];
+
+  always_comb begin
+    for (int q = 0; q < BK_PORTS; q++) begin
+      ret_valid[q] = 1'b0;
+      ret[q] = '0;
+      sdb_free[q] = 1'b0;
+      sdb_free_slot[q] = '0;
+      for (int b = 0; b < BK_SECTORS; b++) begin
+        ret_sources[q][b] = read_tag_valid[b] && (read_tag[b].port == 2'(q)) &&
+            ((read_tag[b].op == BK_BANK_READ) || (read_tag[b].op == BK_BANK_RMW));
+        free_sources[q][b] = rmw_valid[b] && (read_tag[b].port == 2'(q));
+        if (ret_sources[q][b]) begin
+          ret_valid[q]   = 1'b1;
+          ret[q].eng_id  = ret[q].eng_id | read_tag[b].eng_id;
+          ret[q].sector  = ret[q].sector | 2'(b);
+          ret[q].is_read = ret[q].is_read | (read_tag[b].op == BK_BANK_READ);
+          if (read_tag[b].op == BK_BANK_READ) ret[q].data = ret[q].data | bank_rdata[b];
+        end
+        if (free_sources[q][b]) begin
+          sdb_free[q] = 1'b1;
+          sdb_free_slot[q] = sdb_free_slot[q] | read_tag[b].sdb_slot;
+        end
+      end
+      ret_sources[q][BK_SECTORS]  = fill_ret_valid && (fill_ret_port == 2'(q));
+      free_sources[q][BK_SECTORS] = fill_free_valid && (fill_free_port == 2'(q));
+      if (ret_sources[q][BK_SECTORS]) begin
+        ret_valid[q] = 1'b1;
+        ret[q] = ret[q] | fill_ret;
+      end
+      if (free_sources[q][BK_SECTORS]) begin
+        sdb_free[q] = 1'b1;
+        sdb_free_slot[q] = sdb_free_slot[q] | fill_free_slot;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar b = 0; b < BK_SECTORS; b++) begin : g_bank_checks
+    a_bank_once :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_requests[b]));
+    a_store_data :
+    assert property (@(posedge clk) disable iff (!rst_n) rmw_valid[b] |-> st_valid[b]);
+    a_merge_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !(rmw_valid[b] && fill_merge_here[b]));
+  end
+
+  for (genvar q = 0; q < BK_PORTS; q++) begin : g_port_checks
+    a_ret_once :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ret_sources[q]));
+    a_free_once :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(free_sources[q]));
+  end
+
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_cmd_checks
+    a_cmd_known :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_cmd_valid[p] |-> !$isunknown(
+        {bank_cmd[p].op, bank_cmd[p].booked, bank_cmd[p].hit, bank_cmd[p].alt_mask}
+    ));
+    a_cmd_booked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_cmd_valid[p] |-> ((bank_cmd[p].hit | bank_cmd[p].alt_mask) & ~bank_cmd[p].booked) == '0);
+    a_alt_snoop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_cmd_valid[p] && (bank_cmd[p].alt_mask != '0) |-> bank_cmd[p].op == BK_BANK_SNOOP);
+  end
+`endif
+
+endmodule
