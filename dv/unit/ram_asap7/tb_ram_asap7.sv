@@ -1,0 +1,5 @@
+module tb_ram_asap7;
+
+  tb_ram u_bench ();
+
+endmodule

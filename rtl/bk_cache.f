@@ -1,0 +1,24 @@
+rtl/bk_pkg.sv
+rtl/bk_rst_sync.sv
+rtl/bk_ram_sp.sv
+rtl/bk_ram_2p.sv
+rtl/bk_fifo.sv
+rtl/bk_rr_arb.sv
+rtl/bk_port.sv
+rtl/bk_evict_plru.sv
+rtl/bk_tag_state.sv
+rtl/bk_tag_pipe.sv
+rtl/bk_data_lane.sv
+rtl/bk_data_merge.sv
+rtl/bk_data_fill.sv
+rtl/bk_data.sv
+rtl/bk_mshr.sv
+rtl/bk_host.sv
+rtl/bk_mem_axi_rd.sv
+rtl/bk_mem_axi_wr.sv
+rtl/bk_mem_bias.sv
+rtl/bk_mem_flip.sv
+rtl/bk_mem.sv
+rtl/bk_evict.sv
+rtl/bk_regs.sv
+rtl/bk_cache.sv
