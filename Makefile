@@ -1,0 +1,120 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+BUILD := build
+JOBS ?= $(shell nproc)
+SIM ?= default
+TEST_TIMEOUT ?= 600
+
+include tools/tools.mk
+
+# design builds
+CACHE_LIST := rtl/bk_cache.f
+PRIMS_LIST := rtl/bk_prims.f
+MACRO_MODELS := $(wildcard rtl/asap7/*.sv)
+PRIM_BUILDS := bk_rst_sync bk_rr_arb,N=4 bk_fifo,DEPTH=3 bk_fifo,DEPTH=8 \
+  bk_ram_sp,DEPTH=40,WIDTH=100 bk_ram_sp,DEPTH=2048,WIDTH=512 bk_ram_sp,DEPTH=256,WIDTH=256 \
+  bk_ram_2p,DEPTH=16,WIDTH=64 bk_ram_2p,DEPTH=64,WIDTH=528 bk_ram_2p,DEPTH=32,WIDTH=576
+COMMA := ,
+top_of = $(firstword $(subst $(COMMA), ,$(1)))
+params_of = $(wordlist 2,99,$(subst $(COMMA), ,$(1)))
+
+# lint
+VERILATOR_LINT := verilator -Wall --lint-only lint/verilator.vlt
+SLANG_LINT := slang -q -Werror
+
+# tests: every dv/unit/<name>/test.f, and the top-level tests of dv/tests.mk
+TOP_TESTS :=
+include dv/tests.mk
+TB_C_FILES ?= $(if $(wildcard dv/tb/c_files.txt),$(shell grep -v '^#' dv/tb/c_files.txt))
+
+# Verilator flow, also used for coverage
+VERILATOR_ROOT := $(shell verilator --getenv VERILATOR_ROOT)
+VERILATOR_COVERAGE := $(if $(COVERAGE),--coverage-line --coverage-user $(CURDIR)/dv/coverage.vlt)
+VERILATOR_BUILD_CMD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+  $(VERILATOR_COVERAGE) -j 2 -Mdir {build}/obj --top-module {top} -f {files} {c_files}
+VERILATOR_SIM_CMD = {build}/obj/V{top} +verilator+seed+{seed} {args}
+VERILATOR_INIT = +verilator+rand+reset+2
+VERILATOR_C_COMPILE := gcc -O2 -I$(VERILATOR_ROOT)/include/vltstd -c {src} -o {obj}
+
+ifeq ($(SIM),verilator)
+  SIM_BUILD_CMD = $(VERILATOR_BUILD_CMD)
+  SIM_CMD = $(VERILATOR_SIM_CMD)
+  SIM_INIT = $(VERILATOR_INIT)
+  SIM_C_COMPILE = $(VERILATOR_C_COMPILE)
+else
+  SIM_BUILD_CMD =
+  SIM_CMD = $(SIM_DEFAULT_CMD)
+  SIM_INIT = $(SIM_DEFAULT_INIT)
+  SIM_C_COMPILE =
+endif
+
+# runner manifest, one row a test
+TAB := $(subst ,,	)
+define NEWLINE
+
+
+endef
+test_row = $(1)$(TAB)$(2)$(TAB)$(3)$(TAB)$(4)$(TAB)$(or $($(1)_SEED),1)$(TAB)$(or \
+  $($(1)_TIMEOUT),$(TEST_TIMEOUT))$(TAB)$(if $($(1)_RANDOM_INIT),$(call \
+  SIM_INIT,$(or $($(1)_SEED),1))) $($(1)_ARGS)
+unit_c_files = $(wildcard dv/unit/$(1)/*.c) $(if $(wildcard dv/unit/$(1)/c_files.txt),$(shell \
+  grep -v '^#' dv/unit/$(1)/c_files.txt))
+MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/test.f,$(call \
+  unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
+  test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES))$(NEWLINE))
+
+.PHONY: tools lint test elab coverage model synth clean
+
+tools:
+	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format python3 gcc g++; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool is not on PATH" >&2; exit 1; }; \
+	done
+
+lint:
+	@for build in $(PRIM_BUILDS); do \
+	  top=$${build%%,*}; params=$$(tr , ' ' <<< "$${build#$$top}"); \
+	  echo "lint $$top$$params"; \
+	  $(VERILATOR_LINT) -DBK_ASAP7_MACROS $(MACRO_MODELS) -f $(PRIMS_LIST) --top-module $$top \
+	    $$(for p in $$params; do echo -G$$p; done) | { grep -v '^- ' || true; }; \
+	  $(SLANG_LINT) -DBK_ASAP7_MACROS $(MACRO_MODELS) -f $(PRIMS_LIST) --top $$top \
+	    $$(for p in $$params; do echo -G $$p; done); \
+	done
+	$(VERILATOR_LINT) -f $(CACHE_LIST) --top-module bk_cache | { grep -v '^- ' || true; }
+	$(SLANG_LINT) -f $(CACHE_LIST) --top bk_cache
+
+test:
+	$(shell mkdir -p $(BUILD)/test/$(SIM))$(file >$(BUILD)/test/$(SIM)/manifest.tsv,$(MANIFEST))
+	@SIM_BUILD_CMD='$(SIM_BUILD_CMD)' SIM_CMD='$(SIM_CMD)' SIM_C_COMPILE='$(SIM_C_COMPILE)' \
+	  python3 dv/run_tests.py --manifest $(BUILD)/test/$(SIM)/manifest.tsv --out $(BUILD)/test/$(SIM) \
+	  --jobs $(JOBS) $(if $(TESTS),--only '$(TESTS)')
+
+elab:
+	$(foreach build,$(PRIM_BUILDS),$(call ELAB_CMD,$(call top_of,$(build)),$(PRIMS_LIST),$(call \
+	  params_of,$(build)))$(NEWLINE))
+	$(call ELAB_CMD,bk_cache,$(CACHE_LIST))
+
+coverage:
+	$(MAKE) test SIM=verilator COVERAGE=1 BUILD=$(BUILD)/coverage || true
+	verilator_coverage --write-info $(BUILD)/coverage/merged.info \
+	  --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
+	  --report summary $$(find $(BUILD)/coverage/test -name coverage.dat)
+
+model:
+	@mkdir -p $(BUILD)/model
+	@for model in model/*.m; do \
+	  name=$$(basename $$model .m); \
+	  rumur --output $(BUILD)/model/$$name.c $$model; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  echo "model $$name"; \
+	  timeout 300 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log \
+	    || { tail -n 20 $(BUILD)/model/$$name.log; echo "model $$name failed or ran past 300 s"; exit 1; }; \
+	  tail -n 5 $(BUILD)/model/$$name.log; \
+	done
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $(BUILD)/synth
+	cat $(BUILD)/synth/results.rpt $(BUILD)/synth/macros.rpt
+
+clean:
+	rm -rf $(BUILD)
