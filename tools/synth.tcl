@@ -1,0 +1,52 @@
+# usage: gatesyn tools/synth.tcl FILE_LIST SDC OUT_DIR
+lassign $argv file_list sdc out_dir
+
+set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# slow corner cells first, since the first library sets the time unit, then the macros
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz
+               SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  read_liberty $lib_dir/asap7sc7p5t_$group
+}
+foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_32x46 fakeregfile_128x64} {
+  read_liberty $lib_dir/$macro.lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# sources
+set sources {}
+set handle [open $file_list]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
+    lappend sources $line
+  }
+}
+close $handle
+# Flop FIFOs of wide structs pass the default limit of 4096 bits (the port response buffer holds 8 x 522).
+# Arrays that belong in macros reach them through the RAM wrappers, so the limit only guards against a
+# RAM written outside them.
+set_memory_limit 16384
+
+read_rtl -top bk_cache -define BK_ASAP7_MACROS $sources
+set_reset_inputs rst_n
+
+read_sdc $sdc
+synthesize
+
+report_results > $out_dir/results.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_memories > $out_dir/memories.rpt
+report_checks -path_count 20 > $out_dir/paths.rpt
+write_netlist $out_dir/bk_cache.v
+
+# macro count, taken from the cell report
+set macros [open $out_dir/macros.rpt w]
+set handle [open $out_dir/cells.rpt]
+foreach line [split [read $handle] "\n"] {
+  if {[regexp {fake(ram|regfile)} $line]} {
+    puts $macros [string trim $line]
+  }
+}
+close $handle
+close $macros

@@ -1,0 +1,12 @@
+HOUSE_TOOLS := poppy gatesyn laypnr eqcheck
+
+# simulator: compiles and runs in one step, exits 1 on $error or a failed assertion
+SIM_DEFAULT_CMD = poppy sim -f {files} {c_files} --top {top} --seed {seed} {args}
+SIM_DEFAULT_INIT = -initreg random:$(1)
+
+# synthesis lint of one build: $(1) top, $(2) file list, $(3) parameters as name=value
+ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches -D BK_ASAP7_MACROS \
+  $(addprefix --ours ,$(MACRO_MODELS)) --empty-blackboxes $(addprefix -G ,$(3)) -f $(2)
+
+# synthesis of bk_cache at the slow corner with the macros
+SYNTH_CMD = gatesyn tools/synth.tcl
