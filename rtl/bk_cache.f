@@ -7,6 +7,7 @@ rtl/bk_rr_arb.sv
 rtl/bk_port.sv
 rtl/bk_evict_plru.sv
 rtl/bk_tag_state.sv
+rtl/bk_tag_decide.sv
 rtl/bk_tag_pipe.sv
 rtl/bk_data_lane.sv
 rtl/bk_data_merge.sv

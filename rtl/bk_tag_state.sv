@@ -1,0 +1,219 @@
+module bk_tag_state
+  import bk_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_DEFAULT,
+    parameter int unsigned PIPE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // set read in T1, with this cycle's writes already applied
+    input  logic [bk_clog2(CFG.sets)-2:0]                      read_set,
+    output logic [          CFG.ways-1:0][BK_SECTORS-1:0][1:0] read_state,
+    output logic [          CFG.ways-1:0][BK_SECTORS-1:0]      read_pending,
+    output logic [          CFG.ways-1:0]                      read_active,
+    output logic [          CFG.ways-1:0]                      read_device,
+    output logic [          CFG.ways-2:0]                      read_plru,
+
+    // a set already read, brought up to date with this cycle's writes; fix_write_set tells that the
+    // line and plru writes of this cycle are to fix_set
+    input  logic [bk_clog2(CFG.sets)-2:0]                      fix_set,
+    input  logic                                               fix_write_set,
+    input  logic [          CFG.ways-1:0][BK_SECTORS-1:0][1:0] fix_state_in,
+    input  logic [          CFG.ways-1:0][BK_SECTORS-1:0]      fix_pending_in,
+    input  logic [          CFG.ways-1:0]                      fix_active_in,
+    input  logic [          CFG.ways-1:0]                      fix_device_in,
+    input  logic [          CFG.ways-2:0]                      fix_plru_in,
+    output logic [          CFG.ways-1:0][BK_SECTORS-1:0][1:0] fix_state,
+    output logic [          CFG.ways-1:0][BK_SECTORS-1:0]      fix_pending,
+    output logic [          CFG.ways-1:0]                      fix_active,
+    output logic [          CFG.ways-1:0]                      fix_device,
+    output logic [          CFG.ways-2:0]                      fix_plru,
+
+    // line write from T3
+    input logic                               write_valid,
+    input logic [bk_clog2(CFG.sets)-2:0]      write_set,
+    input logic [          CFG.ways-1:0]      write_ways,
+    input logic [        BK_SECTORS-1:0]      write_state_enable,
+    input logic [        BK_SECTORS-1:0][1:0] write_state,
+    input logic [        BK_SECTORS-1:0]      write_pending_set,
+    input logic                               write_active_set,
+    input logic                               write_device_enable,
+    input logic                               write_device,
+    input logic                               plru_write,
+    input logic [bk_clog2(CFG.sets)-2:0]      plru_set,
+    input logic [          CFG.ways-2:0]      plru_bits,
+
+    // fill install and line release
+    input logic        install_valid,
+    input bk_install_t install
+);
+
+  localparam int unsigned SET_BITS = bk_clog2(CFG.sets);
+  localparam int unsigned LOCAL_SET_W = SET_BITS - 1;
+  localparam int unsigned PIPE_SETS = CFG.sets / 2;
+  localparam int unsigned WAYS = CFG.ways;
+  localparam int unsigned WAY_BITS = bk_clog2(CFG.ways);
+
+  logic [ BK_SECTORS-1:0][1:0] state_q     [PIPE_SETS] [WAYS];
+  logic [ BK_SECTORS-1:0]      pending_q   [PIPE_SETS] [WAYS];
+  logic                        active_q    [PIPE_SETS] [WAYS];
+  logic                        device_q    [PIPE_SETS] [WAYS];
+  logic [       WAYS-2:0]      plru_q      [PIPE_SETS];
+
+  logic [LOCAL_SET_W-1:0]      install_set;
+
+  assign install_set = install.set[SET_BITS-1:1];
+
+  // writes of the current cycle, one line at a time; an install wins over the pipe for its sectors
+  function automatic logic write_hits(input logic [LOCAL_SET_W-1:0] set, input logic [WAY_BITS-1:0] way);
+    return write_valid && (write_set == set) && write_ways[way];
+  endfunction
+
+  function automatic logic write_hits_fix(input logic [WAY_BITS-1:0] way);
+    return write_valid && fix_write_set && write_ways[way];
+  endfunction
+
+  function automatic logic install_hits(input logic [LOCAL_SET_W-1:0] set, input int unsigned way);
+    return install_valid && (install_set == set) && (32'(install.way) == way);
+  endfunction
+
+  function automatic logic [BK_SECTORS-1:0][1:0] next_state(input logic [BK_SECTORS-1:0][1:0] state,
+                                                            input logic by_write, input logic by_install);
+    logic [BK_SECTORS-1:0][1:0] result;
+    result = state;
+    for (int s = 0; s < BK_SECTORS; s++) begin
+      if (by_install && install.mask[s]) result[s] = install.state;
+      else if (by_write && write_state_enable[s]) result[s] = write_state[s];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [BK_SECTORS-1:0] next_pending(input logic [BK_SECTORS-1:0] pending,
+                                                         input logic by_write, input logic by_install);
+    logic [BK_SECTORS-1:0] result;
+    result = pending;
+    if (by_write) result = result | write_pending_set;
+    if (by_install) result = result & ~install.mask;
+    return result;
+  endfunction
+
+  // a merge in T3 keeps the line active even if a release arrives in the same cycle
+  function automatic logic next_active(input logic active, input logic by_write, input logic by_install);
+    if (by_write && write_active_set) return 1'b1;
+    if (by_install && install.release_line) return 1'b0;
+    return active;
+  endfunction
+
+  function automatic logic next_device(input logic device, input logic by_write);
+    if (by_write && write_device_enable) return write_device;
+    return device;
+  endfunction
+
+  function automatic logic [WAYS-2:0] next_plru(input logic [LOCAL_SET_W-1:0] set,
+                                                input logic [WAYS-2:0] bits);
+    if (plru_write && plru_set == set) return plru_bits;
+    return bits;
+  endfunction
+
+  // flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int set = 0; set < PIPE_SETS; set++) begin
+        plru_q[set] <= '0;
+        for (int way = 0; way < WAYS; way++) begin
+          state_q[set][way]   <= '0;
+          pending_q[set][way] <= '0;
+          active_q[set][way]  <= 1'b0;
+          device_q[set][way]  <= 1'b0;
+        end
+      end
+    end else begin
+      for (int set = 0; set < PIPE_SETS; set++) begin
+        plru_q[set] <= next_plru(LOCAL_SET_W'(set), plru_q[set]);
+        for (int way = 0; way < WAYS; way++) begin
+          state_q[set][way] <= next_state(
+              state_q[set][way],
+              write_hits(
+                  LOCAL_SET_W'(set), WAY_BITS'(way)
+              ),
+              install_hits(
+                  LOCAL_SET_W'(set), way)
+          );
+          pending_q[set][way] <= next_pending(
+              pending_q[set][way],
+              write_hits(
+                  LOCAL_SET_W'(set), WAY_BITS'(way)
+              ),
+              install_hits(
+                  LOCAL_SET_W'(set), way)
+          );
+          active_q[set][way] <= next_active(
+              active_q[set][way],
+              write_hits(
+                  LOCAL_SET_W'(set), WAY_BITS'(way)
+              ),
+              install_hits(
+                  LOCAL_SET_W'(set), way)
+          );
+          device_q[set][way] <= next_device(
+              device_q[set][way], write_hits(LOCAL_SET_W'(set), WAY_BITS'(way))
+          );
+        end
+      end
+    end
+  end
+
+  // T1 read
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      read_state[way] = next_state(state_q[read_set][way], write_hits(read_set, WAY_BITS'(way)),
+                                   install_hits(read_set, way));
+      read_pending[way] = next_pending(pending_q[read_set][way], write_hits(read_set, WAY_BITS'(way)),
+                                       install_hits(read_set, way));
+      read_active[way] = next_active(active_q[read_set][way], write_hits(read_set, WAY_BITS'(way)),
+                                     install_hits(read_set, way));
+      read_device[way] = next_device(device_q[read_set][way], write_hits(read_set, WAY_BITS'(way)));
+    end
+    read_plru = next_plru(read_set, plru_q[read_set]);
+  end
+
+  // T2 forwarding
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      fix_state[way] =
+          next_state(fix_state_in[way], write_hits_fix(WAY_BITS'(way)), install_hits(fix_set, way));
+      fix_pending[way] =
+          next_pending(fix_pending_in[way], write_hits_fix(WAY_BITS'(way)), install_hits(fix_set, way));
+      fix_active[way] =
+          next_active(fix_active_in[way], write_hits_fix(WAY_BITS'(way)), install_hits(fix_set, way));
+      fix_device[way] = next_device(fix_device_in[way], write_hits_fix(WAY_BITS'(way)));
+    end
+    fix_plru = (plru_write && fix_write_set) ? plru_bits : fix_plru_in;
+  end
+
+`ifndef SYNTHESIS
+  a_fix_write_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (write_valid || plru_write) && fix_write_set |-> write_set == fix_set || plru_set == fix_set);
+  a_write_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> $onehot(write_ways));
+  a_install_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> install.set[0] == 1'(PIPE));
+  a_install_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid |-> install.line[SET_BITS-1:0] == install.set[SET_BITS-1:0]);
+  a_install_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid |-> (install.mask & ~pending_q[install_set][WAY_BITS'(install.way)]) == '0);
+  a_install_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid && write_valid && install_set == write_set && write_ways[WAY_BITS'(install.way)]
+      |-> (install.mask & (write_state_enable | write_pending_set)) == '0);
+  a_release_not_merged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid && write_valid && install_set == write_set && write_ways[WAY_BITS'(install.way)]
+      |-> !(install.release_line && write_active_set));
+`endif
+
+endmodule
