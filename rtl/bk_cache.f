@@ -20,6 +20,10 @@ rtl/bk_mem_axi_wr.sv
 rtl/bk_mem_bias.sv
 rtl/bk_mem_flip.sv
 rtl/bk_mem.sv
+rtl/bk_evict_data.sv
+rtl/bk_evict_send.sv
+rtl/bk_evict_vsnp.sv
+rtl/bk_evict_track.sv
 rtl/bk_evict.sv
 rtl/bk_regs.sv
 rtl/bk_cache.sv
