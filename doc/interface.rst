@@ -555,7 +555,8 @@ Request messages
    * - release
      - 1
      - Sent by a flip to host bias, ``mask`` = 1111. Hands device-bias ownership of the
-       line back to the host. It gets no response.
+       line back to the host, which answers with a write-back acknowledge of the same
+       ``txn``.
 
 Clean sectors of an evicted line are dropped without a message, so the host may list
 the block as a holder of a sector that it no longer has. The block sends at most one
@@ -586,7 +587,9 @@ waiting for them completes with status ERR. The block records error 6 (see
 `Errors and unexpected messages`_).
 
 A *write-back acknowledge* (one flit, ``txn`` = the write-back's id) ends a write-back.
-Until it arrives the sectors of the write-back are held by the write-back tracker.
+Until it arrives the sectors of the write-back are held by the write-back tracker. The
+same message with ``txn`` 128 to 143 acknowledges the release of that line, and a flip to
+host bias is done only when all 16 releases have been acknowledged.
 
 Snoops and snoop responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -676,7 +679,7 @@ Transaction ids
      - one flip at a time
    * - release
      - 128 + ``line``\ [3:0]
-     - no response
+     - one flip at a time, acknowledged by a write-back acknowledge of the same ``txn``
    * - write-back
      - 0 to 127, the write-back tracker entry
      - reused after its acknowledge
@@ -702,7 +705,12 @@ The block is correct only with a host that keeps these rules.
   data is in device memory.
 * Once it has granted a no-data upgrade, the host keeps the sectors for that agent. It
   answers every other request for them with an error grant and sends no snoop for them
-  until the owner sends a release for the line.
+  until the owner's release for the line has been taken, and it acknowledges every release.
+* A grant for a read-shared or read-own carries data for every granted sector.
+* After a snoop response with ``wbpend``, the host keeps the block as the owner of the
+  sector until the write-back arrives, and grants nothing for the sector from memory
+  before then.
+* The host may serve the block's requests for different sectors in any order.
 
 An agent that receives an error grant completes the waiting requests with ERR. This is
 how a second agent that touches a page in device bias on another agent is answered.

@@ -57,6 +57,7 @@ module bk_mem_flip
     FLIP_HOST,
     FLIP_GRANTS,
     FLIP_UNDO,
+    FLIP_UNDO_WAIT,
     FLIP_TABLE
   } flip_state_e;
 
@@ -72,6 +73,8 @@ module bk_mem_flip
   logic                  grant_error;
   logic                  peek_out;
   logic [4:0]            undo_line;
+  logic [4:0]            undo_sent;
+  logic                  counting;
   logic                  undo_pick;
   logic [ROW_BITS-1:0]   row;
   logic                  row_valid;
@@ -91,6 +94,8 @@ module bk_mem_flip
                   && ((32'(flip_cmd_page) >> PAGE_W) == 0);
   assign flip_refused = flip_cmd_valid && !accept;
 
+  assign counting = (state == FLIP_HOST) || (state == FLIP_GRANTS) || (state == FLIP_UNDO)
+                    || (state == FLIP_UNDO_WAIT);
   assign walk_pipe = line_index[0];
   assign walk_line = {flip_page, line_index};
   assign settled = (settle == 3'd0);
@@ -155,6 +160,7 @@ module bk_mem_flip
       granted_ok <= '0;
       grant_error <= 1'b0;
       peek_out <= 1'b0;
+      undo_sent <= '0;
       row_valid <= 1'b0;
       capture <= '0;
       written <= '0;
@@ -225,17 +231,29 @@ module bk_mem_flip
         FLIP_HOST: begin
           if (flp_own_ready) begin
             sent <= sent + 5'd1;
-            if (sent == 5'(LINES - 1)) state <= to_device ? FLIP_GRANTS : FLIP_TABLE;
+            if (sent == 5'(LINES - 1)) state <= FLIP_GRANTS;
           end
         end
 
+        // grants of the upgrades, or acknowledges of the releases
         FLIP_GRANTS: begin
-          if (granted == 5'(LINES)) state <= grant_error ? FLIP_UNDO : FLIP_TABLE;
+          if (granted == 5'(LINES)) begin
+            state <= grant_error ? FLIP_UNDO : FLIP_TABLE;
+            granted <= '0;
+            undo_sent <= '0;
+          end
         end
 
         FLIP_UNDO: begin
-          if (undo_pick && flp_own_ready) granted_ok[undo_line[3:0]] <= 1'b0;
-          if (!undo_pick) begin
+          if (undo_pick && flp_own_ready) begin
+            granted_ok[undo_line[3:0]] <= 1'b0;
+            undo_sent <= undo_sent + 5'd1;
+          end
+          if (!undo_pick) state <= FLIP_UNDO_WAIT;
+        end
+
+        FLIP_UNDO_WAIT: begin
+          if (granted == undo_sent) begin
             state <= FLIP_IDLE;
             flip_done <= 1'b1;
           end
@@ -254,10 +272,12 @@ module bk_mem_flip
       endcase
 
       // an error grant carries an empty mask
-      if (flp_grant_valid && (flp_grant_ack.txn >= BK_TXN_FLIP_BASE) && (state == FLIP_HOST || state == FLIP_GRANTS)) begin
+      if (flp_grant_valid && (flp_grant_ack.txn >= BK_TXN_FLIP_BASE) && counting) begin
         granted <= granted + 5'd1;
-        if (flp_grant_ack.mask == '0) grant_error <= 1'b1;
-        else granted_ok[flp_grant_ack.txn[3:0]] <= 1'b1;
+        if (to_device && state != FLIP_UNDO && state != FLIP_UNDO_WAIT) begin
+          if (flp_grant_ack.mask == '0) grant_error <= 1'b1;
+          else granted_ok[flp_grant_ack.txn[3:0]] <= 1'b1;
+        end
       end
     end
   end
