@@ -88,6 +88,18 @@ test:
 	  python3 dv/run_tests.py --manifest $(BUILD)/test/$(SIM)/manifest.tsv --out $(BUILD)/test/$(SIM) \
 	  --jobs $(JOBS) $(if $(TESTS),--only '$(TESTS)')
 
+# one-line faults of the mutant table, each on a copy of rtl/, for the rows of UNITS or all of them
+MUTANTS_TABLE ?= dv/mutants/mutants.tsv
+MUTANTS_CHECK ?= slang -q --top {top} -f {list}
+UNITS ?=
+
+.PHONY: mutants
+mutants:
+	$(shell mkdir -p $(BUILD)/mutants)$(file >$(BUILD)/mutants/manifest.tsv,$(MANIFEST))
+	@SIM_BUILD_CMD='$(SIM_BUILD_CMD)' SIM_CMD='$(SIM_CMD)' SIM_C_COMPILE='$(SIM_C_COMPILE)' \
+	  python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --manifest $(BUILD)/mutants/manifest.tsv \
+	  --out $(BUILD)/mutants --check '$(MUTANTS_CHECK)' --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)')
+
 elab:
 	$(foreach build,$(PRIM_BUILDS),$(call ELAB_CMD,$(call top_of,$(build)),$(PRIMS_LIST),$(call \
 	  params_of,$(build)))$(NEWLINE))
