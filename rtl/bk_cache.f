@@ -25,5 +25,6 @@ rtl/bk_evict_send.sv
 rtl/bk_evict_vsnp.sv
 rtl/bk_evict_track.sv
 rtl/bk_evict.sv
+rtl/bk_maint.sv
 rtl/bk_regs.sv
 rtl/bk_cache.sv

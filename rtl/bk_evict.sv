@@ -47,6 +47,7 @@ module bk_evict
     input  logic [BK_PAGE_LINE_W-1:0] flip_page,
     output logic                      flip_page_busy,
     output logic [BK_PIPES-1:0]       vb_free,
+    output logic [CFG.victims+CFG.trackers-1:0] busy_entries,
 
     output bk_evt_t evt,
     output logic    err_valid,
@@ -174,6 +175,7 @@ module bk_evict
   logic [ TRACKER_IDX_W-1:0] tracker_free     [  BK_PIPES];
   logic [    BK_SECTORS-1:0] tracked          [  BK_PIPES];
   logic                      tracker_busy;
+  logic [CFG.trackers-1:0]   tracker_entries;
   logic [      BK_PIPES-1:0] tracker_freed;
   logic                      update_valid;
   logic [ TRACKER_IDX_W-1:0] update_index;
@@ -688,6 +690,7 @@ module bk_evict
       .flip_page     (flip_page),
       .page_busy     (tracker_busy),
       .freed         (tracker_freed),
+      .entries       (tracker_entries),
       .err_valid     (err_valid),
       .err           (err)
   );
@@ -701,6 +704,7 @@ module bk_evict
   end
 
   assign flip_page_busy = flip_active && (victim_busy || tracker_busy);
+  assign busy_entries = {tracker_entries, vb_busy};
 
   // the victim buffer is shared, so a victim entry coming free wakes the waiters of both pipes.
   always_ff @(posedge clk or negedge rst_n) begin

@@ -46,6 +46,7 @@ module bk_evict_track
     output logic                      page_busy,
 
     output logic    [BK_PIPES-1:0] freed,
+    output logic    [CFG.trackers-1:0] entries,
     output logic                   err_valid,
     output bk_err_t                err
 );
@@ -55,6 +56,8 @@ module bk_evict_track
   localparam int unsigned TRACKER_IDX_W = bk_clog2(CFG.trackers);
 
   logic    [     TRACKERS-1:0] entry_valid;
+
+  assign entries = entry_valid;
   logic    [     TRACKERS-1:0] entry_sent;
   logic    [     TRACKERS-1:0] entry_device;
   logic    [     TRACKERS-1:0] valid_seen;

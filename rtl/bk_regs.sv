@@ -1,7 +1,10 @@
 module bk_regs
   import bk_pkg::*;
 #(
+    // the register map is the same in every configuration
+    /* verilator lint_off UNUSEDPARAM */
     parameter bk_cfg_t CFG = BK_CFG_DEFAULT,
+    /* verilator lint_on UNUSEDPARAM */
     parameter logic [BK_AGENT_W-1:0] AGENT_ID = '0
 ) (
     input logic clk,
