@@ -590,4 +590,11 @@ module bk_cache
       .evict_entries  (evict_entries)
   );
 
+`ifndef SYNTHESIS
+  closed_before_init :
+  assert property (@(posedge clk) !init_done |-> eng_req_ready == '0 && !host_rsp_ready && !host_snp_ready);
+  status_only_before_init :
+  assert property (@(posedge clk) !init_done && apb_pready |-> !apb_pwrite && apb_paddr[11:2] == 10'h002);
+`endif
+
 endmodule
