@@ -79,7 +79,13 @@ module bk_mem
   logic [ROW_BITS-1:0] table_data;
   logic                fill_event;
   logic                flip_changed;
-  logic                refusal_pending;
+  logic                write_err_valid;
+  bk_err_t             write_err;
+  logic    [2:0]       err_raise;
+  bk_err_t             err_new       [3];
+  bk_err_t             err_slot      [4];
+  logic    [1:0]       err_head;
+  logic    [2:0]       err_count;
   logic                read_err_valid;
   bk_err_t             read_err;
 
@@ -88,6 +94,7 @@ module bk_mem
   ) u_axi_rd (
       .clk         (clk),
       .rst_n       (rst_n),
+      .enable      (init_done),
       .mrd_valid   (mrd_valid),
       .mrd         (mrd),
       .mrd_ready   (mrd_ready),
@@ -105,9 +112,12 @@ module bk_mem
       .fill_event  (fill_event)
   );
 
-  bk_mem_axi_wr u_axi_wr (
+  bk_mem_axi_wr #(
+      .CFG(CFG)
+  ) u_axi_wr (
       .clk           (clk),
       .rst_n         (rst_n),
+      .enable        (init_done),
       .mwb_valid     (mwb_valid),
       .mwb           (mwb),
       .mwb_ready     (mwb_ready),
@@ -121,7 +131,9 @@ module bk_mem
       .axi_b         (axi_b),
       .axi_b_ready   (axi_b_ready),
       .mwb_done_valid(mwb_done_valid),
-      .mwb_done      (mwb_done)
+      .mwb_done      (mwb_done),
+      .err_valid     (write_err_valid),
+      .err           (write_err)
   );
 
   bk_mem_bias #(
@@ -182,19 +194,44 @@ module bk_mem
     evt.flips = flip_changed;
   end
 
-  // a refusal waits a cycle when it meets a read error
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) refusal_pending <= 1'b0;
-    else refusal_pending <= (refusal_pending || flip_refused) && read_err_valid;
-  end
+  // errors of one cycle queue up and leave one a cycle
+  assign err_raise = {flip_refused, write_err_valid, read_err_valid};
+  assign err_new[0] = read_err;
+  assign err_new[1] = write_err;
+  assign err_new[2] = '{code: BK_ERR_FLIP_BUSY, addr: '0};
 
   always_comb begin
-    err_valid = read_err_valid || refusal_pending || flip_refused;
-    err = read_err;
-    if (!read_err_valid) begin
-      err.code = BK_ERR_FLIP_BUSY;
-      err.addr = '0;
+    err_valid = (err_count != '0);
+    err = err_slot[err_head];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_head <= '0;
+      err_count <= '0;
+    end else begin
+      logic [2:0] pushes;
+      pushes = 3'(err_raise[0]) + 3'(err_raise[1]) + 3'(err_raise[2]);
+      if (err_valid) err_head <= err_head + 2'd1;
+      err_count <= err_count + pushes - 3'(err_valid);
     end
   end
+
+  always_ff @(posedge clk) begin
+    logic [1:0] tail;
+    tail = err_head + err_count[1:0];
+    for (int source = 0; source < 3; source++) begin
+      if (err_raise[source]) begin
+        err_slot[tail] <= err_new[source];
+        tail = tail + 2'd1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  error_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(err_count) - 32'(err_valid) + 32'(err_raise[0])
+                   + 32'(err_raise[1]) + 32'(err_raise[2]) <= 4);
+`endif
 
 endmodule

@@ -5,6 +5,7 @@ module bk_mem_axi_rd
 ) (
     input logic clk,
     input logic rst_n,
+    input logic enable,
 
     input  logic       mrd_valid,
     input  bk_mem_rd_t mrd,
@@ -30,81 +31,69 @@ module bk_mem_axi_rd
   localparam int unsigned ID_W = bk_clog2(IDS);
   localparam int unsigned BURSTS = 4;
 
-  logic   [BK_SECTORS-1:0] issued;
-  logic   [BK_SECTORS-1:0] remaining;
-  logic   [1:0]            run_first;
-  logic   [1:0]            run_last;
-  logic   [BK_SECTORS-1:0] run_mask;
-  logic                    ar_load;
-  logic                    r_take;
-  logic                    hold_valid;
+  logic [1:0]            first_sector;
+  logic [1:0]            last_sector;
+  logic                  ar_load;
+  logic                  r_take;
+  logic                  hold_valid;
+  logic                  hold_wanted;
 
-  logic   [1:0]            burst_first [IDS][BURSTS];
-  logic   [1:0]            queue_head  [IDS];
-  logic   [1:0]            queue_tail  [IDS];
-  logic   [2:0]            queue_count [IDS];
-  logic   [1:0]            beat        [IDS];
-  logic   [BK_LINE_W-1:0]  id_line     [IDS];
+  logic [1:0]            burst_first [IDS][BURSTS];
+  logic [BK_SECTORS-1:0] burst_mask  [IDS][BURSTS];
+  logic [1:0]            queue_head  [IDS];
+  logic [1:0]            queue_tail  [IDS];
+  logic [2:0]            queue_count [IDS];
+  logic [1:0]            beat        [IDS];
+  logic [BK_LINE_W-1:0]  id_line     [IDS];
 
-  logic   [ID_W-1:0]       r_id;
-  logic   [ID_W-1:0]       ar_id;
-  logic                    r_known;
-  logic   [1:0]            r_sector;
+  logic [ID_W-1:0]       r_id;
+  logic [ID_W-1:0]       ar_id;
+  logic                  r_known;
+  logic [1:0]            r_sector;
+  logic                  r_wanted;
 
-  // first contiguous run of the sectors still to request
-  assign remaining = mrd.mask & ~issued;
-
+  // one burst from the lowest to the highest requested sector
   always_comb begin
-    run_first = 2'd0;
+    first_sector = 2'd0;
+    last_sector = 2'd0;
     for (int sector = BK_SECTORS - 1; sector >= 0; sector--) begin
-      if (remaining[sector]) run_first = 2'(sector);
+      if (mrd.mask[sector]) first_sector = 2'(sector);
     end
-    run_last = run_first;
-    for (int sector = 1; sector < BK_SECTORS; sector++) begin
-      if (2'(sector) > run_first && remaining[sector] && run_last == 2'(sector - 1)) begin
-        run_last = 2'(sector);
-      end
-    end
-    run_mask = '0;
     for (int sector = 0; sector < BK_SECTORS; sector++) begin
-      run_mask[sector] = (2'(sector) >= run_first) && (2'(sector) <= run_last);
+      if (mrd.mask[sector]) last_sector = 2'(sector);
     end
   end
 
   assign ar_id = ID_W'(mrd.txn);
-  assign ar_load = mrd_valid && (remaining != '0) && (!axi_ar_valid || axi_ar_ready)
+  assign ar_load = enable && mrd_valid && (!axi_ar_valid || axi_ar_ready)
                    && (queue_count[ar_id] != 3'(BURSTS));
-  assign mrd_ready = ar_load && ((remaining & ~run_mask) == '0);
+  assign mrd_ready = ar_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issued <= '0;
       axi_ar_valid <= 1'b0;
     end else begin
-      if (ar_load) begin
-        axi_ar_valid <= 1'b1;
-        issued <= mrd_ready ? '0 : (issued | run_mask);
-      end else if (axi_ar_ready) begin
-        axi_ar_valid <= 1'b0;
-      end
+      if (ar_load) axi_ar_valid <= 1'b1;
+      else if (axi_ar_ready) axi_ar_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
       axi_ar.id <= BK_AXI_ID_W'(mrd.txn);
-      axi_ar.addr <= {mrd.line, run_first, 6'd0};
-      axi_ar.len <= 8'(run_last - run_first);
+      axi_ar.addr <= {mrd.line, first_sector, 6'd0};
+      axi_ar.len <= 8'(last_sector - first_sector);
       axi_ar.size <= BK_AXI_SIZE_64B;
       axi_ar.burst <= BK_AXI_BURST_INCR;
     end
   end
 
-  // read data
+  // read data, beats of unrequested sectors inside a burst are dropped
   assign r_id = ID_W'(axi_r.id);
   assign r_known = (32'(axi_r.id) < IDS) && (queue_count[r_id] != 3'd0);
   assign r_sector = burst_first[r_id][queue_head[r_id]] + beat[r_id];
-  assign axi_r_ready = !hold_valid || mfill_ready;
+  assign r_wanted = r_known && burst_mask[r_id][queue_head[r_id]][r_sector];
+  assign axi_r_ready = enable && (!hold_valid || mfill_ready);
   assign r_take = axi_r_valid && axi_r_ready;
 
   // burst bookkeeping per id
@@ -132,7 +121,8 @@ module bk_mem_axi_rd
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      burst_first[ar_id][queue_tail[ar_id]] <= run_first;
+      burst_first[ar_id][queue_tail[ar_id]] <= first_sector;
+      burst_mask[ar_id][queue_tail[ar_id]] <= mrd.mask;
       id_line[ar_id] <= mrd.line;
     end
   end
@@ -141,11 +131,13 @@ module bk_mem_axi_rd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid <= 1'b0;
+      hold_wanted <= 1'b0;
       err_valid <= 1'b0;
     end else begin
-      if (r_take) hold_valid <= r_known;
+      if (r_take) hold_valid <= r_wanted;
       else if (mfill_ready) hold_valid <= 1'b0;
-      err_valid <= r_take && (!r_known || axi_r.resp[1]);
+      if (r_take) hold_wanted <= r_wanted && !axi_r.resp[1];
+      err_valid <= r_take && (!r_known || (r_wanted && axi_r.resp[1]));
     end
   end
 
@@ -158,12 +150,12 @@ module bk_mem_axi_rd
       mfill.status <= axi_r.resp[1] ? BK_STATUS_ERR : BK_STATUS_OK;
       mfill.data <= axi_r.data;
       err.code <= r_known ? BK_ERR_AXI_READ : BK_ERR_AXI_ID;
-      err.addr <= r_known ? {id_line[r_id], r_sector, 6'd0} : '0;
+      err.addr <= r_known ? {id_line[r_id], 8'd0} : '0;
     end
   end
 
   assign mfill_valid = hold_valid;
-  assign fill_event = mfill_valid && mfill_ready;
+  assign fill_event = mfill_valid && mfill_ready && hold_wanted;
 
 `ifndef SYNTHESIS
   ar_stable :
@@ -179,6 +171,8 @@ module bk_mem_axi_rd
                    < BK_SECTORS);
   request_has_sectors :
   assert property (@(posedge clk) disable iff (!rst_n) mrd_valid |-> mrd.mask != '0);
+  closed_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !axi_r_ready && !mrd_ready);
 `endif
 
 endmodule

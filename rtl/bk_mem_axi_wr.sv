@@ -1,8 +1,11 @@
 module bk_mem_axi_wr
   import bk_pkg::*;
-(
+#(
+    parameter bk_cfg_t CFG = BK_CFG_DEFAULT
+) (
     input logic clk,
     input logic rst_n,
+    input logic enable,
 
     input  logic       mwb_valid,
     input  bk_mem_wb_t mwb,
@@ -19,8 +22,17 @@ module bk_mem_axi_wr
     output logic       axi_b_ready,
 
     output logic        mwb_done_valid,
-    output bk_wb_done_t mwb_done
+    output bk_wb_done_t mwb_done,
+    output logic        err_valid,
+    output bk_err_t     err
 );
+
+  localparam int unsigned IDS = CFG.trackers;
+  localparam int unsigned ID_W = bk_clog2(IDS);
+
+  logic [IDS-1:0]  open_ids;
+  logic [ID_W-1:0] b_id;
+  logic            b_known;
 
   logic                  busy;
   logic [1:0]            current;
@@ -44,7 +56,7 @@ module bk_mem_axi_wr
   end
 
   // a message opens with its address, its beats follow from the next cycle
-  assign start = !busy && mwb_valid && (!axi_aw_valid || axi_aw_ready);
+  assign start = enable && !busy && mwb_valid && (!axi_aw_valid || axi_aw_ready);
   assign w_hole = busy && !mask[current];
   assign w_load = busy && (!axi_w_valid || axi_w_ready) && (w_hole || mwb_valid);
   assign mwb_ready = w_load && !w_hole;
@@ -91,14 +103,23 @@ module bk_mem_axi_wr
     end
   end
 
-  // write responses
-  assign axi_b_ready = 1'b1;
+  // write responses, an id with no write open is dropped
+  assign axi_b_ready = enable;
+  assign b_id = ID_W'(axi_b.id);
+  assign b_known = (32'(axi_b.id) < IDS) && open_ids[b_id];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mwb_done_valid <= 1'b0;
+      err_valid <= 1'b0;
+      open_ids <= '0;
     end else begin
-      mwb_done_valid <= axi_b_valid;
+      mwb_done_valid <= axi_b_valid && axi_b_ready && b_known;
+      err_valid <= axi_b_valid && axi_b_ready && !b_known;
+      for (int id = 0; id < IDS; id++) begin
+        if (axi_b_valid && axi_b_ready && b_known && b_id == ID_W'(id)) open_ids[id] <= 1'b0;
+        if (start && ID_W'(mwb.txn) == ID_W'(id)) open_ids[id] <= 1'b1;
+      end
     end
   end
 
@@ -108,6 +129,9 @@ module bk_mem_axi_wr
       mwb_done.status <= axi_b.resp[1] ? BK_STATUS_ERR : BK_STATUS_OK;
     end
   end
+
+  assign err.code = BK_ERR_AXI_ID;
+  assign err.addr = '0;
 
 `ifndef SYNTHESIS
   aw_stable :

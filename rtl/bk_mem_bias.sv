@@ -60,8 +60,8 @@ module bk_mem_bias
     logic [ROW_BITS-1:0]  rdata;
 
     assign page = bias_line[pipe][4+:PAGE_W];
-    assign in_window = window_en && (bias_line[pipe][BK_LINE_W-1:20] == window_base)
-                    && ((PAGE_W >= 16) || (bias_line[pipe][19:4] >> PAGE_W) == '0);
+    // a reduced table aliases the pages of the window
+    assign in_window = window_en && (bias_line[pipe][BK_LINE_W-1:20] == window_base);
 
     if (ROWS > 1) begin : g_rows
       assign row = page[PAGE_W-1:COL_W];

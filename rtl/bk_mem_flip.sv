@@ -68,7 +68,9 @@ module bk_mem_flip
   logic [3:0]            line_index;
   logic                  probe_out;
   logic [4:0]            sent;
-  logic [4:0]            granted;
+  logic [BK_SECTORS-1:0] answered   [LINES];
+  logic [LINES-1:0]      all_answered;
+  logic [4:0]            acked;
   logic [LINES-1:0]      granted_ok;
   logic                  grant_error;
   logic                  peek_out;
@@ -90,9 +92,12 @@ module bk_mem_flip
   assign flip_busy = (state != FLIP_IDLE);
   assign flip_active = flip_busy;
   assign flip_page = {window_base, page};
-  assign accept = flip_cmd_valid && !flip_busy && init_done && window_en
-                  && ((32'(flip_cmd_page) >> PAGE_W) == 0);
+  assign accept = flip_cmd_valid && !flip_busy && init_done && window_en;
   assign flip_refused = flip_cmd_valid && !accept;
+
+  for (genvar line = 0; line < LINES; line++) begin : g_answered
+    assign all_answered[line] = (answered[line] == '1);
+  end
 
   assign counting = (state == FLIP_HOST) || (state == FLIP_GRANTS) || (state == FLIP_UNDO)
                     || (state == FLIP_UNDO_WAIT);
@@ -156,7 +161,8 @@ module bk_mem_flip
       line_index <= '0;
       probe_out <= 1'b0;
       sent <= '0;
-      granted <= '0;
+      for (int line = 0; line < LINES; line++) answered[line] <= '0;
+      acked <= '0;
       granted_ok <= '0;
       grant_error <= 1'b0;
       peek_out <= 1'b0;
@@ -183,7 +189,8 @@ module bk_mem_flip
             probe_out <= 1'b0;
             peek_out <= 1'b0;
             sent <= '0;
-            granted <= '0;
+            for (int line = 0; line < LINES; line++) answered[line] <= '0;
+            acked <= '0;
             granted_ok <= '0;
             grant_error <= 1'b0;
             row_valid <= 1'b0;
@@ -235,11 +242,11 @@ module bk_mem_flip
           end
         end
 
-        // grants of the upgrades, or acknowledges of the releases
+        // every sector of every line granted, or every release acknowledged
         FLIP_GRANTS: begin
-          if (granted == 5'(LINES)) begin
+          if (to_device ? (all_answered == '1) : (acked == 5'(LINES))) begin
             state <= grant_error ? FLIP_UNDO : FLIP_TABLE;
-            granted <= '0;
+            acked <= '0;
             undo_sent <= '0;
           end
         end
@@ -253,7 +260,7 @@ module bk_mem_flip
         end
 
         FLIP_UNDO_WAIT: begin
-          if (granted == undo_sent) begin
+          if (acked == undo_sent) begin
             state <= FLIP_IDLE;
             flip_done <= 1'b1;
           end
@@ -271,12 +278,14 @@ module bk_mem_flip
         default: state <= FLIP_IDLE;
       endcase
 
-      // an error grant carries an empty mask
+      // grants may come split over several messages per line
       if (flp_grant_valid && (flp_grant_ack.txn >= BK_TXN_FLIP_BASE) && counting) begin
-        granted <= granted + 5'd1;
-        if (to_device && state != FLIP_UNDO && state != FLIP_UNDO_WAIT) begin
-          if (flp_grant_ack.mask == '0) grant_error <= 1'b1;
+        if (to_device && (state == FLIP_HOST || state == FLIP_GRANTS)) begin
+          answered[flp_grant_ack.txn[3:0]] <= answered[flp_grant_ack.txn[3:0]] | flp_grant_ack.mask;
+          if (flp_grant_ack.status == BK_STATUS_ERR) grant_error <= 1'b1;
           else granted_ok[flp_grant_ack.txn[3:0]] <= 1'b1;
+        end else begin
+          acked <= acked + 5'd1;
         end
       end
     end
@@ -300,11 +309,10 @@ module bk_mem_flip
   table_slot_no_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) state == FLIP_PEEK && flp_valid[0] |-> flp_op[0].mask
                    == '0);
-  whole_or_no_line_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) flp_grant_valid |-> flp_grant_ack.mask == '1
-                   || flp_grant_ack.mask == '0);
-  grants_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) granted <= 5'(LINES));
+  grant_has_sectors :
+  assert property (@(posedge clk) disable iff (!rst_n) flp_grant_valid |-> flp_grant_ack.mask != '0);
+  acks_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) acked <= 5'(LINES));
 `endif
 
 endmodule

@@ -412,6 +412,7 @@ package bk_pkg;
   typedef struct packed {
     logic [BK_TXN_W-1:0]    txn;
     logic [BK_SECTORS-1:0]  mask;
+    bk_status_e             status;
   } bk_ack_t;
 
   // device memory read request from the MSHR file

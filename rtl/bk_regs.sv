@@ -61,7 +61,7 @@ module bk_regs
 );
 
   localparam int unsigned COUNTERS = 12;
-  localparam int unsigned INC_W = 6;
+  localparam int unsigned INC_W = 8;
 
   // register offsets
   localparam logic [11:0] ADDR_ID = 12'h000;
@@ -296,10 +296,10 @@ module bk_regs
 
       // an error in the cycle of a clearing write is recorded after the clear
       err_status <= err_status_cleared;
-      if (err_any) begin
-        err_status[err_first.code] <= 1'b1;
-        if (err_status_cleared == '0) err_addr <= err_first.addr;
+      for (int source = 0; source < BK_ERR_SOURCES; source++) begin
+        if (err_valid[source]) err_status[err[source].code] <= 1'b1;
       end
+      if (err_any && err_status_cleared == '0) err_addr <= err_first.addr;
       if (err_any && err_count != '1) err_count <= err_count + 32'(err_new);
 
       irq_status <= irq_status | irq_set;

@@ -1,0 +1,3 @@
+rtl/bk_pkg.sv
+rtl/bk_regs.sv
+dv/unit/regs/tb_regs.sv
