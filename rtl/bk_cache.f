@@ -14,6 +14,9 @@ rtl/bk_data_merge.sv
 rtl/bk_data_fill.sv
 rtl/bk_data.sv
 rtl/bk_mshr.sv
+rtl/bk_host_req.sv
+rtl/bk_host_rsp.sv
+rtl/bk_host_snp.sv
 rtl/bk_host.sv
 rtl/bk_mem_axi_rd.sv
 rtl/bk_mem_axi_wr.sv

@@ -68,6 +68,14 @@ module bk_maint
     assign mnt_valid[pipe] = (state == MAINT_WALK) && !finished[pipe] && !outstanding[pipe]
                              && (backoff[pipe] == '0);
 
+`ifndef SYNTHESIS
+    probe_held :
+    assert property (@(posedge clk) disable iff (!rst_n) mnt_valid[pipe] && !mnt_grant[pipe] |=> mnt_valid[pipe]
+                     && $stable(
+        set
+    ));
+`endif
+
     // one probe a set until it reports nothing left in range
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -137,11 +145,6 @@ module bk_maint
 `ifndef SYNTHESIS
   command_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !busy);
-  probe_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) mnt_valid[0] && !mnt_grant[0] |=> mnt_valid[0]
-                   && $stable(
-      mnt_op[0]
-  ));
   flush_or_invalidate :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> op == BK_MAINT_FLUSH || op == BK_MAINT_INVAL);
 `endif

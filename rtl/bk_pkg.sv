@@ -34,7 +34,6 @@ package bk_pkg;
   localparam int unsigned BK_FILL_RET_OFS = 13;
   localparam int unsigned BK_HORIZON = 16;
 
-  localparam int unsigned BK_INIT_CYCLES = 256;
   localparam int unsigned BK_EVT_SOURCES = 7;
   localparam int unsigned BK_ERR_SOURCES = 4;
   localparam int unsigned BK_PAGE_LINE_W = BK_LINE_W - 4;
