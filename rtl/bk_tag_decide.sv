@@ -54,6 +54,7 @@ module bk_tag_decide
     output logic [        BK_SECTORS-1:0]      write_state_enable,
     output logic [        BK_SECTORS-1:0][1:0] write_state,
     output logic [        BK_SECTORS-1:0]      write_pending_set,
+    output logic [        BK_SECTORS-1:0]      write_pending_clear,
     output logic                               write_active_set,
     output logic                               write_device_enable,
     output logic                               write_device,
@@ -313,6 +314,7 @@ module bk_tag_decide
     write_state_enable = '0;
     write_state = '0;
     write_pending_set = '0;
+    write_pending_clear = '0;
     write_active_set = 1'b0;
     write_device_enable = 1'b0;
     write_device = 1'b0;
@@ -382,10 +384,12 @@ module bk_tag_decide
           if ((op.mask & valid_sectors) != '0) begin
             bank_cmd.op = is_store ? BK_BANK_RMW : BK_BANK_READ;
           end
+          // the deferred primary ends the hold on its sectors that the install left pending
           plru_write = present;
-          write_valid = present && is_store;
-          write_state_enable = op.mask & valid_sectors;
+          write_valid = present;
+          write_state_enable = is_store ? (op.mask & valid_sectors) : '0;
           write_state = {BK_SECTORS{BK_M}};
+          write_pending_clear = op.mask;
           event_hits = op.mask & valid_sectors;
         end
 

@@ -82,6 +82,7 @@ module bk_tag_pipe
     logic [BK_SECTORS-1:0] state_enable;
     sector_states_t        state;
     logic [BK_SECTORS-1:0] pending_set;
+    logic [BK_SECTORS-1:0] pending_clear;
     logic                  active_set;
     logic                  device_enable;
     logic                  device;
@@ -272,6 +273,7 @@ module bk_tag_pipe
       .write_state_enable (line_write.state_enable),
       .write_state        (line_write.state),
       .write_pending_set  (line_write.pending_set),
+      .write_pending_clear(line_write.pending_clear),
       .write_active_set   (line_write.active_set),
       .write_device_enable(line_write.device_enable),
       .write_device       (line_write.device),
@@ -396,6 +398,7 @@ module bk_tag_pipe
       .write_state_enable (d_line_write.state_enable),
       .write_state        (d_line_write.state),
       .write_pending_set  (d_line_write.pending_set),
+      .write_pending_clear(d_line_write.pending_clear),
       .write_active_set   (d_line_write.active_set),
       .write_device_enable(d_line_write.device_enable),
       .write_device       (d_line_write.device),

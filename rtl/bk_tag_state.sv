@@ -37,6 +37,7 @@ module bk_tag_state
     input logic [        BK_SECTORS-1:0]      write_state_enable,
     input logic [        BK_SECTORS-1:0][1:0] write_state,
     input logic [        BK_SECTORS-1:0]      write_pending_set,
+    input logic [        BK_SECTORS-1:0]      write_pending_clear,
     input logic                               write_active_set,
     input logic                               write_device_enable,
     input logic                               write_device,
@@ -93,8 +94,8 @@ module bk_tag_state
                                                          input logic by_write, input logic by_install);
     logic [BK_SECTORS-1:0] result;
     result = pending;
-    if (by_write) result = result | write_pending_set;
-    if (by_install) result = result & ~install.mask;
+    if (by_write) result = (result & ~write_pending_clear) | write_pending_set;
+    if (by_install && !install.hold_pending) result = result & ~install.mask;
     return result;
   endfunction
 

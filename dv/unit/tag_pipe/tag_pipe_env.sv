@@ -124,6 +124,8 @@ module tag_pipe_env
   // reference model: one entry per set and way of this pipe
   bk_state_e                  model_state  [PIPE_SETS] [WAYS] [BK_SECTORS];
   logic      [BK_SECTORS-1:0] model_pending[PIPE_SETS] [WAYS];
+  logic      [BK_SECTORS-1:0] model_held   [PIPE_SETS] [WAYS];
+  logic                       release_due  [PIPE_SETS] [WAYS];
   logic                       model_active [PIPE_SETS] [WAYS];
   logic                       model_device [PIPE_SETS] [WAYS];
   logic      [ BK_LINE_W-1:0] model_line   [PIPE_SETS] [WAYS];
@@ -592,6 +594,12 @@ module tag_pipe_env
         out.evt.hits = 4'(bk_popcount4(out.bank_cmd.hit));
         if (present) begin
           model_plru[set] = plru_touch(model_plru[set], way);
+          model_pending[set][way] = model_pending[set][way] & ~op.mask;
+          if ((model_held[set][way] & op.mask) != '0 && (model_held[set][way] & ~op.mask) == '0
+              && mshr_pending[set][way] == '0) begin
+            release_due[set][way] = 1'b1;
+          end
+          model_held[set][way] = model_held[set][way] & ~op.mask;
           if (is_store) begin
             for (int s = 0; s < BK_SECTORS; s++) if (out.bank_cmd.hit[s]) model_state[set][way][s] = BK_M;
             out.written_set = set;
@@ -881,7 +889,8 @@ module tag_pipe_env
       op.eng_op = bk_eng_op_e'(below(4));
       set = int'(local_set(op.line));
       way = int'(below(WAYS));
-      usable = ~state_mask(set, way, BK_I) & ~model_pending[set][way];
+      usable = ~state_mask(set, way, BK_I) & (~model_pending[set][way] | model_held[set][way]);
+      if (model_held[set][way] != '0 && chance(70)) usable = usable & model_held[set][way];
       if (!way_live(set, way) || usable == '0) valid = 1'b0;
       if (t1_valid && int'(local_set(t1_op.line)) == set) valid = 1'b0;
       if (t2_valid && int'(local_set(t2_op.line)) == set) valid = 1'b0;
@@ -922,6 +931,23 @@ module tag_pipe_env
     valid = 1'b0;
     value = '0;
     start = int'(below(PIPE_SETS * WAYS));
+
+    // an entry whose deferred primaries have all completed is released on its own
+    for (int n = 0; n < PIPE_SETS * WAYS && !valid; n++) begin
+      int set;
+      int way;
+      set = n / WAYS;
+      way = n % WAYS;
+      if (release_due[set][way] && !(busy.written_set == set && busy.written_way == way)) begin
+        valid = 1'b1;
+        value.set = BK_SET_W'({set[SET_BITS-2:0], 1'(PIPE)});
+        value.way = BK_WAY_W'(way);
+        value.line = model_line[set][way];
+        value.release_line = 1'b1;
+        release_due[set][way] = 1'b0;
+      end
+    end
+
     for (int n = 0; n < PIPE_SETS * WAYS && !valid; n++) begin
       int set;
       int way;
@@ -937,7 +963,9 @@ module tag_pipe_env
           value.mask = BK_SECTORS'(1 << s);
           value.state = mshr_fill[set][way][s];
           mshr_pending[set][way][s] = 1'b0;
-          value.release_line = mshr_pending[set][way] == '0;
+          value.hold_pending = (value.state != BK_I) && chance(10);
+          value.release_line = mshr_pending[set][way] == '0 && !value.hold_pending
+                               && model_held[set][way] == '0;
         end
       end
     end
@@ -950,8 +978,9 @@ module tag_pipe_env
     way = int'(value.way);
     for (int s = 0; s < BK_SECTORS; s++) begin
       if (value.mask[s]) begin
-        model_state[set][way][s]   = value.state;
-        model_pending[set][way][s] = 1'b0;
+        model_state[set][way][s] = value.state;
+        if (value.hold_pending) model_held[set][way][s] = 1'b1;
+        else model_pending[set][way][s] = 1'b0;
       end
     end
     if (value.release_line) model_active[set][way] = 1'b0;
@@ -1010,6 +1039,8 @@ module tag_pipe_env
           mshr_ready[set][way][s]  = 0;
         end
         model_pending[set][way] = '0;
+        model_held[set][way] = '0;
+        release_due[set][way] = 1'b0;
         model_active[set][way] = 1'b0;
         model_device[set][way] = 1'b0;
         model_line[set][way] = '0;
