@@ -4,6 +4,11 @@ rtl/bk_ram_sp.sv
 rtl/bk_ram_2p.sv
 rtl/bk_fifo.sv
 rtl/bk_rr_arb.sv
+rtl/bk_data_sched.sv
+rtl/bk_port_sdb.sv
+rtl/bk_port_ingress.sv
+rtl/bk_port_rsp.sv
+rtl/bk_port_arb.sv
 rtl/bk_port.sv
 rtl/bk_evict_plru.sv
 rtl/bk_tag_state.sv

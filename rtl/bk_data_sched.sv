@@ -1,0 +1,176 @@
+module bk_data_sched
+  import bk_pkg::*;
+#(
+    parameter int unsigned HORIZON = 2 * BK_HORIZON,
+    parameter int unsigned RESOURCES = 12,
+    parameter int unsigned CLAIMS = 4,
+    parameter int unsigned HOLDER_W = 3,
+    parameter int unsigned DELAY_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // picks of this cycle, slots relative to the current cycle
+    input logic [BK_PIPES-1:0]                             book_valid,
+    input logic [BK_PIPES-1:0][RESOURCES-1:0][HORIZON-1:0] book,
+
+    // fill pass booking
+    input  logic                                       fill_book_valid,
+    input  bk_fill_book_t                              fill_book,
+    output logic                                       fill_book_ready,
+    output logic                                       fill_ret_ok,
+    input  logic          [ BK_PORTS-1:0]              fill_credit,
+    output logic          [RESOURCES-1:0][HORIZON-1:0] fill_offer,
+
+    // claims
+    input logic                                   claim_set,
+    input logic [$clog2(CLAIMS)-1:0]              claim_set_index,
+    input logic [      HOLDER_W-1:0]              claim_set_holder,
+    input logic [       DELAY_W-1:0]              claim_set_delay,
+    input logic [     RESOURCES-1:0][HORIZON-1:0] claim_set_foot,
+    input logic [        CLAIMS-1:0]              claim_clear,
+
+    // table as it stands in this cycle
+    output logic [RESOURCES-1:0][HORIZON-1:0] busy,
+    output logic [CLAIMS-1:0] claim_valid,
+    output logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
+    output logic [CLAIMS-1:0] claim_due,
+    output logic [CLAIMS-1:0][RESOURCES-1:0][HORIZON-1:0] claim_foot
+);
+
+  localparam int unsigned RET_BASE = BK_SECTORS;
+  localparam int unsigned SDB_BASE = BK_SECTORS + BK_PORTS;
+
+  logic [RESOURCES-1:0][HORIZON-1:0] busy_q;
+  logic [RESOURCES-1:0][HORIZON-1:0] booked_now;
+  logic [RESOURCES-1:0][HORIZON-1:0] claimed_any;
+  logic [CLAIMS-1:0] claim_valid_q;
+  logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder_q;
+  logic [CLAIMS-1:0][DELAY_W-1:0] claim_count_q;
+  logic [CLAIMS-1:0][RESOURCES-1:0][HORIZON-1:0] claim_foot_q;
+
+  // fill footprint
+  logic [RESOURCES-1:0][HORIZON-1:0] fill_core;
+  logic [RESOURCES-1:0][HORIZON-1:0] fill_ret;
+  logic fill_wants_ret;
+  logic fill_core_free;
+  logic fill_ret_free;
+
+  always_comb begin
+    fill_core = '0;
+    fill_ret = '0;
+    fill_core[fill_book.bank][BK_FILL_WR_OFS] = 1'b1;
+    if (fill_book.need_read) begin
+      fill_core[fill_book.bank][BK_FILL_RD_OFS] = 1'b1;
+    end
+    if (fill_book.need_sdb) begin
+      fill_core[SDB_BASE+32'(fill_book.target.port)][BK_FILL_RD_OFS] = 1'b1;
+    end
+    fill_ret[RET_BASE+32'(fill_book.target.port)][BK_FILL_RET_OFS] = 1'b1;
+  end
+
+  always_comb begin
+    claimed_any = '0;
+    for (int c = 0; c < CLAIMS; c++) begin
+      if (claim_valid_q[c]) begin
+        claimed_any = claimed_any | claim_foot_q[c];
+      end
+    end
+  end
+
+  assign fill_wants_ret = fill_book.need_ret && fill_credit[fill_book.target.port];
+  assign fill_core_free = ~|(fill_core & (busy_q | claimed_any));
+  assign fill_ret_free = ~|(fill_ret & (busy_q | claimed_any));
+  assign fill_book_ready = fill_core_free && (!fill_wants_ret || fill_ret_free);
+  assign fill_ret_ok = fill_book_valid && fill_book_ready && fill_wants_ret;
+
+  logic [RESOURCES-1:0][HORIZON-1:0] fill_now;
+  always_comb begin
+    fill_now = '0;
+    if (fill_book_valid && fill_book_ready) begin
+      fill_now = fill_core | (fill_wants_ret ? fill_ret : '0);
+    end
+  end
+
+  // picks and claims of this cycle keep clear of the offered fill whether it is taken or not, which
+  // keeps the fill's own check off their paths
+  assign fill_offer = fill_book_valid ? (fill_core | fill_ret) : '0;
+
+  // bookings of this cycle, shifted into the table
+  always_comb begin
+    booked_now = fill_now;
+    for (int p = 0; p < BK_PIPES; p++) begin
+      if (book_valid[p]) begin
+        booked_now = booked_now | book[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      for (int r = 0; r < RESOURCES; r++) begin
+        busy_q[r] <= (busy_q[r] | booked_now[r]) >> 1;
+      end
+    end
+  end
+
+  // claims count down to their pick cycle and end there
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_valid_q  <= '0;
+      claim_holder_q <= '0;
+      claim_count_q  <= '0;
+      claim_foot_q   <= '0;
+    end else begin
+      for (int c = 0; c < CLAIMS; c++) begin
+        if (claim_set && (32'(claim_set_index) == c)) begin
+          claim_valid_q[c]  <= 1'b1;
+          claim_holder_q[c] <= claim_set_holder;
+          claim_count_q[c]  <= claim_set_delay - DELAY_W'(1);
+          for (int r = 0; r < RESOURCES; r++) begin
+            claim_foot_q[c][r] <= claim_set_foot[r] >> 1;
+          end
+        end else begin
+          if (claim_clear[c] || claim_due[c]) begin
+            claim_valid_q[c] <= 1'b0;
+          end
+          claim_count_q[c] <= claim_count_q[c] - DELAY_W'(1);
+          for (int r = 0; r < RESOURCES; r++) begin
+            claim_foot_q[c][r] <= claim_foot_q[c][r] >> 1;
+          end
+        end
+      end
+    end
+  end
+
+  assign busy = busy_q;
+  assign claim_valid = claim_valid_q;
+  assign claim_holder = claim_holder_q;
+  assign claim_foot = claim_foot_q;
+  always_comb begin
+    for (int c = 0; c < CLAIMS; c++) begin
+      claim_due[c] = claim_valid_q[c] && (claim_count_q[c] == '0);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_picks_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (book_valid[0] |-> ~|(book[0] & (busy_q | fill_now))) and
+    (book_valid[1] |-> ~|(book[1] & (busy_q | fill_now))));
+  a_picks_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (&book_valid) |-> ~|(book[0] & book[1]));
+  a_fill_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_book_valid && fill_book_ready |-> ~|(fill_now & (busy_q | claimed_any)));
+  a_claim_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    claim_set |-> !claim_valid_q[claim_set_index] || claim_due[claim_set_index] ||
+    claim_clear[claim_set_index]);
+  a_claim_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_set |-> claim_set_delay != '0);
+`endif
+
+endmodule

@@ -1,0 +1,301 @@
+module bk_port_rsp
+  import bk_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_DEFAULT,
+    parameter type rsp_t = bk_eng_rsp_t,
+    parameter int unsigned CREDIT_W = 5,
+    parameter int unsigned SIDE_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // requests accepted by the ingress
+    input  logic                   acc_valid,
+    input  logic [BK_ENG_ID_W-1:0] acc_id,
+    input  logic [            2:0] acc_count,
+    input  logic [            1:0] acc_lowest,
+    input  logic                   link_valid,
+    input  logic [BK_ENG_ID_W-1:0] link_carrier,
+    input  logic [BK_ENG_ID_W-1:0] link_merged,
+    input  logic                   side_take,
+    output logic                   side_room,
+    input  logic                   err_valid,
+    input  logic [BK_ENG_ID_W-1:0] err_id,
+    input  logic [            1:0] err_sector,
+    output logic                   err_room,
+
+    // completions
+    input logic    ret_valid,
+    input bk_ret_t ret,
+    input logic    slot_now,
+
+    // credit for booked return slots
+    input  logic [CREDIT_W-1:0] credit_take,
+    output logic [CREDIT_W-1:0] credit,
+
+    // engine response
+    output logic rsp_valid,
+    output rsp_t rsp,
+    input  logic rsp_ready
+);
+
+  localparam int unsigned IDS = 1 << BK_ENG_ID_W;
+  localparam int unsigned DEPTH = CFG.rsp_depth;
+  localparam int unsigned SIDE_W = bk_clog2(SIDE_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    SRC_MAIN,
+    SRC_SIDE,
+    SRC_ERR
+  } source_e;
+
+  typedef struct packed {
+    logic [BK_ENG_ID_W-1:0] id;
+    logic [1:0]             sector;
+    bk_status_e             status;
+  } short_t;
+
+  // completions still expected per engine id
+  logic [2:0] remaining_q[IDS];
+  logic [IDS-1:0] failed_q;
+  logic [1:0] lowest_q[IDS];
+  logic [IDS-1:0] linked_q;
+  logic [BK_ENG_ID_W-1:0] link_q[IDS];
+
+  logic final_beat;
+  bk_status_e write_status;
+  logic main_valid;
+  rsp_t main_beat;
+  logic side_push;
+  short_t side_beat;
+
+  assign final_beat = remaining_q[ret.eng_id] == 3'd1;
+  assign write_status = (failed_q[ret.eng_id] || (ret.status == BK_STATUS_ERR)) ? BK_STATUS_ERR :
+      BK_STATUS_OK;
+  assign main_valid = ret_valid && (ret.is_read || final_beat);
+  assign side_push = ret_valid && !ret.is_read && final_beat && linked_q[ret.eng_id];
+
+  always_comb begin
+    main_beat = '0;
+    main_beat.id = ret.eng_id;
+    main_beat.last = final_beat;
+    if (ret.is_read) begin
+      main_beat.sector = ret.sector;
+      main_beat.status = ret.status;
+      main_beat.data   = ret.data;
+    end else begin
+      main_beat.sector = lowest_q[ret.eng_id];
+      main_beat.status = write_status;
+    end
+    side_beat.id = link_q[ret.eng_id];
+    side_beat.sector = lowest_q[ret.eng_id];
+    side_beat.status = write_status;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < IDS; i++) begin
+        remaining_q[i] <= '0;
+        lowest_q[i] <= '0;
+        link_q[i] <= '0;
+      end
+      failed_q <= '0;
+      linked_q <= '0;
+    end else begin
+      if (ret_valid) begin
+        remaining_q[ret.eng_id] <= remaining_q[ret.eng_id] - 3'd1;
+        failed_q[ret.eng_id] <= write_status == BK_STATUS_ERR;
+        if (final_beat) linked_q[ret.eng_id] <= 1'b0;
+      end
+      if (acc_valid) begin
+        remaining_q[acc_id] <= acc_count;
+        failed_q[acc_id] <= 1'b0;
+        lowest_q[acc_id] <= acc_lowest;
+        linked_q[acc_id] <= 1'b0;
+      end
+      if (link_valid) begin
+        linked_q[link_carrier] <= 1'b1;
+        link_q[link_carrier]   <= link_merged;
+      end
+    end
+  end
+
+  // beat buffers
+  logic main_out_valid;
+  logic main_out_ready;
+  rsp_t main_out;
+  logic main_push;
+  logic side_out_valid;
+  logic side_out_ready;
+  short_t side_out;
+  logic err_q;
+  logic [BK_ENG_ID_W-1:0] err_id_q;
+  logic [1:0] err_sector_q;
+
+  logic [$clog2(DEPTH+1)-1:0] main_level;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] side_level;
+  logic main_in_ready;
+  logic side_in_ready;
+
+  bk_fifo #(
+      .T    (rsp_t),
+      .DEPTH(DEPTH)
+  ) u_main (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (main_push),
+      .in_ready (main_in_ready),
+      .in_data  (main_beat),
+      .out_valid(main_out_valid),
+      .out_ready(main_out_ready),
+      .out_data (main_out),
+      .level    (main_level)
+  );
+
+  bk_fifo #(
+      .T    (short_t),
+      .DEPTH(SIDE_DEPTH)
+  ) u_side (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (side_push),
+      .in_ready (side_in_ready),
+      .in_data  (side_beat),
+      .out_valid(side_out_valid),
+      .out_ready(side_out_ready),
+      .out_data (side_out),
+      .level    (side_level)
+  );
+
+  // output source, held while the engine stalls
+  logic hold_q;
+  source_e hold_source_q;
+  source_e turn_q;
+  source_e source;
+  logic [2:0] offer;
+  logic bypass;
+
+  assign offer = {err_q, side_out_valid, main_out_valid || main_valid};
+
+  // rotating priority from the source after the last one served
+  always_comb begin
+    source = SRC_MAIN;
+    if (hold_q) begin
+      source = hold_source_q;
+    end else begin
+      case (turn_q)
+        SRC_SIDE: source = offer[1] ? SRC_SIDE : offer[2] ? SRC_ERR : SRC_MAIN;
+        SRC_ERR:  source = offer[2] ? SRC_ERR : offer[0] ? SRC_MAIN : SRC_SIDE;
+        default:  source = offer[0] ? SRC_MAIN : offer[1] ? SRC_SIDE : SRC_ERR;
+      endcase
+    end
+  end
+
+  assign rsp_valid = |offer;
+  assign bypass = (source == SRC_MAIN) && !main_out_valid;
+
+  always_comb begin
+    rsp = '0;
+    case (source)
+      SRC_SIDE: begin
+        rsp.id = side_out.id;
+        rsp.sector = side_out.sector;
+        rsp.status = side_out.status;
+        rsp.last = 1'b1;
+      end
+      SRC_ERR: begin
+        rsp.id = err_id_q;
+        rsp.sector = err_sector_q;
+        rsp.status = BK_STATUS_ERR;
+        rsp.last = 1'b1;
+      end
+      default: begin
+        rsp = main_out_valid ? main_out : main_beat;
+      end
+    endcase
+  end
+
+  assign main_out_ready = rsp_ready && (source == SRC_MAIN);
+  assign side_out_ready = rsp_ready && (source == SRC_SIDE);
+  assign main_push = main_valid && !(bypass && rsp_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      hold_source_q <= SRC_MAIN;
+      turn_q <= SRC_MAIN;
+    end else begin
+      hold_q <= rsp_valid && !rsp_ready;
+      hold_source_q <= source;
+      if (rsp_valid && rsp_ready) begin
+        turn_q <= (source == SRC_ERR) ? SRC_MAIN : source_e'(32'(source) + 1);
+      end
+    end
+  end
+
+  // error beat register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= 1'b0;
+      err_id_q <= '0;
+      err_sector_q <= '0;
+    end else begin
+      if (err_valid) begin
+        err_q <= 1'b1;
+        err_id_q <= err_id;
+        err_sector_q <= err_sector;
+      end else if (rsp_ready && (source == SRC_ERR)) begin
+        err_q <= 1'b0;
+      end
+    end
+  end
+
+  assign err_room = !err_q;
+
+  // side beats are reserved when a store merges
+  logic [SIDE_W-1:0] side_reserved_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_reserved_q <= '0;
+    end else begin
+      side_reserved_q <= side_reserved_q + SIDE_W'(side_take) - SIDE_W'(side_out_valid && side_out_ready);
+    end
+  end
+
+  assign side_room = 32'(side_reserved_q) < SIDE_DEPTH;
+
+  // credit
+  logic [CREDIT_W-1:0] credit_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= CREDIT_W'(DEPTH);
+    end else begin
+      credit_q <= credit_q - credit_take + CREDIT_W'(slot_now && !main_valid) +
+          CREDIT_W'(rsp_valid && rsp_ready && (source == SRC_MAIN));
+    end
+  end
+
+  assign credit = credit_q;
+
+`ifndef SYNTHESIS
+  a_ret_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> slot_now);
+  a_ret_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> remaining_q[ret.eng_id] != '0);
+  a_main_room :
+  assert property (@(posedge clk) disable iff (!rst_n) main_push |-> main_in_ready);
+  a_side_room :
+  assert property (@(posedge clk) disable iff (!rst_n) side_push |-> side_in_ready);
+  a_err_room :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> !err_q);
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(credit_q) + 32'(main_level) <= DEPTH);
+  a_side_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(side_level) <= 32'(side_reserved_q));
+  a_take_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_take <= credit_q);
+  a_rsp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp));
+`endif
+
+endmodule
