@@ -22,8 +22,8 @@ module bk_data_lane
   function automatic logic [ShiftW-1:0] leading_zeros(input logic [ExtW-1:0] value);
     logic [ShiftW-1:0] count;
     count = ShiftW'(ExtW);
-    for (int i = 0; i < ExtW; i++) begin
-      if (value[i]) count = ShiftW'(ExtW - 1 - i);
+    for (int bit_index = 0; bit_index < ExtW; bit_index++) begin
+      if (value[bit_index]) count = ShiftW'(ExtW - 1 - bit_index);
     end
     return count;
   endfunction
