@@ -183,7 +183,7 @@ module bk_host_snp
   end
 
   // snoop data into the per-bank buffers
-  assign vsnp_data_ready = !snp_data_valid[vsnp_data.sector];
+  assign vsnp_data_ready = !vsnp_data_valid || !snp_data_valid[vsnp_data.sector];
   assign vsnp_fire = vsnp_data_valid && vsnp_data_ready;
 
   always_comb begin
