@@ -183,7 +183,9 @@ module bk_regs
       ADDR_IRQ_STATUS: read_value = 32'(irq_status);
       default: begin
         if (counter_hit) begin
-          read_value = counter_high ? snapshot[counter_index] : counter[counter_index][31:0];
+          for (int index = 0; index < COUNTERS; index++) begin
+            if (counter_index == 4'(index)) read_value = counter_high ? snapshot[index] : counter[index][31:0];
+          end
         end else begin
           mapped = 1'b0;
         end
