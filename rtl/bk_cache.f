@@ -18,6 +18,11 @@ rtl/bk_data_lane.sv
 rtl/bk_data_merge.sv
 rtl/bk_data_fill.sv
 rtl/bk_data.sv
+rtl/bk_mshr_pick.sv
+rtl/bk_mshr_alloc.sv
+rtl/bk_mshr_wait.sv
+rtl/bk_mshr_fill.sv
+rtl/bk_mshr_send.sv
 rtl/bk_mshr.sv
 rtl/bk_host_req.sv
 rtl/bk_host_rsp.sv

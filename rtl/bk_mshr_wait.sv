@@ -1,0 +1,351 @@
+module bk_mshr_wait
+  import bk_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // park or replay outcome at T3 for this buffer
+    input logic     park_valid,
+    input bk_park_t park,
+
+    // wake-up events
+    input  logic                          install_valid,
+    input  logic [         BK_LINE_W-1:0] install_line,
+    input  logic [        BK_SECTORS-1:0] install_mask,
+    input  logic                          done_valid,
+    input  logic [         BK_LINE_W-1:0] done_line,
+    input  logic [        BK_SECTORS-1:0] done_mask,
+    input  logic                          entry_freed,
+    input  logic                          release_valid,
+    input  logic [bk_clog2(CFG.sets)-1:0] release_set,
+    input  logic                          victim_free,
+    input  logic                          flip_active,
+    input  logic                          mshr_wake,
+    output logic                          mshr_waiting,
+    output logic                          mshr_reason,
+
+    // replay candidate
+    output logic                                       cand_valid,
+    output bk_pipe_op_t                                cand_op,
+    input  logic                                       grant,
+    input  logic        [bk_clog2(CFG.wait_depth)-1:0] grant_index,
+    output logic        [                 BK_WAIT_W:0] free_count,
+
+    // order lookup at T2
+    input  logic [               BK_LINE_W-1:0] look_line,
+    input  logic [              BK_SECTORS-1:0] look_mask,
+    input  logic                                look_replay,
+    input  logic [bk_clog2(CFG.wait_depth)-1:0] look_wait_idx,
+    output logic                                look_conflict
+);
+
+  localparam int unsigned DEPTH = CFG.wait_depth;
+  localparam int unsigned SET_BITS = bk_clog2(CFG.sets);
+  localparam int unsigned INDEX_W = bk_clog2(CFG.wait_depth);
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  logic [DEPTH-1:0] valid_q;
+  logic [DEPTH-1:0] ready_q;
+  logic [DEPTH-1:0] flight_q;
+  bk_wait_e reason_q[DEPTH];
+  bk_pipe_op_t op_q[DEPTH];
+  logic [DEPTH-1:0] seen_sector_q;
+  logic [DEPTH-1:0] seen_victim_q;
+  logic [DEPTH-1:0] seen_ways_q;
+  logic [DEPTH-1:0] seen_freed_q;
+  // older_q[i][j] is set when entry i is older than entry j, and ahead_q[j][i] when the older entry i
+  // holds the same line and an overlapping sector
+  logic [DEPTH-1:0][DEPTH-1:0] older_q;
+  logic [DEPTH-1:0][DEPTH-1:0] ahead_q;
+
+  // events per entry
+  logic [DEPTH-1:0] sector_hit;
+  logic [DEPTH-1:0] ways_hit;
+  logic [DEPTH-1:0] same_line;
+
+  function automatic logic sector_event(input logic [BK_LINE_W-1:0] line, input logic [BK_SECTORS-1:0] mask,
+                                        input logic event_valid, input logic [BK_LINE_W-1:0] event_line,
+                                        input logic [BK_SECTORS-1:0] event_mask);
+    return event_valid && (line == event_line) && ((mask & event_mask) != '0);
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      sector_hit[i] = sector_event(op_q[i].line, op_q[i].mask, install_valid, install_line, install_mask) ||
+          sector_event(op_q[i].line, op_q[i].mask, done_valid, done_line, done_mask);
+      ways_hit[i] = release_valid && (op_q[i].line[SET_BITS-1:0] == release_set);
+      same_line[i] = (op_q[i].line == park.op.line) && ((op_q[i].mask & park.op.mask) != '0);
+    end
+  end
+
+  // events of the cycle before, because the pipe may not have seen them when the op parks
+  logic last_install_valid;
+  logic [BK_LINE_W-1:0] last_install_line;
+  logic [BK_SECTORS-1:0] last_install_mask;
+  logic last_done_valid;
+  logic [BK_LINE_W-1:0] last_done_line;
+  logic [BK_SECTORS-1:0] last_done_mask;
+  logic last_release_valid;
+  logic [SET_BITS-1:0] last_release_set;
+  logic last_victim_free;
+  logic last_entry_freed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_install_valid <= 1'b0;
+      last_done_valid    <= 1'b0;
+      last_release_valid <= 1'b0;
+      last_victim_free   <= 1'b0;
+      last_entry_freed   <= 1'b0;
+    end else begin
+      last_install_valid <= install_valid;
+      last_done_valid    <= done_valid;
+      last_release_valid <= release_valid;
+      last_victim_free   <= victim_free;
+      last_entry_freed   <= entry_freed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_install_line <= install_line;
+    last_install_mask <= install_mask;
+    last_done_line    <= done_line;
+    last_done_mask    <= done_mask;
+    last_release_set  <= release_set;
+  end
+
+  // events that make the parking op ready at once
+  logic park_sector;
+  logic park_victim;
+  logic park_ways;
+  logic park_freed;
+
+  always_comb begin
+    park_sector = sector_event(park.op.line, park.op.mask, install_valid, install_line, install_mask) ||
+        sector_event(park.op.line, park.op.mask, done_valid, done_line, done_mask) ||
+        sector_event(park.op.line, park.op.mask, last_install_valid, last_install_line, last_install_mask) ||
+        sector_event(park.op.line, park.op.mask, last_done_valid, last_done_line, last_done_mask);
+    park_victim = victim_free || last_victim_free;
+    park_ways = (release_valid && (park.op.line[SET_BITS-1:0] == release_set)) ||
+        (last_release_valid && (park.op.line[SET_BITS-1:0] == last_release_set));
+    park_freed = entry_freed || last_entry_freed;
+  end
+
+  // park decode
+  logic insert;
+  logic update;
+  logic remove;
+  index_t insert_index;
+  index_t park_index;
+  index_t grant_entry;
+  index_t look_index;
+  index_t cand_index;
+  logic insert_room;
+  logic [DEPTH-1:0] remove_mask;
+
+  assign park_index = index_t'(park.op.wait_idx);
+  assign grant_entry = grant_index;
+  assign look_index = look_wait_idx;
+  assign insert = park_valid && park.park && !park.op.replay;
+  assign update = park_valid && park.park && park.op.replay;
+  assign remove = park_valid && park.done && park.op.replay;
+
+  always_comb begin
+    insert_index = '0;
+    insert_room  = 1'b0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        insert_index = index_t'(i);
+        insert_room  = 1'b1;
+      end
+    end
+    remove_mask = '0;
+    if (remove) remove_mask[park_index] = 1'b1;
+  end
+
+  // ready at park time from the events seen while in flight, in this cycle or in the cycle before
+  function automatic logic ready_at_park(input bk_wait_e reason, input logic sector_seen,
+                                         input logic victim_seen, input logic ways_seen,
+                                         input logic freed_seen);
+    unique case (reason)
+      BK_WAIT_ORDER:  return 1'b1;
+      BK_WAIT_SECTOR: return sector_seen;
+      BK_WAIT_VICTIM: return victim_seen;
+      BK_WAIT_FLIP:   return !flip_active;
+      BK_WAIT_WAYS:   return ways_seen;
+      BK_WAIT_MSHR:   return freed_seen;
+      default:        return 1'b0;
+    endcase
+  endfunction
+
+  // oldest parked mshr waiter
+  logic [DEPTH-1:0] mshr_parked;
+  logic [DEPTH-1:0] mshr_oldest;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      mshr_parked[i] = valid_q[i] && !ready_q[i] && !flight_q[i] && (reason_q[i] == BK_WAIT_MSHR);
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      mshr_oldest[i] = mshr_parked[i];
+      for (int j = 0; j < DEPTH; j++) begin
+        if (mshr_parked[j] && older_q[j][i]) mshr_oldest[i] = 1'b0;
+      end
+    end
+    mshr_waiting = |mshr_parked;
+    mshr_reason  = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (valid_q[i] && (reason_q[i] == BK_WAIT_MSHR)) mshr_reason = 1'b1;
+    end
+  end
+
+  // entry state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q       <= '0;
+      ready_q       <= '0;
+      flight_q      <= '0;
+      seen_sector_q <= '0;
+      seen_victim_q <= '0;
+      seen_ways_q   <= '0;
+      seen_freed_q  <= '0;
+      older_q       <= '0;
+      ahead_q       <= '0;
+      for (int i = 0; i < DEPTH; i++) reason_q[i] <= BK_WAIT_SECTOR;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        // parked entries wake, entries in flight remember
+        if (flight_q[i]) begin
+          seen_sector_q[i] <= seen_sector_q[i] | sector_hit[i];
+          seen_victim_q[i] <= seen_victim_q[i] | victim_free;
+          seen_ways_q[i]   <= seen_ways_q[i] | ways_hit[i];
+          seen_freed_q[i]  <= seen_freed_q[i] | entry_freed;
+        end else if (valid_q[i] && !ready_q[i]) begin
+          unique case (reason_q[i])
+            BK_WAIT_SECTOR: ready_q[i] <= sector_hit[i];
+            BK_WAIT_VICTIM: ready_q[i] <= victim_free;
+            BK_WAIT_FLIP:   ready_q[i] <= !flip_active;
+            BK_WAIT_WAYS:   ready_q[i] <= ways_hit[i];
+            BK_WAIT_MSHR:   ready_q[i] <= mshr_wake && mshr_oldest[i];
+            default:        ready_q[i] <= 1'b1;
+          endcase
+        end
+
+        if (grant && (grant_entry == index_t'(i))) begin
+          flight_q[i]      <= 1'b1;
+          ready_q[i]       <= 1'b0;
+          seen_sector_q[i] <= 1'b0;
+          seen_victim_q[i] <= 1'b0;
+          seen_ways_q[i]   <= 1'b0;
+          seen_freed_q[i]  <= 1'b0;
+        end
+      end
+
+      if (update) begin
+        flight_q[park_index] <= 1'b0;
+        reason_q[park_index] <= park.reason;
+        ready_q[park_index] <= ready_at_park(
+            park.reason,
+            seen_sector_q[park_index] || park_sector,
+            seen_victim_q[park_index] || park_victim,
+            seen_ways_q[park_index] || park_ways,
+            seen_freed_q[park_index] || park_freed
+        );
+      end
+
+      if (remove) begin
+        valid_q[park_index]  <= 1'b0;
+        flight_q[park_index] <= 1'b0;
+        ready_q[park_index]  <= 1'b0;
+      end
+
+      if (insert && insert_room) begin
+        valid_q[insert_index] <= 1'b1;
+        flight_q[insert_index] <= 1'b0;
+        reason_q[insert_index] <= park.reason;
+        seen_sector_q[insert_index] <= 1'b0;
+        seen_victim_q[insert_index] <= 1'b0;
+        seen_ways_q[insert_index] <= 1'b0;
+        seen_freed_q[insert_index] <= 1'b0;
+        ready_q[insert_index] <= ready_at_park(park.reason, park_sector, park_victim, park_ways, park_freed);
+        for (int k = 0; k < DEPTH; k++) begin
+          older_q[k][insert_index] <= valid_q[k] && !remove_mask[k];
+          older_q[insert_index][k] <= 1'b0;
+          ahead_q[insert_index][k] <= valid_q[k] && !remove_mask[k] && same_line[k];
+          ahead_q[k][insert_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert && insert_room) op_q[insert_index] <= park.op;
+  end
+
+  // replay candidate: the oldest ready entry with no older entry of its line and sectors left
+  logic [DEPTH-1:0] eligible;
+  logic [DEPTH-1:0] oldest;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      eligible[i] = valid_q[i] && ready_q[i] && !flight_q[i] && ((ahead_q[i] & valid_q) == '0);
+    end
+    cand_valid = 1'b0;
+    cand_index = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      oldest[i] = eligible[i];
+      for (int j = 0; j < DEPTH; j++) begin
+        if (eligible[j] && older_q[j][i]) oldest[i] = 1'b0;
+      end
+      if (oldest[i]) begin
+        cand_valid = 1'b1;
+        cand_index = cand_index | index_t'(i);
+      end
+    end
+    cand_op = op_q[cand_index];
+    cand_op.replay = 1'b1;
+    cand_op.wait_idx = BK_WAIT_W'(cand_index);
+  end
+
+  // free entries, registered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count <= (BK_WAIT_W + 1)'(DEPTH);
+    end else begin
+      free_count <= free_count - (BK_WAIT_W + 1)'(insert && insert_room) + (BK_WAIT_W + 1)'(remove);
+    end
+  end
+
+  // order lookup: same line, overlapping sector, older than the looked-up op, not ending this cycle
+  always_comb begin
+    look_conflict = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (valid_q[i] && !remove_mask[i] && (op_q[i].line == look_line) &&
+          ((op_q[i].mask & look_mask) != '0) &&
+          (!look_replay || older_q[i][look_index])) begin
+        look_conflict = 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_insert_room :
+  assert property (@(posedge clk) disable iff (!rst_n) insert |-> insert_room);
+  a_update_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update || remove |-> valid_q[park_index] && flight_q[park_index]);
+  a_grant_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant |-> valid_q[grant_entry] && !flight_q[grant_entry]);
+  a_oldest_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(oldest));
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == (BK_WAIT_W + 1)'(DEPTH - $countones(
+      valid_q
+  )));
+`endif
+
+endmodule
