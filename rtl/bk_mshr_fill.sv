@@ -237,7 +237,7 @@ module bk_mshr_fill
     fill_book_valid = book_valid;
     fill_book.bank = book_fill.sector;
     fill_book.need_ret = book_has_target;
-    fill_book.need_sdb = book_has_target && book_store && !book_error;
+    fill_book.need_sdb = book_has_target && book_store;
     fill_book.need_read = book_has_target && book_store && !book_error && !book_fill.has_data;
     fill_book.target = book_target;
 

@@ -854,7 +854,7 @@ module mshr_env
       fail("booking differs from the fill pass");
     if (!fill_book.need_ret) fail("booking without return for a sector with a primary");
     store = c.target.eng_op != BK_OP_READ;
-    if (fill_book.need_sdb != (store && c.status == BK_STATUS_OK)) fail("need_sdb wrong");
+    if (fill_book.need_sdb != store) fail("need_sdb wrong");
     if (fill_book.need_read != (store && c.status == BK_STATUS_OK && !c.has_data)) fail("need_read wrong");
     complete = fill_ret_ok;
     if (c.complete !== complete || c.ret !== complete) fail("fill complete or ret wrong");
