@@ -1,0 +1,10 @@
+-f rtl/bk_cache.f
+dv/tb/bk_tb_pkg.sv
+dv/tb/bk_tb_chan_sva.sv
+dv/tb/bk_tb_engine.sv
+dv/tb/bk_tb_host.sv
+dv/tb/bk_tb_mem.sv
+dv/tb/bk_tb_apb.sv
+dv/tb/bk_tb_fake_cache.sv
+dv/tb/bk_tb_tests.sv
+dv/tb/tb_top.sv

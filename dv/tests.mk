@@ -1,0 +1,174 @@
+# unit tests, one folder each
+UNIT_TESTS := $(patsubst dv/unit/%/test.f,%,$(wildcard dv/unit/*/test.f))
+
+# the primitives start from a random register state
+fifo_RANDOM_INIT := 1
+rr_arb_RANDOM_INIT := 1
+rst_sync_RANDOM_INIT := 1
+
+# so do the units whose tests reset them in mid-traffic
+evict_RANDOM_INIT := 1
+mem_RANDOM_INIT := 1
+
+# top-level tests on the shared bench in dv/tb
+
+# one instance, hits and misses
+TOP_TESTS += smoke
+smoke_ARGS := +test=smoke
+smoke_SEED := 1
+
+TOP_TESTS += basic_rw
+basic_rw_ARGS := +test=basic_rw +cycles=20000
+basic_rw_SEED := 2
+
+TOP_TESTS += regs_top
+regs_top_ARGS := +test=regs
+regs_top_SEED := 3
+
+# two instances and the third agent
+TOP_TESTS += share_xfer
+share_xfer_ARGS := +test=share_xfer +cycles=20000
+share_xfer_SEED := 4
+
+# corner cases of the requirements
+TOP_TESTS += race_inv_rdown
+race_inv_rdown_ARGS := +test=race_inv_rdown
+race_inv_rdown_SEED := 5
+
+TOP_TESTS += store_victim
+store_victim_ARGS := +test=store_victim
+store_victim_SEED := 6
+
+TOP_TESTS += victim_wait
+victim_wait_ARGS := +test=victim_wait
+victim_wait_SEED := 9
+
+TOP_TESTS += race_upgrade
+race_upgrade_ARGS := +test=race_upgrade
+race_upgrade_SEED := 7
+
+TOP_TESTS += host_cases
+host_cases_ARGS := +test=host_cases
+host_cases_SEED := 27
+
+TOP_TESTS += mshr_full
+mshr_full_ARGS := +test=mshr_full +cycles=20000
+mshr_full_SEED := 8
+
+TOP_TESTS += order_port
+order_port_ARGS := +test=order_port
+order_port_SEED := 10
+
+# design review cases
+TOP_TESTS += dr1_order
+dr1_order_ARGS := +test=dr1_order
+dr1_order_SEED := 11
+
+TOP_TESTS += dr2_rmw
+dr2_rmw_ARGS := +test=dr2_rmw
+dr2_rmw_SEED := 12
+
+TOP_TESTS += dr3_snoop_capture
+dr3_snoop_capture_ARGS := +test=dr3_snoop_capture
+dr3_snoop_capture_SEED := 13
+
+TOP_TESTS += dr4_victim_taken
+dr4_victim_taken_ARGS := +test=dr4_victim_taken
+dr4_victim_taken_SEED := 14
+
+TOP_TESTS += dr7_capture
+dr7_capture_ARGS := +test=dr7_capture +cycles=10000
+dr7_capture_SEED := 17
+
+TOP_TESTS += dr9_sdb_mix
+dr9_sdb_mix_ARGS := +test=dr9_sdb_mix +cycles=20000
+dr9_sdb_mix_SEED := 19
+
+TOP_TESTS += dr10_rsp_stall
+dr10_rsp_stall_ARGS := +test=dr10_rsp_stall +cycles=10000
+dr10_rsp_stall_SEED := 20
+
+# errors, reset and start-up
+TOP_TESTS += eng_err
+eng_err_ARGS := +test=eng_err +cycles=20000
+eng_err_SEED := 21
+
+TOP_TESTS += grant_err
+grant_err_ARGS := +test=grant_err +cycles=20000 +grant_err=5
+grant_err_SEED := 22
+
+TOP_TESTS += unexpected
+unexpected_ARGS := +test=unexpected +cycles=5000
+unexpected_SEED := 26
+
+TOP_TESTS += reset_mid
+reset_mid_ARGS := +test=reset_mid
+reset_mid_SEED := 23
+
+TOP_TESTS += reset_first
+reset_first_ARGS := +test=reset_first
+reset_first_SEED := 24
+
+TOP_TESTS += rand_init
+rand_init_ARGS := +test=rand_long +cycles=10000
+rand_init_SEED := 25
+rand_init_RANDOM_INIT := 1
+
+# long random mixes
+TOP_TESTS += rand_long
+rand_long_ARGS := +test=rand_long +cycles=60000
+rand_long_SEED := 31
+rand_long_TIMEOUT := 1200
+
+TOP_TESTS += rand_share
+rand_share_ARGS := +test=rand_share +cycles=50000
+rand_share_SEED := 32
+
+TOP_TESTS += rand_lines
+rand_lines_ARGS := +test=rand_lines +cycles=50000
+rand_lines_SEED := 33
+
+TOP_TESTS += rand_long_2
+rand_long_2_ARGS := +test=rand_long +cycles=50000
+rand_long_2_SEED := 35
+
+TOP_TESTS += rand_share_2
+rand_share_2_ARGS := +test=rand_share +cycles=50000
+rand_share_2_SEED := 36
+
+TOP_TESTS += rand_slow_host
+rand_slow_host_ARGS := +test=rand_long +cycles=50000 +rt=600 +third=30
+rand_slow_host_SEED := 34
+
+# performance targets of the specification
+TOP_TESTS += perf_rd_hit
+perf_rd_hit_ARGS := +test=perf_rd_hit
+perf_rd_hit_SEED := 41
+
+TOP_TESTS += perf_stream
+perf_stream_ARGS := +test=perf_stream
+perf_stream_SEED := 42
+
+TOP_TESTS += perf_hit_latency
+perf_hit_latency_ARGS := +test=perf_hit_latency
+perf_hit_latency_SEED := 43
+
+TOP_TESTS += perf_miss_host
+perf_miss_host_ARGS := +test=perf_miss_host
+perf_miss_host_SEED := 44
+
+TOP_TESTS += perf_store_miss
+perf_store_miss_ARGS := +test=perf_store_miss
+perf_store_miss_SEED := 48
+
+TOP_TESTS += perf_snoop_idle
+perf_snoop_idle_ARGS := +test=perf_snoop_idle
+perf_snoop_idle_SEED := 45
+
+TOP_TESTS += perf_snoop_load
+perf_snoop_load_ARGS := +test=perf_snoop_load
+perf_snoop_load_SEED := 46
+
+TOP_TESTS += perf_scatter
+perf_scatter_ARGS := +test=perf_scatter
+perf_scatter_SEED := 47

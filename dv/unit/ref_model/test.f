@@ -1,0 +1,2 @@
+rtl/bk_pkg.sv
+dv/unit/ref_model/tb_ref_model.sv
