@@ -74,9 +74,11 @@ Maintenance gets at least one pick in 8 cycles and new requests at least one in 
 they wait. An operation is picked only when every slot it may use is free, when it does
 not read a sector whose read-modify-write is still before its write slot, when its port
 has a wait-buffer entry for it (new requests only), and when the port's response buffer
-has credit for every beat it may return. Each candidate's checks are computed in the
-cycle before against the table as it will stand, corrected for that cycle's picks, and
-pipe 1's pick is computed for both outcomes of pipe 0.
+has credit for every beat it may return. Pipe 1's pick is computed for every outcome of
+pipe 0 in parallel. The slots blocked by claims and the credit taken by picks are registered
+a cycle ahead (see `Timing`_), but the slot and hazard checks of the queue heads are still
+formed in the arbitration cycle, which is why that cycle misses the clock (see the known
+issues).
 
 .. list-table:: Pipe stages (operation picked in cycle c)
    :header-rows: 1
@@ -207,17 +209,24 @@ the B response, and until then it parks requests to its sectors.
 Bias and maintenance
 --------------------
 
-Each pipe reads its own copy of the bias table in T1. A flip writes both copies in a
-cycle that the arbiters leave free. The flip sequencer parks requests to its page
-through the tag pipes' flip check, watches ``mshr_page_busy`` and ``evict_page_busy``,
-walks the 16 lines with flip probes, and issues its no-data upgrades and releases under
-transaction ids 128 to 143.
+Each pipe reads its own copy of the bias table in T1. A flip writes both copies in
+arbitration slots that the arbiters grant to the flip sequencer: a flip operation with an
+empty sector mask reaches the tag pipe as a no-op, and the bias table uses its cycle to
+write instead of read. The sequencer first reads the page's row through such a slot, so a
+flip to the bias the page already has ends at once. Otherwise it parks requests to its page
+through the tag pipes' flip check, waits for ``mshr_page_busy`` to fall, walks the 16
+lines with flip probes, waits for ``evict_page_busy`` to fall, and issues its no-data
+upgrades or releases under transaction ids 128 to 143. It counts granted sectors per line,
+because the host may split a grant, and counts release acknowledges before it writes the
+new bias bit.
 
 The range walker sends maintenance probes to every set through its pipe. A probe evicts the first
 line of the set that lies in the range and reports whether more remain. A line with an
-active MSHR entry answers busy, and the walker parks new requests to it, waits for the
-entry to retire and then evicts it. The walker reports done once it has passed every set
-and no victim or tracker entry holds a line of the range.
+active MSHR entry answers busy, and the walker retries that set eight cycles later until
+the entry has retired. New requests to such a line are not parked, so a line that keeps
+missing can delay the walk (see the known issues). Once every set has been passed, the
+walker takes a snapshot of the victim and tracker entries in use and reports done when
+each of them has been freed, which covers every write-back that the walk started.
 
 Reset
 -----
@@ -226,3 +235,64 @@ Reset
 after ``rst_n``. The device memory unit then clears both bias tables, one row per cycle
 over 256 cycles, and raises ``init_done``. State, pending, active and device flops reset
 to zero, so the tag RAM contents do not matter.
+
+Timing
+------
+
+The block is synthesized at the slow ASAP7 corner against the 1876 ps clock by ``make synth``.
+Besides the whole-design reports, synthesis writes ``units.rpt``, which holds the worst path ending in
+each unit and the worst path of the arbitration stage (from the port unit into the tag pipes' T1
+registers and tag RAM address). These slacks are taken with ideal clocks and wire loads by fan-out,
+before any repair buffering. Synthesis also estimates the miss of the whole design after layout,
+with wires, clock tree and repair included.
+
+.. list-table:: Worst path per unit, measured by ``make synth``
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Unit
+     - Slack (ps)
+     - Worst path
+   * - ``u_port``
+     - -542
+     - arbiter round-robin pointer, through the pick, into the read-modify-write tracker
+   * - ``u_tag_pipe``
+     - -526
+     - arbiter round-robin pointer, through the pick and ``pick_op``, into ``t1_op``
+   * - ``u_data``
+     - -335
+     - bank read row into the accumulate lane of the merge unit
+   * - ``u_mshr``
+     - -195
+     - arbiter pointer, through the replay grant, into the wait buffer
+   * - ``u_host``
+     - 1
+     - arbiter pointer, through the snoop grant, into the snoop candidate
+   * - ``u_evict``
+     - -122
+     - response credit, through the pick and capture grant, into the capture operation
+   * - ``u_mem``
+     - -429
+     - arbiter pointer, through ``pick_op``, into the bias table column
+   * - ``u_maint``
+     - 10
+     - arbiter pointer, through the maintenance grant, into the walker
+   * - ``u_regs``
+     - -137
+     - 64-bit sector-traffic counter increment
+   * - arbitration
+     - -526
+     - as for ``u_tag_pipe``
+
+The layout estimate misses the clock by 72 ps. Most of the slack before repair is lost on
+high fan-out nets (the round-robin pointers and the pick), which the repair buffering recovers.
+
+The arbitration cycle is kept short as follows. The claimed slots that block each candidate
+class are registered a cycle ahead, and the claim whose holder is picked in that cycle is dropped
+at the last OR. The fill offered in the same cycle and its return credit gate the candidate
+checks last. The credit taken by the picks is registered and subtracted in the next cycle, and
+the new read-modify-write tracker entry is prepared per candidate and selected by the one-hot
+pick. In the ingress, a queue entry is written at the first free place whether or not the flit is
+taken, the held header is loaded while no request is in progress, and the checks of a first flit
+and of a later flit are formed in parallel. The response unit records accepts and store links a
+cycle after the handshake, which is safe because no return can name the id that early.

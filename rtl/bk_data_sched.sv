@@ -43,7 +43,7 @@ module bk_data_sched
 
   logic [RESOURCES-1:0][HORIZON-1:0] busy_q;
   logic [RESOURCES-1:0][HORIZON-1:0] booked_now;
-  logic [RESOURCES-1:0][HORIZON-1:0] claimed_any;
+  logic [RESOURCES-1:0][HORIZON-1:0] claimed_any_q;
   logic [CLAIMS-1:0] claim_valid_q;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder_q;
   logic [CLAIMS-1:0][DELAY_W-1:0] claim_count_q;
@@ -69,18 +69,9 @@ module bk_data_sched
     fill_ret[RET_BASE+32'(fill_book.target.port)][BK_FILL_RET_OFS] = 1'b1;
   end
 
-  always_comb begin
-    claimed_any = '0;
-    for (int c = 0; c < CLAIMS; c++) begin
-      if (claim_valid_q[c]) begin
-        claimed_any = claimed_any | claim_foot_q[c];
-      end
-    end
-  end
-
   assign fill_wants_ret = fill_book.need_ret && fill_credit[fill_book.target.port];
-  assign fill_core_free = ~|(fill_core & (busy_q | claimed_any));
-  assign fill_ret_free = ~|(fill_ret & (busy_q | claimed_any));
+  assign fill_core_free = ~|(fill_core & (busy_q | claimed_any_q));
+  assign fill_ret_free = ~|(fill_ret & (busy_q | claimed_any_q));
   assign fill_book_ready = fill_core_free && (!fill_wants_ret || fill_ret_free);
   assign fill_ret_ok = fill_book_valid && fill_book_ready && fill_wants_ret;
 
@@ -99,10 +90,9 @@ module bk_data_sched
   // bookings of this cycle, shifted into the table
   always_comb begin
     booked_now = fill_now;
+    // a pipe without a pick books nothing, so its valid is left off this wide OR
     for (int p = 0; p < BK_PIPES; p++) begin
-      if (book_valid[p]) begin
-        booked_now = booked_now | book[p];
-      end
+      booked_now = booked_now | book[p];
     end
   end
 
@@ -117,6 +107,26 @@ module bk_data_sched
   end
 
   // claims count down to their pick cycle and end there
+  logic [CLAIMS-1:0] claim_valid_next;
+  logic [CLAIMS-1:0][RESOURCES-1:0][HORIZON-1:0] claim_foot_next;
+  // A claim is only placed on a free entry, so the offered footprint, holder and delay are loaded into every
+  // free entry of its index whether or not the claim is placed. That keeps the late claim_set off the wide
+  // loads, and a free entry is never read.
+  logic [CLAIMS-1:0] claim_load;
+  always_comb begin
+    for (int c = 0; c < CLAIMS; c++) begin
+      claim_load[c] = !claim_valid_q[c] && (32'(claim_set_index) == c);
+      if (claim_set && (32'(claim_set_index) == c)) begin
+        claim_valid_next[c] = 1'b1;
+      end else begin
+        claim_valid_next[c] = claim_valid_q[c] && !(claim_clear[c] || claim_due[c]);
+      end
+      for (int r = 0; r < RESOURCES; r++) begin
+        claim_foot_next[c][r] = claim_load[c] ? (claim_set_foot[r] >> 1) : (claim_foot_q[c][r] >> 1);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       claim_valid_q  <= '0;
@@ -124,24 +134,30 @@ module bk_data_sched
       claim_count_q  <= '0;
       claim_foot_q   <= '0;
     end else begin
+      claim_valid_q <= claim_valid_next;
+      claim_foot_q  <= claim_foot_next;
       for (int c = 0; c < CLAIMS; c++) begin
-        if (claim_set && (32'(claim_set_index) == c)) begin
-          claim_valid_q[c]  <= 1'b1;
+        if (claim_load[c]) begin
           claim_holder_q[c] <= claim_set_holder;
           claim_count_q[c]  <= claim_set_delay - DELAY_W'(1);
-          for (int r = 0; r < RESOURCES; r++) begin
-            claim_foot_q[c][r] <= claim_set_foot[r] >> 1;
-          end
         end else begin
-          if (claim_clear[c] || claim_due[c]) begin
-            claim_valid_q[c] <= 1'b0;
-          end
           claim_count_q[c] <= claim_count_q[c] - DELAY_W'(1);
-          for (int r = 0; r < RESOURCES; r++) begin
-            claim_foot_q[c][r] <= claim_foot_q[c][r] >> 1;
-          end
         end
       end
+    end
+  end
+
+  // the fill check reads the union of the claims from a register of its own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimed_any_q <= '0;
+    end else begin
+      logic [RESOURCES-1:0][HORIZON-1:0] claimed_next;
+      claimed_next = '0;
+      for (int c = 0; c < CLAIMS; c++) begin
+        if (claim_valid_next[c]) claimed_next = claimed_next | claim_foot_next[c];
+      end
+      claimed_any_q <= claimed_next;
     end
   end
 
@@ -160,11 +176,16 @@ module bk_data_sched
   assert property (@(posedge clk) disable iff (!rst_n)
     (book_valid[0] |-> ~|(book[0] & (busy_q | fill_now))) and
     (book_valid[1] |-> ~|(book[1] & (busy_q | fill_now))));
+  a_book_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (!book_valid[0] |-> book[0] == '0) and
+    (!book_valid[1] |-> book[1] == '0));
   a_picks_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) (&book_valid) |-> ~|(book[0] & book[1]));
   a_fill_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_book_valid && fill_book_ready |-> ~|(fill_now & (busy_q | claimed_any)));
+    fill_book_valid && fill_book_ready |-> ~|(fill_now & (busy_q | claimed_any_q)));
+  a_claim_set_on_free :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_set |-> !claim_valid_q[claim_set_index]);
   a_claim_set_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     claim_set |-> !claim_valid_q[claim_set_index] || claim_due[claim_set_index] ||

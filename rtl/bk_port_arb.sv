@@ -78,6 +78,7 @@ module bk_port_arb
   localparam int unsigned CLAIM_MAX = 15;
 
   localparam int unsigned TRACK = BK_BANK_OFS + BK_RMW_LAT + BK_SECTORS - 2;
+  localparam int unsigned WINDOW = BK_BANK_OFS + BK_RMW_LAT + BK_SECTORS;
   localparam int unsigned HAZARD_LINE_W = 16;
   localparam int unsigned INFLIGHT = 4;
   localparam int unsigned MNT_SHARE = 8;
@@ -233,33 +234,26 @@ module bk_port_arb
     end
   end
 
-  // credit left after this cycle's fill
-  logic [CREDIT_W-1:0] credit_left[BK_PORTS];
-  always_comb begin
-    for (int q = 0; q < BK_PORTS; q++) begin
-      credit_left[q] = credit[q] - CREDIT_W'(fill_take[q]);
-    end
-  end
-
-  // slots each candidate may not book
-  foot_t blocked[BK_PIPES][CANDIDATES];
+  // slots each candidate may not book, within the reach of a pick
+  typedef logic [RESOURCES-1:0][WINDOW-1:0] window_t;
+  window_t claimed_all_q;
+  window_t claimed_except_q[CLAIMS];
+  window_t blocked[BK_PIPES][CANDIDATES];
+  logic [CANDIDATES-1:0] holder_hot_q[BK_PIPES];
   always_comb begin
     for (int p = 0; p < BK_PIPES; p++) begin
       for (int i = 0; i < CANDIDATES; i++) begin
-        blocked[p][i] = busy | fill_offer;
-        for (int c = 0; c < CLAIMS; c++) begin
-          // claims 0 and 1 belong to the snoops of pipes 0 and 1, claims 2 and 3 to the others
-          if (claim_valid[c]) begin
-            if (i == C_SNP) begin
-              if (c != p) blocked[p][i] = blocked[p][i] | claim_foot[c];
-            end else if (i < C_NEW) begin
-              if (!((c == 2 + p) && (32'(claim_holder[c]) == i))) begin
-                blocked[p][i] = blocked[p][i] | claim_foot[c];
-              end
-            end else begin
-              blocked[p][i] = blocked[p][i] | claim_foot[c];
-            end
-          end
+        window_t claimed;
+        // claims 0 and 1 belong to the snoops of pipes 0 and 1, claims 2 and 3 to the others
+        if (i == C_SNP) begin
+          claimed = claimed_except_q[p];
+        end else if ((i < C_NEW) && holder_hot_q[p][i]) begin
+          claimed = claimed_except_q[2+p];
+        end else begin
+          claimed = claimed_all_q;
+        end
+        for (int r = 0; r < RESOURCES; r++) begin
+          blocked[p][i][r] = busy[r][WINDOW-1:0] | claimed[r];
         end
       end
     end
@@ -287,9 +281,15 @@ module bk_port_arb
     for (int p = 0; p < BK_PIPES; p++) begin
       for (int i = 0; i < CANDIDATES; i++) begin
         logic [2:0] pending;
-        slot_free[p][i] = ~|(cand_foot[p][i] & blocked[p][i]);
+        // the offered fill and its credit arrive late, so they only gate the result
+        slot_free[p][i] = 1'b1;
+        for (int r = 0; r < RESOURCES; r++) begin
+          if (|(cand_foot[p][i][r][WINDOW-1:0] & blocked[p][i][r])) slot_free[p][i] = 1'b0;
+          if (|(cand_foot[p][i][r][WINDOW-1:0] & fill_offer[r][WINDOW-1:0])) slot_free[p][i] = 1'b0;
+        end
         credit_ok[p][i] = !returns(cand_op[p][i].kind) ||
-            (credit_left[cand_op[p][i].port] >= cand_beats[p][i]);
+            ((credit[cand_op[p][i].port] >= cand_beats[p][i]) &&
+             !(fill_take[cand_op[p][i].port] && (credit[cand_op[p][i].port] == cand_beats[p][i])));
 
         // no read of a sector whose read-modify-write has not written yet
         hazard_ok[p][i] = 1'b1;
@@ -373,14 +373,17 @@ module bk_port_arb
   always_comb begin
     for (int v = 0; v < CANDIDATES; v++) begin
       for (int j = 0; j < CANDIDATES; j++) begin
+        logic [CREDIT_W:0] pair_beats;
         conflict[v][j] = |(cand_foot[0][v] & cand_foot[1][j]);
+        pair_beats = (CREDIT_W + 1)'(cand_beats[0][v]) + (CREDIT_W + 1)'(cand_beats[1][j]);
         if (returns(
                 cand_op[0][v].kind
             ) && returns(
                 cand_op[1][j].kind
             ) && (cand_op[0][v].port == cand_op[1][j].port) &&
-                ((CREDIT_W + 1)'(credit_left[cand_op[0][v].port]) <
-                 (CREDIT_W + 1)'(cand_beats[0][v]) + (CREDIT_W + 1)'(cand_beats[1][j]))) begin
+                (((CREDIT_W + 1)'(credit[cand_op[0][v].port]) < pair_beats) ||
+                 (fill_take[cand_op[0][v].port] &&
+                  ((CREDIT_W + 1)'(credit[cand_op[0][v].port]) == pair_beats)))) begin
           conflict[v][j] = 1'b1;
         end
       end
@@ -441,14 +444,21 @@ module bk_port_arb
     book_valid = pick_valid;
   end
 
+  // credit taken, selected by the one-hot picks from beat counts prepared per candidate
+  logic [CREDIT_W-1:0] pipe_take[BK_PIPES][BK_PORTS];
   always_comb begin
-    for (int q = 0; q < BK_PORTS; q++) begin
-      credit_take[q] = '0;
-      for (int p = 0; p < BK_PIPES; p++) begin
-        if (pick_valid[p] && returns(pick_op[p].kind) && (32'(pick_op[p].port) == q)) begin
-          credit_take[q] = credit_take[q] + beats_of(pick_op[p].kind, pick_op[p].mask);
+    for (int p = 0; p < BK_PIPES; p++) begin
+      for (int q = 0; q < BK_PORTS; q++) begin
+        pipe_take[p][q] = '0;
+        for (int i = 0; i < CANDIDATES; i++) begin
+          if (pick[p][i] && (32'(cand_op[p][i].port) == q)) begin
+            pipe_take[p][q] = pipe_take[p][q] | cand_beats[p][i];
+          end
         end
       end
+    end
+    for (int q = 0; q < BK_PORTS; q++) begin
+      credit_take[q] = pipe_take[0][q] + pipe_take[1][q];
     end
   end
 
@@ -540,8 +550,9 @@ module bk_port_arb
   foot_t avoid_snoops;
 
   assign stage_pipe = stage_index_q[0];
+  logic claim_offer;
   assign stage_live = stage_valid_q && !claim_valid[stage_index_q] &&
-      cand_valid[stage_pipe][{1'b0, stage_holder_q}] && !pick[stage_pipe][{1'b0, stage_holder_q}];
+      cand_valid[stage_pipe][{1'b0, stage_holder_q}];
 
   always_comb begin
     avoid_snoops = busy | fill_offer;
@@ -567,15 +578,16 @@ module bk_port_arb
       end
     end
     if (stage_index_q >= 2 || found_all) begin
-      claim_set = stage_live && found_all;
+      claim_offer = stage_live && found_all;
       claim_set_delay = delay_all;
     end else begin
-      claim_set = stage_live && found_snoops;
+      claim_offer = stage_live && found_snoops;
       claim_set_delay = delay_snoops;
     end
-    claim_set_index  = stage_index_q;
+    claim_set = claim_offer && !pick[stage_pipe][{1'b0, stage_holder_q}];
+    claim_set_index = stage_index_q;
     claim_set_holder = stage_holder_q;
-    claim_set_foot   = foot_shift(stage_foot_q, 32'(claim_set_delay));
+    claim_set_foot = foot_shift(stage_foot_q, 32'(claim_set_delay));
   end
 
   // a claim ends early when its holder goes or leaves
@@ -586,6 +598,88 @@ module bk_port_arb
       pipe = 1'(c % 2);
       holder = (c < 2) ? HOLDER_W'(C_SNP) : claim_holder[c];
       claim_clear[c] = claim_valid[c] && (pick[pipe][{1'b0, holder}] || !cand_valid[pipe][{1'b0, holder}]);
+    end
+  end
+
+  // the new tracker entry, prepared per candidate and selected by the one-hot pick
+  rmw_entry_t rmw_entry[BK_PIPES];
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      rmw_entry[p] = '0;
+      for (int i = 0; i < CANDIDATES; i++) begin
+        rmw_entry_t entry;
+        entry.valid  = rmw(cand_op[p][i].kind, cand_op[p][i].eng_op);
+        entry.line   = cand_op[p][i].line[HAZARD_LINE_W-1:0];
+        entry.hazard = cand_op[p][i].mask;
+        for (int s = 0; s < BK_SECTORS; s++) begin
+          entry.rank[s] = bk_sector_rank(cand_op[p][i].mask, 2'(s));
+        end
+        if (pick[p][i]) rmw_entry[p] = rmw_entry[p] | entry;
+      end
+    end
+  end
+
+  // holders of the claims of the other classes, decoded a cycle early in step with the scheduler
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < BK_PIPES; p++) begin
+        holder_hot_q[p] <= CANDIDATES'(1);
+      end
+    end else begin
+      for (int p = 0; p < BK_PIPES; p++) begin
+        if (!claim_valid[2+p] && (32'(claim_set_index) == 2 + p)) begin
+          holder_hot_q[p] <= CANDIDATES'(1) << claim_set_holder;
+        end
+      end
+    end
+  end
+
+  // Claimed slots of the next cycle are formed here for the candidate checks. A claim is kept or placed
+  // unless its holder is picked now, and that late pick only gates the last OR.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimed_all_q <= '0;
+      for (int c = 0; c < CLAIMS; c++) begin
+        claimed_except_q[c] <= '0;
+      end
+    end else begin
+      window_t gated[CLAIMS];
+      logic [CLAIMS-1:0] drop;
+      window_t all;
+      for (int c = 0; c < CLAIMS; c++) begin
+        logic pipe;
+        logic [HOLDER_W-1:0] holder;
+        logic offer;
+        pipe  = 1'(c % 2);
+        offer = claim_offer && (32'(claim_set_index) == c);
+        if (claim_valid[c]) begin
+          holder = (c < 2) ? HOLDER_W'(C_SNP) : claim_holder[c];
+          for (int r = 0; r < RESOURCES; r++) begin
+            gated[c][r] = claim_foot[c][r][WINDOW:1];
+          end
+          if (claim_due[c] || !cand_valid[pipe][{1'b0, holder}]) gated[c] = '0;
+        end else begin
+          holder = claim_set_holder;
+          for (int r = 0; r < RESOURCES; r++) begin
+            gated[c][r] = claim_set_foot[r][WINDOW:1];
+          end
+          if (!offer) gated[c] = '0;
+        end
+        drop[c] = pick[pipe][{1'b0, holder}];
+      end
+      all = '0;
+      for (int c = 0; c < CLAIMS; c++) begin
+        if (!drop[c]) all = all | gated[c];
+      end
+      claimed_all_q <= all;
+      for (int x = 0; x < CLAIMS; x++) begin
+        window_t except;
+        except = '0;
+        for (int c = 0; c < CLAIMS; c++) begin
+          if ((c != x) && !drop[c]) except = except | gated[c];
+        end
+        claimed_except_q[x] <= except;
+      end
     end
   end
 
@@ -617,12 +711,7 @@ module bk_port_arb
             end
           end
         end
-        rmw_q[p][0].valid  <= pick_valid[p] && rmw(pick_op[p].kind, pick_op[p].eng_op);
-        rmw_q[p][0].line   <= pick_op[p].line[HAZARD_LINE_W-1:0];
-        rmw_q[p][0].hazard <= pick_op[p].mask;
-        for (int s = 0; s < BK_SECTORS; s++) begin
-          rmw_q[p][0].rank[s] <= bk_sector_rank(pick_op[p].mask, 2'(s));
-        end
+        rmw_q[p][0] <= rmw_entry[p];
 
         for (int q = 0; q < BK_PORTS; q++) begin
           inflight_q[p][q] <= {inflight_q[p][q][INFLIGHT-2:0], pick[p][C_NEW+q]};
@@ -657,6 +746,24 @@ module bk_port_arb
   end
 
 `ifndef SYNTHESIS
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_window_check
+    for (genvar i = 0; i < CANDIDATES; i++) begin : g_candidate
+      for (genvar r = 0; r < RESOURCES; r++) begin : g_resource
+        a_foot_in_window :
+        assert property (@(posedge clk) disable iff (!rst_n) cand_foot[p][i][r][HORIZON-1:WINDOW] == '0);
+      end
+    end
+  end
+  for (genvar q = 0; q < BK_PORTS; q++) begin : g_fill_credit
+    a_fill_take_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) fill_take[q] |-> credit[q] != '0);
+  end
+  a_holder_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (holder_hot_q[0] == CANDIDATES'(1) << claim_holder[2]) &&
+    (holder_hot_q[1] == CANDIDATES'(1) << claim_holder[3]));
+  a_claim_on_free :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_set |-> !claim_valid[claim_set_index]);
   a_pick0_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick[0]));
   a_pick1_onehot :

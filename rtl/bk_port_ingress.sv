@@ -81,6 +81,42 @@ module bk_port_ingress
     return result;
   endfunction
 
+  function automatic logic store_op(input logic [2:0] opcode);
+    return (opcode == 3'(BK_OP_WRITE)) || (opcode == 3'(BK_OP_ADD_FP32)) || (opcode == 3'(BK_OP_ADD_INT32));
+  endfunction
+
+  function automatic logic add_op(input logic [2:0] opcode);
+    return (opcode == 3'(BK_OP_ADD_FP32)) || (opcode == 3'(BK_OP_ADD_INT32));
+  endfunction
+
+  function automatic logic header_error_of(input logic [2:0] opcode, input logic [7:0] offset,
+                                           input logic [8:0] len);
+    logic [9:0] range_end;
+    range_end = 10'(offset) + 10'(len);
+    return (opcode > 3'(BK_OP_ADD_INT32)) || (len == '0) || (len > 9'd256) || (range_end > 10'd256) ||
+        (add_op(
+        opcode
+    ) && ((offset[1:0] != '0) || (len[1:0] != '0)));
+  endfunction
+
+  function automatic logic [BK_SECTOR_BYTES-1:0] in_range_of(input logic [1:0] sector,
+                                                             input logic [7:0] offset, input logic [8:0] len);
+    logic [9:0] range_end;
+    logic [BK_SECTOR_BYTES-1:0] result;
+    range_end = 10'(offset) + 10'(len);
+    for (int b = 0; b < BK_SECTOR_BYTES; b++) begin
+      logic [9:0] position;
+      position  = {2'b00, sector, 6'(b)};
+      result[b] = (position >= 10'(offset)) && (position < range_end);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [2:0] flits_of(input logic [2:0] opcode, input logic [8:0] len,
+                                          input logic [BK_SECTORS-1:0] mask);
+    return (store_op(opcode) && (len != '0)) ? bk_popcount4(mask) : 3'd1;
+  endfunction
+
   entry_t queue_q[BK_PIPES][DEPTH];
   logic [COUNT_W-1:0] count_q[BK_PIPES];
 
@@ -88,7 +124,7 @@ module bk_port_ingress
   logic busy_q;
   mode_e mode_q;
   logic [BK_ENG_ID_W-1:0] id_q;
-  logic [BK_ADDR_W-1:0] addr_q;
+  logic [8:0] addr_q;
   logic [8:0] len_q;
   logic [2:0] opcode_q;
   logic [BK_SECTORS-1:0] mask_q;
@@ -107,9 +143,6 @@ module bk_port_ingress
 
   // header of the current flit
   logic first;
-  logic [BK_ADDR_W-1:0] addr;
-  logic [8:0] len;
-  logic [2:0] opcode;
   logic [BK_SECTORS-1:0] mask;
   logic [2:0] flits;
   logic [1:0] index;
@@ -120,39 +153,40 @@ module bk_port_ingress
   logic header_error;
   logic strobe_error;
   logic any_error;
-  logic [1:0] sector;
   logic [BK_SECTOR_BYTES-1:0] in_range;
-  logic [9:0] range_end;
+
+  // The checks of a first flit come from the request and those of a later flit from the held header.
+  // Both are formed in parallel and chosen last, which keeps busy_q off the long request checks.
+  logic [BK_SECTORS-1:0] req_mask;
+  logic [2:0] req_flits;
+  logic [2:0] held_flits;
 
   assign first = !busy_q;
-  assign addr = first ? req.addr : addr_q;
-  assign len = first ? req.len : len_q;
-  assign opcode = first ? req.opcode : opcode_q;
-  assign mask = first ? covered(req.addr[7:0], req.len) : mask_q;
+  assign req_mask = covered(req.addr[7:0], req.len);
+  assign mask = first ? req_mask : mask_q;
   assign index = first ? 2'd0 : index_q;
-  assign is_store = (opcode == 3'(BK_OP_WRITE)) || (opcode == 3'(BK_OP_ADD_FP32)) ||
-      (opcode == 3'(BK_OP_ADD_INT32));
-  assign is_add = (opcode == 3'(BK_OP_ADD_FP32)) || (opcode == 3'(BK_OP_ADD_INT32));
-  assign flits = (is_store && (len != '0)) ? bk_popcount4(mask) : 3'd1;
-  assign last = ({1'b0, index} + 3'd1) == flits;
-  assign pipe = addr[8];
-  assign sector = bk_nth_sector(mask, index);
-  assign range_end = 10'(addr[7:0]) + 10'(len);
+  assign is_store = first ? store_op(req.opcode) : store_op(opcode_q);
+  assign is_add = first ? add_op(req.opcode) : add_op(opcode_q);
+  assign req_flits = flits_of(req.opcode, req.len, req_mask);
+  assign held_flits = flits_of(opcode_q, len_q, mask_q);
+  assign flits = first ? req_flits : held_flits;
+  assign last = first ? (req_flits == 3'd1) : (({1'b0, index_q} + 3'd1) == held_flits);
+  assign pipe = first ? req.addr[8] : addr_q[8];
 
   // engine request errors
-  always_comb begin
-    header_error = (opcode > 3'(BK_OP_ADD_INT32)) || (len == '0) || (len > 9'd256) || (range_end > 10'd256);
-    if (is_add && ((addr[1:0] != '0) || (len[1:0] != '0))) begin
-      header_error = 1'b1;
-    end
-  end
+  assign header_error = first ? header_error_of(
+      req.opcode, req.addr[7:0], req.len
+  ) : header_error_of(
+      opcode_q, addr_q[7:0], len_q
+  );
+  // the first flit is always the lowest covered sector, which is the address's own sector
+  assign in_range = first ? in_range_of(
+      req.addr[7:6], req.addr[7:0], req.len
+  ) : in_range_of(
+      bk_nth_sector(mask_q, index_q), addr_q[7:0], len_q
+  );
 
   always_comb begin
-    for (int b = 0; b < BK_SECTOR_BYTES; b++) begin
-      logic [9:0] offset;
-      offset = {2'b00, sector, 6'(b)};
-      in_range[b] = (offset >= 10'(addr[7:0])) && (offset < range_end);
-    end
     strobe_error = 1'b0;
     for (int l = 0; l < LANES; l++) begin
       if (is_add && in_range[4*l] && (req.strb[4*l+:4] != 4'h0) && (req.strb[4*l+:4] != 4'hf)) begin
@@ -180,12 +214,12 @@ module bk_port_ingress
       end
       tail_open[p] = (32'(count_q[p]) >= 2) && (tails[p].eng_op == BK_OP_WRITE) && !tails[p].merged &&
           !tails[p].locked;
-      tail_match[p] = (tails[p].line == addr[47:8]) && (tails[p].mask == mask);
+      tail_match[p] = (tails[p].line == req.addr[47:8]) && (tails[p].mask == req_mask);
     end
   end
 
-  assign merge_hit = first && !header_error && (opcode == 3'(BK_OP_WRITE)) && side_room &&
-      tail_open[pipe] && tail_match[pipe];
+  assign merge_hit = first && !header_error && (req.opcode == 3'(BK_OP_WRITE)) && side_room &&
+      tail_open[req.addr[8]] && tail_match[req.addr[8]];
 
   always_comb begin
     if (first) begin
@@ -202,12 +236,12 @@ module bk_port_ingress
   always_comb begin
     run_free = 1'b1;
     for (int k = 0; k < BK_SECTORS; k++) begin
-      if ((k < 32'(flits)) && !free_q[alloc_q+SLOT_W'(k)]) run_free = 1'b0;
+      if ((k < 32'(req_flits)) && !free_q[alloc_q+SLOT_W'(k)]) run_free = 1'b0;
     end
   end
 
   logic queue_room;
-  assign queue_room = 32'(count_q[pipe]) < DEPTH;
+  assign queue_room = 32'(count_q[req.addr[8]]) < DEPTH;
 
   always_comb begin
     req_ready = 1'b0;
@@ -326,9 +360,11 @@ module bk_port_ingress
   assign link_carrier = tails[pipe].eng_id;
   assign link_merged = id;
   assign err_id = id;
-  assign err_sector = addr[7:6];
+  assign err_sector = first ? req.addr[7:6] : addr_q[7:6];
 
   // queues
+  // The tail update and the push are placed by the count before the pop, and the pop only shifts the
+  // result, which keeps the late head_pop of the arbiter off the write decode.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < BK_PIPES; p++) begin
@@ -339,40 +375,38 @@ module bk_port_ingress
       end
     end else begin
       for (int p = 0; p < BK_PIPES; p++) begin
-        entry_t next[DEPTH];
+        entry_t written[DEPTH];
         logic [COUNT_W-1:0] count;
         for (int i = 0; i < DEPTH; i++) begin
-          next[i] = queue_q[p][i];
+          written[i] = queue_q[p][i];
         end
         count = count_q[p];
-        if (head_pop[p]) begin
-          for (int i = 0; i < DEPTH - 1; i++) begin
-            next[i] = next[i+1];
-          end
-          count = count - COUNT_W'(1);
-        end
         if (32'(pipe) == p) begin
           for (int i = 0; i < DEPTH; i++) begin
-            if (32'(count) == i + 1) begin
-              if (lock_tail) next[i].locked = 1'b1;
-              if (unlock_tail) next[i].locked = 1'b0;
-              if (mark_merged) next[i].merged = 1'b1;
+            if (32'(count_q[p]) == i + 1) begin
+              if (lock_tail) written[i].locked = 1'b1;
+              if (unlock_tail) written[i].locked = 1'b0;
+              if (mark_merged) written[i].merged = 1'b1;
             end
           end
           if (remove_tail) begin
             count = count - COUNT_W'(1);
           end
           if (push) begin
-            for (int i = 0; i < DEPTH; i++) begin
-              if (32'(count) == i) next[i] = push_entry;
-            end
             count = count + COUNT_W'(1);
           end
         end
+
+        // The new entry goes into the first free place of both queues whether or not the flit is taken,
+        // which keeps the handshake off the wide entry enables. A place past the count is never read.
         for (int i = 0; i < DEPTH; i++) begin
-          queue_q[p][i] <= next[i];
+          if (32'(count_q[p]) == i) written[i] = push_entry;
         end
-        count_q[p] <= count;
+        for (int i = 0; i < DEPTH - 1; i++) begin
+          queue_q[p][i] <= head_pop[p] ? written[i+1] : written[i];
+        end
+        queue_q[p][DEPTH-1] <= head_pop[p] ? queue_q[p][DEPTH-1] : written[DEPTH-1];
+        count_q[p] <= count - COUNT_W'(head_pop[p]);
       end
     end
   end
@@ -404,13 +438,13 @@ module bk_port_ingress
       index_q <= '0;
       base_q <= '0;
       error_q <= 1'b0;
-    end else if (fire) begin
-      busy_q  <= !last;
-      index_q <= index + 2'd1;
-      error_q <= any_error;
+    end else begin
+      // the header is loaded while no request is in progress, taken or not, since it is read only later
       if (first) begin
+        index_q <= 2'd1;
+        error_q <= any_error;
         id_q <= req.id;
-        addr_q <= req.addr;
+        addr_q <= req.addr[8:0];
         len_q <= req.len;
         opcode_q <= req.opcode;
         mask_q <= mask;
@@ -422,6 +456,12 @@ module bk_port_ingress
         end else begin
           mode_q <= MODE_STORE;
         end
+      end else if (fire) begin
+        index_q <= index + 2'd1;
+        error_q <= any_error;
+      end
+      if (fire) begin
+        busy_q <= !last;
       end
     end
   end
@@ -458,15 +498,14 @@ module bk_port_ingress
     end else begin
       wr_valid_q <= write_flit;
       wr_merge_q <= merge_flit;
-      if (write_flit) wr_slot_q <= slot;
+      wr_slot_q  <= slot;
     end
   end
 
+  // loaded every cycle, the write stage reads them only behind wr_valid_q
   always_ff @(posedge clk) begin
-    if (write_flit) begin
-      wr_data_q.data <= req.data;
-      wr_data_q.strb <= req.strb & in_range;
-    end
+    wr_data_q.data <= req.data;
+    wr_data_q.strb <= req.strb & in_range;
   end
 
   assign sdb_re = merge_flit;

@@ -92,6 +92,35 @@ module bk_port_rsp
     side_beat.status = write_status;
   end
 
+  // Accepts and links are written a cycle late, which keeps the engine handshake off the per-id enables.
+  // No completion can name the id in that cycle, because a pick follows the accept and a return follows
+  // the pick by four cycles.
+  logic acc_valid_q;
+  logic [BK_ENG_ID_W-1:0] acc_id_q;
+  logic [2:0] acc_count_q;
+  logic [1:0] acc_lowest_q;
+  logic link_valid_q;
+  logic [BK_ENG_ID_W-1:0] link_carrier_q;
+  logic [BK_ENG_ID_W-1:0] link_merged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid_q  <= 1'b0;
+      link_valid_q <= 1'b0;
+    end else begin
+      acc_valid_q  <= acc_valid;
+      link_valid_q <= link_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acc_id_q       <= acc_id;
+    acc_count_q    <= acc_count;
+    acc_lowest_q   <= acc_lowest;
+    link_carrier_q <= link_carrier;
+    link_merged_q  <= link_merged;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < IDS; i++) begin
@@ -107,15 +136,15 @@ module bk_port_rsp
         failed_q[ret.eng_id] <= write_status == BK_STATUS_ERR;
         if (final_beat) linked_q[ret.eng_id] <= 1'b0;
       end
-      if (acc_valid) begin
-        remaining_q[acc_id] <= acc_count;
-        failed_q[acc_id] <= 1'b0;
-        lowest_q[acc_id] <= acc_lowest;
-        linked_q[acc_id] <= 1'b0;
+      if (acc_valid_q) begin
+        remaining_q[acc_id_q] <= acc_count_q;
+        failed_q[acc_id_q] <= 1'b0;
+        lowest_q[acc_id_q] <= acc_lowest_q;
+        linked_q[acc_id_q] <= 1'b0;
       end
-      if (link_valid) begin
-        linked_q[link_carrier] <= 1'b1;
-        link_q[link_carrier]   <= link_merged;
+      if (link_valid_q) begin
+        linked_q[link_carrier_q] <= 1'b1;
+        link_q[link_carrier_q]   <= link_merged_q;
       end
     end
   end
@@ -265,19 +294,28 @@ module bk_port_rsp
   assign side_room = 32'(side_reserved_q) < SIDE_DEPTH;
 
   // credit
-  logic [CREDIT_W-1:0] credit_q;
+  // The picks' take is registered and subtracted a cycle later, so the late pick path ends at a flop and
+  // the credit seen by the arbiter is the same as with an immediate update.
+  logic [CREDIT_W-1:0] credit_base_q;
+  logic [CREDIT_W-1:0] credit_take_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_q <= CREDIT_W'(DEPTH);
+      credit_base_q <= CREDIT_W'(DEPTH);
+      credit_take_q <= '0;
     end else begin
-      credit_q <= credit_q - credit_take + CREDIT_W'(slot_now && !main_valid) +
+      credit_base_q <= credit + CREDIT_W'(slot_now && !main_valid) +
           CREDIT_W'(rsp_valid && rsp_ready && (source == SRC_MAIN));
+      credit_take_q <= credit_take;
     end
   end
 
-  assign credit = credit_q;
+  assign credit = credit_base_q - credit_take_q;
 
 `ifndef SYNTHESIS
+  a_ret_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ret_valid |-> !(acc_valid_q && (ret.eng_id == acc_id_q)) &&
+    !(link_valid_q && (ret.eng_id == link_carrier_q)));
   a_ret_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> slot_now);
   a_ret_expected :
@@ -289,11 +327,11 @@ module bk_port_rsp
   a_err_room :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> !err_q);
   a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(credit_q) + 32'(main_level) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(credit) + 32'(main_level) <= DEPTH);
   a_side_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(side_level) <= 32'(side_reserved_q));
   a_take_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_take <= credit_q);
+  assert property (@(posedge clk) disable iff (!rst_n) credit_take <= credit);
   a_rsp_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp));
 `endif
