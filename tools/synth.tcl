@@ -34,6 +34,44 @@ set_reset_inputs rst_n
 read_sdc $sdc
 synthesize
 
+# worst path per unit, by its endpoints, and the arbitration stage from the port unit into T1
+proc report_units {out_dir} {
+  set tag_t1 {g_pipe*u_tag_pipe.t1_* g_pipe*u_tag_pipe.u_tags.*}
+  set groups [list \
+    u_port [list -to [get_cells -quiet u_port.*]] \
+    u_tag_pipe [list -to [get_cells -quiet g_pipe*u_tag_pipe.*]] \
+    u_data [list -to [get_cells -quiet u_data.*]] \
+    u_mshr [list -to [get_cells -quiet u_mshr.*]] \
+    u_host [list -to [get_cells -quiet u_host.*]] \
+    u_evict [list -to [get_cells -quiet u_evict.*]] \
+    u_mem [list -to [get_cells -quiet u_mem.*]] \
+    u_maint [list -to [get_cells -quiet u_maint.*]] \
+    u_regs [list -to [get_cells -quiet u_regs.*]] \
+    arbitration [list -from [get_cells -quiet u_port.*] -to [get_cells -quiet $tag_t1]]]
+  set summary [list [format "%-12s %10s  %s" group slack endpoint]]
+  set paths {}
+  foreach {name options} $groups {
+    set scratch $out_dir/units_$name.tmp
+    report_checks {*}$options -path_count 1 > $scratch
+    set handle [open $scratch]
+    set text [read $handle]
+    close $handle
+    file delete $scratch
+    set slack "-"
+    set endpoint "no timed path"
+    regexp {(-?[0-9.]+)\s+slack} $text -> slack
+    regexp {arrival at (\S+)} $text -> endpoint
+    lappend summary [format "%-12s %10s  %s" $name $slack $endpoint]
+    append paths "== $name\n$text\n"
+  }
+  set handle [open $out_dir/units.rpt w]
+  puts $handle [join $summary "\n"]
+  puts $handle ""
+  puts -nonewline $handle $paths
+  close $handle
+  puts [join $summary "\n"]
+}
+
 report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
@@ -50,3 +88,5 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 close $macros
+
+report_units $out_dir
