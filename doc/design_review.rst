@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed against the requirements before design work started. Each
 fault below was shown with a concrete case, and the plan was fixed. A second review of
 the fixed plan found the five cases R1 to R5, which are settled as rules in the interface
-specification. Tests marked planned do not exist yet.
+specification. Tests marked planned do not exist yet. The Murphi models are run by
+``make model``, and their counterexamples are kept as test inputs in ``dv/tests/cases``.
 
 .. list-table::
    :header-rows: 1
@@ -22,75 +23,75 @@ specification. Tests marked planned do not exist yet.
      - data corruption
      - A request also parks when its port's wait buffer holds an older request to one of
        its sectors.
-     - ``dr1_order`` (planned), tag pipeline model (planned)
+     - ``dr1_order``, ``order_port``, tag pipeline model (``pipe_dr1_fill_overtake.case``)
    * - DR2
      - Two adds to one M sector from one port are picked on consecutive cycles, and the
        second reads the bank before the first has written it.
      - data corruption
      - Nothing that reads a sector is picked while a picked read-modify-write of it has
        not reached its write slot.
-     - ``dr2_rmw`` (planned), ``port``
+     - ``dr2_rmw``, ``port``
    * - DR3
      - A snoop to a dirty sector wins arbitration after its line was evicted and before
        the capture read, so the victim entry has no data to return.
      - data corruption
      - Victim entries record set, way and captured mask. A snoop to an uncaptured sector
        reads the bank at that way and cancels the capture.
-     - ``dr3_snoop_capture`` (planned), host protocol model (planned)
+     - ``dr3_snoop_capture``, tag pipeline model (``pipe_dr3_snoop_uncaptured.case``)
    * - DR4
      - A victim entry whose only dirty sector is taken by a snoop sends no write-back and
        is never freed. Eight such cases stop every dirty miss.
      - hang
      - A victim entry is freed when snoops have taken all its sectors.
-     - ``dr4_victim_taken`` (planned), ``evict``
+     - ``dr4_victim_taken``, ``evict``, host protocol model (``host_victim_snooped_empty.case``)
    * - DR5
      - Scatter-add holds every victim entry for a host round trip, which limits it to
        0.04 sectors per cycle.
      - target miss
      - Victim entries hold data only until it is sent. A 128-entry address-only tracker
        waits for the acknowledge.
-     - ``perf_scatter`` (planned)
+     - ``perf_scatter``
    * - DR6
      - Store misses hold their store-data slots for the whole miss, and 64 slots limit
        device-bias store misses to about 0.48 sectors per cycle.
      - target miss
      - 32 slots per port.
-     - ``perf_store_miss`` (planned)
+     - ``perf_store_miss``
    * - DR7
      - Under full-line streaming on four ports a snoop or capture to sectors 1 to 3 always
        finds its bank slot booked and is never picked.
      - hang, target miss
      - A refused higher-class operation claims its slots, which lower classes may not
        book.
-     - ``perf_snoop_load`` (planned), ``port``
+     - ``perf_snoop_load``, ``dr7_capture``, ``port``
    * - DR8
      - Arbitration with all slot checks in one cycle needs about 25 logic levels against
        about 16.
      - timing failure
      - Per-candidate checks are computed a cycle ahead, and pipe 1's pick is computed for
        every pipe 0 outcome.
-     - ``make synth`` (planned)
+     - ``make synth`` (still missed, see the known issues)
    * - DR9
      - A store hit and a fill for a store primary on the same port both read the port's
        store-data array in one cycle.
      - spec contradiction
      - The store-data read slot of each port is booked in the reservation table, by
        fills as well.
-     - ``dr9_sdb_mix`` (planned), ``port``
+     - ``dr9_sdb_mix``, ``port``
    * - DR10
      - An engine holds response ready low while its misses fill, so the fill pass can
        neither deliver the beat nor stall without blocking grants for the other ports.
      - hang
      - Per-port response buffers with credits. Without credit the fill installs the
        sector and the primary replays later, followed by the acknowledge.
-     - ``dr10_rsp_stall`` (planned)
+     - ``dr10_rsp_stall``
    * - DR11
      - A device-bias line's AXI write-back is still outstanding when the page flips to
        host bias. A host snoop then gets write-back pending, and the host waits for a
        write-back that never comes.
      - hang, data corruption
      - A flip waits until no victim or tracker entry holds a line of the page.
-     - ``flip_host_wb`` (planned)
+     - ``mem`` (the flip waits for the eviction unit), ``flip_host_wb`` (planned)
    * - R1
      - After a flip to device bias, another agent asks the host for a sector of the page.
        The host would snoop the owner, which answers I with an error, and the other agent
@@ -99,7 +100,7 @@ specification. Tests marked planned do not exist yet.
      - The host keeps device-bias ownership for the flipping agent, answers every other
        requester with an error grant and sends no snoops until the owner releases the
        line at its flip back.
-     - ``flip_device_owner`` (planned), host protocol model (planned)
+     - host protocol model (``host_flip_error_grant.case``, ``host_release_race.case``), ``mem``, ``flip_device_owner`` (planned)
    * - R2
      - A no-data upgrade is granted while the newest data is still in another agent's
        cache or in flight to the host, so the first device-memory read after the flip
@@ -107,14 +108,14 @@ specification. Tests marked planned do not exist yet.
      - data corruption
      - The host writes the newest data to device memory and waits for it before the
        grant. Write-back acknowledges inside the window follow the memory write.
-     - ``flip_device_data`` (planned)
+     - host protocol model (``host_flip_memory.case``), ``flip_device_data`` (planned)
    * - R3
      - A deferred primary waits for a wait-buffer entry that younger requests hold, while
        the host waits for its acknowledge.
      - hang
      - A deferred primary replays without a wait-buffer entry and is never parked. Its
        sector cannot be snooped or evicted before the acknowledge, so it always hits.
-     - ``dr10_rsp_stall`` (planned), ``tag_pipe``
+     - ``dr10_rsp_stall``, ``tag_pipe``, ``mshr``, tag pipeline model (``pipe_deferred_primary.case``)
    * - R4
      - The walker reaches a line with an active MSHR entry and skips it, or reports done
        while its write-backs are still in the victim buffer or tracker.
@@ -122,7 +123,7 @@ specification. Tests marked planned do not exist yet.
      - The walker parks new requests to the line, waits for the entry to retire and
        evicts it, and reports done only when no victim or tracker entry holds a line of
        the range.
-     - ``maint_flush`` (planned)
+     - ``maint_flush`` (planned); the parking of new requests is not built, see the known issues
    * - R5
      - A burst of fills to one bank keeps taking the slot that a refused snoop needs, so
        the snoop response bound is missed.

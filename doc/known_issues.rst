@@ -2,26 +2,67 @@ Known issues
 ============
 
 These items are open in the current state of the project. A release has none of the
-missing features and no known data corruption or hang.
+missing features and no known data corruption or hang. Figures name the make target that
+measured them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 30 70
 
    * - Item
      - Reason
-   * - range flush and invalidate
-     - The maintenance walker is not built, so MAINT_CMD has no effect yet.
-   * - bias flips
-     - The bias-flip sequencer is not built, so no page can reach device bias and the
-       device-memory paths are not exercised from the ports.
-   * - device-bias tests
-     - ``perf_miss_dev``, the flip tests and ``axi_err`` need the flip sequencer.
-   * - tag pipeline model
-     - The Murphi model of the tag pipeline, which covers DR1, is not written yet.
-   * - mutant table
-     - The 30 mutants are not drawn yet.
-   * - coverage and formal targets
-     - ``make coverage`` and ``make formal`` have no results yet.
+   * - 533 MHz not met
+     - ``make synth`` estimates a miss of 72 ps after layout (best of two rounds of
+       restructuring, from 252 ps). Before repair buffering the worst paths are -542 ps in
+       the port unit and -526 ps in the arbitration stage into the tag pipes' T1 registers,
+       because the slot and hazard checks of the queue heads are still formed in the
+       arbitration cycle (DR8 is only partly done: claims and credit are registered a cycle
+       ahead). The data unit's accumulate lane is at -335 ps and the register file's 64-bit
+       counter at -137 ps. The store-data read plan of the port unit adds up to -330 ps when
+       that unit is synthesized alone.
    * - layout
-     - ``make pnr`` has not been run.
+     - ``make pnr`` has not been run, so no routed figures, no equivalence check of a
+       netlist and no gate-level test exist yet.
+   * - walker does not park
+     - A line in the range with an active MSHR entry is retried every eight cycles until
+       the entry retires, as the specification requires, but new requests to that line are
+       not parked meanwhile. A line that keeps missing can delay the walk without bound.
+   * - device-bias and flip tests
+     - The flip sequencer and the AXI4 paths are checked by the ``mem`` unit test only. No
+       top-level test flips a page, misses under device bias or injects AXI errors yet, so
+       the device-bias miss target (0.9 sectors per cycle with a 120-cycle memory) has not
+       been measured, and the flip cases of the host protocol model
+       (``host_flip_error_grant``, ``host_flip_memory``, ``host_release_race``,
+       ``host_release_after_axi``) have no directed test.
+   * - maintenance tests
+     - The walker has no unit test and no top-level flush or invalidate test
+       (``maint_flush``). The register header is not checked against the RTL by a test.
+   * - tag pipeline counterexamples
+     - The nine ``pipe_*.case`` inputs of the tag pipeline model are not replayed by a
+       directed top-level test. The cases they stand for are reached by ``dr1_order``,
+       ``dr3_snoop_capture``, ``dr4_victim_taken``, ``dr10_rsp_stall`` and the random
+       tests.
+   * - multi-sector stores under contention
+     - A store that parks as a whole waits until all its sectors can be served in one
+       pass, so on lines that both instances write it was seen to wait about 3,700 cycles
+       (``share_xfer``). This is inside the completion bound but not starvation-free by
+       construction.
+   * - reference model speed
+     - ``share_xfer`` spends most of its time in the reference model's search of legal
+       orders on hot sectors. See the test list of ``dv/known_failing.txt`` for its state.
+   * - coverage and formal
+     - ``make coverage`` and a ``make formal`` target have no results yet, so the 90 %
+       line and branch goal and the formal properties are not shown.
+   * - mutants
+     - The thirty mutants of ``dv/mutants/mutants.tsv`` are drawn and run by
+       ``make mutants``. Survivors, if any, are listed in ``dv/mutants/waived.txt`` or
+       below.
+   * - model run time
+     - ``make model`` runs the host protocol model in about 220 s on eight threads. On a
+       two-core machine it may pass the five-minute limit that the target enforces.
+   * - random start state
+     - The random register start state of ``rand_init`` is applied to the whole bench,
+       not only to the two instances.
+   * - reduced configuration
+     - With ``BK_CFG_SMALL`` the pages of the window alias in the bias table, and a flip
+       parks only requests to the exact page it flips.

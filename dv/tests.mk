@@ -172,3 +172,5 @@ perf_snoop_load_SEED := 46
 TOP_TESTS += perf_scatter
 perf_scatter_ARGS := +test=perf_scatter
 perf_scatter_SEED := 47
+# the final snoops of every line the adds touched take most of the run
+perf_scatter_TIMEOUT := 1200

@@ -1001,6 +1001,9 @@ module bk_tb_host
 
       // outputs
       host_busy = tx.size() + waiting.size();
+      host_waiting = waiting.size();
+      host_queued = 0;
+      for (int a = 0; a < AGENTS; a++) host_queued += rsp_q[a].size() + snoop_fifo[a].size();
       for (int a = 0; a < AGENTS; a++) begin
         host_busy += rsp_q[a].size() + snoop_fifo[a].size();
         if (rsp_current[a] < 0) begin

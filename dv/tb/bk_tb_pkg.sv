@@ -195,6 +195,8 @@ package bk_tb_pkg;
   longint snoop_lat_sum[AGENTS];
   longint snoop_lat_count[AGENTS];
   int host_busy;
+  int host_waiting;
+  int host_queued;
   longint host_req_log_line[$];
   logic [3:0] host_req_log_mask[$];
   bk_hreq_op_e host_req_log_op[$];

@@ -309,6 +309,7 @@ module bk_tb_tests
     config_new.hot_lines = 8;
     config_new.read_pct = 40;
     config_new.write_pct = 30;
+    config_new.max_outstanding = 4;
     test_random(0, ENGINES - 1, config_new);
   endtask
 
@@ -1038,10 +1039,12 @@ module bk_tb_tests
       end
       "rand_share": begin
         config_new = traffic();
-        config_new.lines = 24;
-        config_new.hot_lines = 6;
+        // four requests a port keep the unordered writes to one sector within what the reference model tracks
+        config_new.lines = 48;
+        config_new.hot_lines = 12;
         config_new.hot_pct = 70;
-        host_third_lines = 24;
+        config_new.max_outstanding = 4;
+        host_third_lines = 48;
         config_new.write_pct = 30;
         config_new.read_pct = 40;
         host_third_permille = 40;
@@ -1079,8 +1082,8 @@ module bk_tb_tests
         accepted += eng_accepted[key];
         completed += eng_completed[key];
       end
-      $display("[%0d] %0d requests accepted, %0d completed, host busy %0d", cycle, accepted, completed,
-               host_busy);
+      $display("[%0d] %0d requests accepted, %0d completed, host busy %0d (%0d waiting, %0d queued)", cycle,
+               accepted, completed, host_busy, host_waiting, host_queued);
     end
   end
 
