@@ -43,6 +43,7 @@ typedef struct {
 typedef struct {
   uint64_t addr;
   int saturated;
+  int untracked;
   int lazy;
   mask_t slots;
   int slot_op[MAX_SLOTS];
@@ -468,6 +469,7 @@ int bk_ref_write_begin(int source, uint64_t sector_addr, int kind, const uint8_t
   if (slot < 0) {
     /* more writes in flight on one sector than the model tracks */
     saturate(s);
+    s->untracked++;
     w->slot = -1;
     return h;
   }
@@ -484,6 +486,7 @@ static int finish_write(int h, int aborted) {
   op_t *w = &ops[h];
   sector_t *s = &sectors[w->sector];
   if (w->slot < 0) {
+    s->untracked--;
     release_op(h);
     return BK_REF_SATURATED;
   }
@@ -584,8 +587,9 @@ static int match_and_narrow(sector_t *s, const op_t *reader, const uint8_t *data
   return BK_REF_OK;
 }
 
+/* a write the model could not track may still act, so it keeps the sector saturated */
 static int resync_if_quiet(sector_t *s, const uint8_t *data) {
-  if (s->slots || s->read_count) return 0;
+  if (s->slots || s->read_count || s->untracked) return 0;
   s->saturated = 0;
   s->lazy = 0;
   s->conf_count = 0;
@@ -650,6 +654,7 @@ void bk_ref_resync_all(void) {
     s->slots = 0;
     s->read_count = 0;
     s->saturated = 0;
+    s->untracked = 0;
     s->lazy = 0;
     s->conf_count = 0;
     conf_add(s, value, 0);
