@@ -90,7 +90,8 @@ test:
 
 # one-line faults of the mutant table, each on a copy of rtl/, for the rows of UNITS or all of them
 MUTANTS_TABLE ?= dv/mutants/mutants.tsv
-MUTANTS_CHECK ?= slang -q --top {top} -f {list}
+# the mutated design is elaborated on its own, because some testbenches are too large for slang
+MUTANTS_CHECK ?= slang -q --top bk_cache -f rtl/bk_cache.f
 UNITS ?=
 
 .PHONY: mutants

@@ -21,8 +21,8 @@ measured them.
        counter at -137 ps. The store-data read plan of the port unit adds up to -330 ps when
        that unit is synthesized alone.
    * - layout
-     - ``make pnr`` has not been run, so no routed figures, no equivalence check of a
-       netlist and no gate-level test exist yet.
+     - No place-and-route target exists yet, so there are no routed figures, no
+       equivalence check of a netlist and no gate-level test.
    * - walker does not park
      - A line in the range with an active MSHR entry is retried every eight cycles until
        the entry retires, as the specification requires, but new requests to that line are
@@ -47,16 +47,19 @@ measured them.
        pass, so on lines that both instances write it was seen to wait about 3,700 cycles
        (``share_xfer``). This is inside the completion bound but not starvation-free by
        construction.
-   * - reference model speed
-     - ``share_xfer`` spends most of its time in the reference model's search of legal
-       orders on hot sectors. See the test list of ``dv/known_failing.txt`` for its state.
+   * - ``perf_scatter`` runs too long
+     - The test measures and passes its figure, but its end-of-test drain (final snoops of
+       every line the adds touched, checked by the reference model) runs past the
+       wall-clock limit, so it is listed in ``dv/known_failing.txt``.
    * - coverage and formal
-     - ``make coverage`` and a ``make formal`` target have no results yet, so the 90 %
-       line and branch goal and the formal properties are not shown.
-   * - mutants
-     - The thirty mutants of ``dv/mutants/mutants.tsv`` are drawn and run by
-       ``make mutants``. Survivors, if any, are listed in ``dv/mutants/waived.txt`` or
-       below.
+     - ``make coverage`` has not been run over the whole suite, and no formal target
+       exists yet, so the 90 % line and branch goal and the formal properties are not
+       shown.
+   * - mutant survivors
+     - ``make mutants`` kills 25 of the 30 mutants. m07 and m09 (port arbiter), m06
+       (victim buffer pick) and m12 and m29 (host agent) survive their unit tests, so the
+       port, evict and host units do not yet run their mutants in CI. Each needs a new test
+       or an equivalence proof.
    * - model run time
      - ``make model`` runs the host protocol model in about 220 s on eight threads. On a
        two-core machine it may pass the five-minute limit that the target enforces.
