@@ -3,8 +3,8 @@ module tb_port;
 
   logic clk;
   logic rst_n;
-  logic [1:0] done;
-  int errors[2];
+  logic [2:0] done;
+  int errors[3];
 
   initial begin
     clk = 1'b0;
@@ -37,6 +37,13 @@ module tb_port;
       .errors(errors[1])
   );
 
+  arb_env u_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done[2]),
+      .errors(errors[2])
+  );
+
   initial begin
     fork
       wait (&done);
@@ -45,8 +52,8 @@ module tb_port;
         $fatal(1, "timeout");
       end
     join_any
-    if (errors[0] + errors[1] != 0) begin
-      $error("%0d errors", errors[0] + errors[1]);
+    if (errors[0] + errors[1] + errors[2] != 0) begin
+      $error("%0d errors", errors[0] + errors[1] + errors[2]);
       $finish;
     end
     $display("PASS");
