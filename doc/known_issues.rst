@@ -56,10 +56,9 @@ measured them.
        exists yet, so the 90 % line and branch goal and the formal properties are not
        shown.
    * - mutant survivors
-     - ``make mutants`` kills 25 of the 30 mutants. m07 and m09 (port arbiter), m06
-       (victim buffer pick) and m12 and m29 (host agent) survive their unit tests, so the
-       port, evict and host units do not yet run their mutants in CI. Each needs a new test
-       or an equivalence proof.
+     - ``make mutants`` kills 27 of the 30 mutants. m06 (victim buffer pick) and m12 and
+       m29 (host agent) survive their unit tests, so the evict and host units do not yet run
+       their mutants in CI. Each needs a new test or an equivalence proof.
    * - model run time
      - ``make model`` runs the host protocol model in about 220 s on eight threads. On a
        two-core machine it may pass the five-minute limit that the target enforces.
