@@ -194,6 +194,8 @@ module host_env
   logic          [BK_PAGE_LINE_W-1:0]                     flip_page;
   logic                                                   flip_busy          [        16];
   int                                                     flip_left          [        16];
+  logic                                                   flip_stray         [        16];
+  logic                                                   stray_done;
 
   // snoops, by id
   logic                                                   s_busy             [       256];
@@ -425,8 +427,6 @@ module host_env
       answer.header.op = BK_HRSP_WB_ACK;
       pending.push_back(answer);
     end else if (flit.op == BK_HREQ_RELEASE) begin
-      model_release_open[index] = 1'b1;
-      model_page = flit.line[BK_LINE_W-1:4];
       answer.header.op = BK_HRSP_WB_ACK;
       pending.push_back(answer);
       flip_left[index]++;
@@ -435,8 +435,6 @@ module host_env
         flip_left[index]++;
       end
     end else if (flit.txn >= BK_TXN_FLIP_BASE) begin
-      model_flip_open[index] = flit.mask;
-      model_page = flit.line[BK_LINE_W-1:4];
       answer.header.op = BK_HRSP_GRANT;
       rest = flit.mask;
       while (rest != '0) begin
@@ -790,10 +788,21 @@ module host_env
       if (hrsp_valid && hrsp_ready) begin
         model_flit(hrsp);
         if (hrsp.txn >= BK_TXN_FLIP_BASE && hrsp.txn < BK_TXN_FLIP_BASE + 16 && hrsp.last) begin
-          flip_left[hrsp.txn[3:0]]--;
-          if (flip_left[hrsp.txn[3:0]] == 0) flip_busy[hrsp.txn[3:0]] = 1'b0;
+          if (flip_stray[hrsp.txn[3:0]]) begin
+            flip_stray[hrsp.txn[3:0]] = 1'b0;
+          end else begin
+            flip_left[hrsp.txn[3:0]]--;
+            if (flip_left[hrsp.txn[3:0]] == 0) flip_busy[hrsp.txn[3:0]] = 1'b0;
+          end
         end
         void'(hrsp_queue.pop_front());
+      end
+
+      // a flip line is open from the cycle its request is taken, after this edge's response
+      if (flp_own_valid && flp_own_ready) begin
+        if (flp_own.op == BK_HREQ_UPGRADE) model_flip_open[flp_own.txn[3:0]] = flp_own.mask;
+        else model_release_open[flp_own.txn[3:0]] = 1'b1;
+        model_page = flp_own.line[BK_LINE_W-1:4];
       end
       if (vsnp_data_valid && vsnp_data_ready) begin
         s_vleft[vsnp_data.tag]--;
@@ -923,6 +932,7 @@ module host_env
             flp_own_valid <= 1'b1;
             flip_busy[index] = 1'b1;
             flip_left[index] = 0;
+            stray_done = 1'b0;
             flit = '0;
             flit.agent = AGENT;
             flit.op = value.op;
@@ -932,6 +942,27 @@ module host_env
             flit.nodata = value.op == BK_HREQ_UPGRADE;
             flit.last = 1'b1;
             exp_flip.push_back(flit);
+          end
+        end
+        // early grant for a waiting upgrade, which must be refused as idle until the request is taken
+        if (flp_own_valid && !flp_own_ready && flp_own.op == BK_HREQ_UPGRADE && !stray_done) begin
+          if (chance(50)) begin
+            bk_hrsp_flit_t flit;
+            int at;
+            at = 0;
+            while (at < hrsp_queue.size() && !hrsp_queue[at].last) at++;
+            if (at < hrsp_queue.size()) at++;
+            flit = '0;
+            flit.agent = AGENT;
+            flit.op = BK_HRSP_GRANT;
+            flit.txn = flp_own.txn;
+            flit.granted = random_subset(flp_own.mask);
+            if (flit.granted == '0) flit.granted = flp_own.mask;
+            flit.excl = flit.granted;
+            flit.last = 1'b1;
+            hrsp_queue.insert(at, flit);
+            flip_stray[flp_own.txn[3:0]] = 1'b1;
+            stray_done = 1'b1;
           end
         end
         if (!(ack_valid && !ack_ready) && chance(20)) begin
@@ -1109,6 +1140,7 @@ module host_env
     quiet = 0;
     own_passed = 0;
     flip_passed = 0;
+    stray_done = 1'b0;
     wb_passed = 0;
     wb_started = 1'b0;
     rst_n = 1'b0;
@@ -1148,6 +1180,7 @@ module host_env
     for (int i = 0; i < 16; i++) begin
       flip_busy[i] = 1'b0;
       flip_left[i] = 0;
+      flip_stray[i] = 1'b0;
       model_flip_open[i] = '0;
       model_release_open[i] = 1'b0;
     end
