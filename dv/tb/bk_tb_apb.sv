@@ -28,13 +28,13 @@ module bk_tb_apb
       pstrb <= '0;
       pprot <= '0;
       if (apb_q[INST].size() > 0 && apb_busy[INST]) begin
-        apb_result[INST].push_back('{data: '0, error: 1'b1, done: 1'b0});
+        apb_result[INST].push_back('{data: '0, error: 1'b1, done: 1'b0, cycle: cycle});
         void'(apb_q[INST].pop_front());
         apb_busy[INST] = 0;
       end
     end else if (psel && penable) begin
       if (pready) begin
-        apb_result[INST].push_back('{data: prdata, error: pslverr, done: 1'b1});
+        apb_result[INST].push_back('{data: prdata, error: pslverr, done: 1'b1, cycle: cycle});
         void'(apb_q[INST].pop_front());
         apb_busy[INST] = 0;
         psel <= 1'b0;
@@ -48,7 +48,7 @@ module bk_tb_apb
       pwrite <= apb_q[INST][0].write;
       paddr  <= apb_q[INST][0].addr;
       pwdata <= apb_q[INST][0].data;
-      pstrb  <= apb_q[INST][0].write ? 4'hf : 4'h0;
+      pstrb  <= apb_q[INST][0].write ? apb_strobe[INST] : 4'h0;
     end
   end
   /* verilator lint_on BLKSEQ */

@@ -213,11 +213,13 @@ package bk_tb_pkg;
     logic [31:0] data;
     logic        error;
     logic        done;
+    longint      cycle;
   } apb_rsp_t;
 
   apb_cmd_t apb_q[AGENTS][$];
   apb_rsp_t apb_result[AGENTS][$];
   bit apb_busy[AGENTS];
+  logic [3:0] apb_strobe[AGENTS] = '{default: 4'hf};
 
   // device memory
   int mem_latency = 120;

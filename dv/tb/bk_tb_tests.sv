@@ -706,45 +706,6 @@ module bk_tb_tests
     end
   endtask
 
-  task automatic test_regs();
-    logic [31:0] value;
-    bit error;
-    longint counter;
-    for (int inst = 0; inst < AGENTS; inst++) begin
-      read_reg(inst, 12'h000, value);
-      if (value != BK_ID_VALUE) tb_error($sformatf("apb %0d: ID reads 0x%08h", inst, value));
-      read_reg(inst, 12'h004, value);
-      if (value[3:0] != 4'(inst)) tb_error($sformatf("apb %0d: AGENT reads %0d", inst, value[3:0]));
-      apb(inst, 1, 12'h020, 32'h1234_5600, value, error);
-      read_reg(inst, 12'h020, value);
-      if (value[31:8] != 24'h12_3456)
-        tb_error($sformatf("apb %0d: MAINT_START_LO reads 0x%08h", inst, value));
-      apb(inst, 0, 12'h7f0, '0, value, error);
-      if (!error || value != 0)
-        tb_error($sformatf("apb %0d: unmapped read returned 0x%08h, error %0d", inst, value, error));
-      apb(inst, 1, 12'h000, 32'h0, value, error);
-      read_reg(inst, 12'h003, value);
-      if (value != BK_ID_VALUE)
-        tb_error($sformatf("apb %0d: ID after a write, read at 0x003, is 0x%08h", inst, value));
-      apb(inst, 1, 12'h030, 32'h3, value, error);
-      if (!error)
-        tb_error($sformatf("apb %0d: MAINT_CMD with both bits set completed without PSLVERR", inst));
-      read_reg(inst, 12'h034, value);
-      if (value[0]) tb_error($sformatf("apb %0d: MAINT_CMD with both bits set started maintenance", inst));
-    end
-    test_smoke();
-    read_counter(0, 2, counter);
-    if (counter != host_granted[0])
-      tb_error($sformatf("fills-from-host counter %0d, host granted %0d sectors", counter, host_granted[0]));
-    read_counter(0, 4, counter);
-    if (counter != host_wb_sectors[0])
-      tb_error($sformatf("write-backs-to-host counter %0d, host took %0d sectors", counter, host_wb_sectors[0]
-               ));
-    read_counter(0, 7, counter);
-    if (counter != host_snoops[0])
-      tb_error($sformatf("snoop counter %0d, host sent %0d snoops", counter, host_snoops[0]));
-  endtask
-
   // every message the block must drop: recorded in ERR_STATUS with its address, counted, irq raised
   task automatic expect_error(input int code, input logic [47:0] addr, input logic [31:0] count_before,
                               input bit alternative_ok);
@@ -962,6 +923,8 @@ module bk_tb_tests
       tb_error("scatter-add moves more than 1.1 x 64 bytes per sector");
   endtask
 
+  `include "bk_tb_tests_regs.svh"
+
   // test selection
 
   initial begin
@@ -1031,7 +994,7 @@ module bk_tb_tests
       end
       "reset_mid": test_reset_mid();
       "reset_first": test_first_access();
-      "regs": test_regs();
+      "regs": test_registers();
       "unexpected": test_unexpected();
       "rand_long": begin
         host_third_permille = (host_third_permille == 0) ? 10 : host_third_permille;

@@ -1,4 +1,5 @@
 -f rtl/bk_cache.f
++incdir+dv/tb
 dv/tb/bk_tb_pkg.sv
 dv/tb/bk_tb_chan_sva.sv
 dv/tb/bk_tb_engine.sv

@@ -1,4 +1,5 @@
 rtl/bk_pkg.sv
++incdir+dv/tb
 dv/tb/bk_tb_pkg.sv
 dv/tb/bk_tb_chan_sva.sv
 dv/tb/bk_tb_engine.sv

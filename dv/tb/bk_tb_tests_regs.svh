@@ -1,0 +1,763 @@
+  // register map
+
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_AGENT = 12'h004;
+  localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam logic [11:0] REG_WINDOW_LO = 12'h010;
+  localparam logic [11:0] REG_WINDOW_HI = 12'h014;
+  localparam logic [11:0] REG_MAINT_START_LO = 12'h020;
+  localparam logic [11:0] REG_MAINT_START_HI = 12'h024;
+  localparam logic [11:0] REG_MAINT_END_LO = 12'h028;
+  localparam logic [11:0] REG_MAINT_END_HI = 12'h02c;
+  localparam logic [11:0] REG_MAINT_CMD = 12'h030;
+  localparam logic [11:0] REG_MAINT_STATUS = 12'h034;
+  localparam logic [11:0] REG_FLIP_PAGE = 12'h040;
+  localparam logic [11:0] REG_FLIP_CMD = 12'h044;
+  localparam logic [11:0] REG_FLIP_STATUS = 12'h048;
+  localparam logic [11:0] REG_ERR_STATUS = 12'h050;
+  localparam logic [11:0] REG_ERR_ADDR_LO = 12'h054;
+  localparam logic [11:0] REG_ERR_ADDR_HI = 12'h058;
+  localparam logic [11:0] REG_ERR_COUNT = 12'h05c;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h060;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h064;
+  localparam logic [11:0] REG_CNT_BASE = 12'h100;
+  localparam int COUNTERS = 12;
+
+  localparam logic [31:0] IRQ_ERROR = 32'h1;
+  localparam logic [31:0] IRQ_MAINT_DONE = 32'h2;
+  localparam logic [31:0] IRQ_FLIP_DONE = 32'h4;
+  localparam logic [31:0] IRQ_FLIP_REFUSED = 32'h8;
+
+  localparam logic [31:0] CMD_FLUSH = 32'h1;
+  localparam logic [31:0] CMD_INVAL = 32'h2;
+
+  // the device window sits at 0x1_3000_0000 so that both base fields are non-zero
+  localparam logic [31:0] WINDOW_LO_VALUE = 32'h3000_0001;
+  localparam logic [31:0] WINDOW_HI_VALUE = 32'h0000_0001;
+  localparam int WINDOW_LINE = 32'h130_0000;
+
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] writable;
+    bit          read_only;
+  } reg_info_t;
+
+  function automatic int page_line(input int page, input int index);
+    return WINDOW_LINE + 16 * page + index;
+  endfunction
+
+  // every mapped register with its write mask; write-one-to-clear registers are listed as read-only
+  function automatic void register_list(ref reg_info_t list[$]);
+    list.delete();
+    list.push_back('{REG_ID, 32'h0, 1});
+    list.push_back('{REG_AGENT, 32'h0, 1});
+    list.push_back('{REG_STATUS, 32'h0, 1});
+    list.push_back('{REG_WINDOW_LO, 32'hf000_0001, 0});
+    list.push_back('{REG_WINDOW_HI, 32'h0000_ffff, 0});
+    list.push_back('{REG_MAINT_START_LO, 32'hffff_ff00, 0});
+    list.push_back('{REG_MAINT_START_HI, 32'h0000_ffff, 0});
+    list.push_back('{REG_MAINT_END_LO, 32'hffff_ff00, 0});
+    list.push_back('{REG_MAINT_END_HI, 32'h0000_ffff, 0});
+    list.push_back('{REG_MAINT_CMD, 32'h0, 0});
+    list.push_back('{REG_MAINT_STATUS, 32'h0, 1});
+    list.push_back('{REG_FLIP_PAGE, 32'h0000_ffff, 0});
+    list.push_back('{REG_FLIP_CMD, 32'h0, 0});
+    list.push_back('{REG_FLIP_STATUS, 32'h0, 1});
+    list.push_back('{REG_ERR_STATUS, 32'h0, 1});
+    list.push_back('{REG_ERR_ADDR_LO, 32'h0, 1});
+    list.push_back('{REG_ERR_ADDR_HI, 32'h0, 1});
+    list.push_back('{REG_ERR_COUNT, 32'h0, 1});
+    list.push_back('{REG_IRQ_ENABLE, 32'h0000_000f, 0});
+    list.push_back('{REG_IRQ_STATUS, 32'h0, 1});
+    for (int i = 0; i < 2 * COUNTERS; i++) list.push_back('{12'(REG_CNT_BASE + 4 * i), 32'h0, 1});
+  endfunction
+
+  function automatic logic [31:0] reset_value(input int inst, input logic [11:0] addr);
+    case (addr)
+      REG_ID: return BK_ID_VALUE;
+      REG_AGENT: return 32'(inst);
+      REG_STATUS: return 32'h1;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  // register access
+
+  task automatic reg_write(input int inst, input logic [11:0] addr, input logic [31:0] value);
+    logic [31:0] unused;
+    bit error;
+    apb(inst, 1, addr, value, unused, error);
+    if (error) tb_error($sformatf("apb %0d: write of 0x%08h to 0x%03h completed with PSLVERR", inst, value, addr));
+  endtask
+
+  task automatic reg_expect(input int inst, input logic [11:0] addr, input logic [31:0] expected,
+                            input logic [31:0] mask, input string what);
+    logic [31:0] value;
+    read_reg(inst, addr, value);
+    if ((value & mask) != (expected & mask))
+      tb_error($sformatf("apb %0d: %s, 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", inst, what,
+                         addr, value, expected, mask));
+  endtask
+
+  task automatic reg_poll(input int inst, input logic [11:0] addr, input logic [31:0] mask, input longint limit,
+                          input string what, output logic [31:0] value);
+    longint start;
+    start = cycle;
+    read_reg(inst, addr, value);
+    while ((value & mask) == 0) begin
+      if (cycle - start > limit) begin
+        tb_error($sformatf("apb %0d: %s not seen within %0d cycles (0x%03h reads 0x%08h)", inst, what, limit, addr,
+                           value));
+        return;
+      end
+      wait_cycles(8);
+      read_reg(inst, addr, value);
+    end
+  endtask
+
+  task automatic check_reset_values(input int inst, input bit counters, input string when);
+    reg_info_t list[$];
+    register_list(list);
+    foreach (list[i]) begin
+      if (!counters && list[i].addr >= REG_CNT_BASE) continue;
+      reg_expect(inst, list[i].addr, reset_value(inst, list[i].addr), '1, $sformatf("reset value %s", when));
+    end
+  endtask
+
+  task automatic counter_read(input int inst, input int index, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    read_reg(inst, 12'(REG_CNT_BASE + 8 * index), low);
+    read_reg(inst, 12'(REG_CNT_BASE + 8 * index + 4), high);
+    value = longint'({high, low});
+  endtask
+
+  task automatic set_range(input int inst, input longint first, input longint last);
+    reg_write(inst, REG_MAINT_START_LO, 32'(first << 8));
+    reg_write(inst, REG_MAINT_START_HI, 32'(first >> 24) & 32'hffff);
+    reg_write(inst, REG_MAINT_END_LO, 32'(last << 8));
+    reg_write(inst, REG_MAINT_END_HI, 32'(last >> 24) & 32'hffff);
+  endtask
+
+  task automatic window_on(input int inst);
+    reg_write(inst, REG_WINDOW_HI, WINDOW_HI_VALUE);
+    reg_write(inst, REG_WINDOW_LO, WINDOW_LO_VALUE);
+  endtask
+
+  // a flip that must be accepted: busy at once, then done
+  task automatic flip_page(input int inst, input int page, input bit to_device, input longint limit);
+    logic [31:0] value;
+    reg_write(inst, REG_FLIP_PAGE, 32'(page));
+    reg_write(inst, REG_FLIP_CMD, {30'b0, to_device, 1'b1});
+    reg_poll(inst, REG_FLIP_STATUS, 32'h2, limit, $sformatf("flip of page %0d done", page), value);
+    if (value[2]) tb_error($sformatf("apb %0d: flip of page %0d refused, FLIP_STATUS 0x%08h", inst, page, value));
+    reg_write(inst, REG_FLIP_STATUS, 32'h2);
+    reg_expect(inst, REG_FLIP_STATUS, 32'h0, 32'h7, "FLIP_STATUS after clearing done");
+  endtask
+
+  // traffic seen at the ports, counted per instance
+
+  typedef struct {
+    int     agent;
+    bk_hreq_op_e op;
+    longint line;
+    logic [3:0] mask;
+    bit     nodata;
+    longint at;
+  } req_rec_t;
+
+  typedef struct {
+    longint line;
+    longint at;
+  } line_rec_t;
+
+  longint seen_eng_sectors[AGENTS];
+  longint seen_eng_err_beats[AGENTS];
+  longint seen_read_sectors[AGENTS];
+  longint seen_upgrade_sectors[AGENTS];
+  longint seen_grant_sectors[AGENTS];
+  longint seen_grant_errors[AGENTS];
+  longint seen_wb_sectors[AGENTS];
+  longint seen_snoops[AGENTS];
+  longint seen_snoop_data[AGENTS];
+  longint seen_wbpend[AGENTS];
+  longint seen_ar_low[AGENTS];
+  longint seen_ar_high[AGENTS];
+  longint seen_r_ok_low[AGENTS];
+  longint seen_r_ok_high[AGENTS];
+  longint seen_r_err_bursts[AGENTS];
+  longint seen_r_err_beats[AGENTS];
+  longint seen_w_dirty[AGENTS];
+  longint seen_b_err[AGENTS];
+  req_rec_t seen_req_log[$];
+  line_rec_t seen_ar_log[AGENTS][$];
+  line_rec_t seen_aw_log[AGENTS][$];
+
+  longint wb_open[AGENTS][int];
+  longint aw_open[AGENTS][int];
+  logic [7:0] ar_len[AGENTS][int][$];
+  longint snoop_line[AGENTS][int];
+  int eng_flits_left[ENGINES];
+  bit req_in_msg[AGENTS];
+  bit srsp_in_msg[AGENTS];
+  int r_beat[AGENTS][int];
+  bit r_burst_err[AGENTS][int];
+
+  // the walk range under check, and the cycle and outcome of the interrupt that ended it
+  bit maint_watch[AGENTS];
+  longint maint_first[AGENTS];
+  longint maint_last[AGENTS];
+  longint maint_irq_cycle[AGENTS];
+  logic irq_before[AGENTS];
+
+  function automatic void clear_seen();
+    for (int a = 0; a < AGENTS; a++) begin
+      seen_eng_sectors[a] = 0;
+      seen_eng_err_beats[a] = 0;
+      seen_read_sectors[a] = 0;
+      seen_upgrade_sectors[a] = 0;
+      seen_grant_sectors[a] = 0;
+      seen_grant_errors[a] = 0;
+      seen_wb_sectors[a] = 0;
+      seen_snoops[a] = 0;
+      seen_snoop_data[a] = 0;
+      seen_wbpend[a] = 0;
+      seen_ar_low[a] = 0;
+      seen_ar_high[a] = 0;
+      seen_r_ok_low[a] = 0;
+      seen_r_ok_high[a] = 0;
+      seen_r_err_bursts[a] = 0;
+      seen_r_err_beats[a] = 0;
+      seen_w_dirty[a] = 0;
+      seen_b_err[a] = 0;
+      seen_ar_log[a].delete();
+      seen_aw_log[a].delete();
+      wb_open[a].delete();
+      aw_open[a].delete();
+      ar_len[a].delete();
+      snoop_line[a].delete();
+      req_in_msg[a] = 0;
+      srsp_in_msg[a] = 0;
+      r_beat[a].delete();
+      r_burst_err[a].delete();
+      maint_watch[a] = 0;
+    end
+    seen_req_log.delete();
+    for (int key = 0; key < ENGINES; key++) eng_flits_left[key] = 0;
+  endfunction
+
+  function automatic bit in_range(input int a, input longint line);
+    return line >= maint_first[a] && line <= maint_last[a];
+  endfunction
+
+  function automatic void see_engine(input int a, input int port, input bk_eng_req_t flit);
+    tb_req_t request;
+    int key;
+    key = a * BK_PORTS + port;
+    if (eng_flits_left[key] > 0) begin
+      eng_flits_left[key]--;
+      return;
+    end
+    request = '0;
+    request.opcode = flit.opcode;
+    request.addr = flit.addr;
+    request.len = flit.len;
+    eng_flits_left[key] = request_flits(request) - 1;
+    if (flit.opcode <= 3'd3 && flit.len != 0 && int'(flit.addr[7:0]) + int'(flit.len) <= 256)
+      seen_eng_sectors[a] += longint'(bk_popcount4(bk_sector_mask(flit.addr[7:0], flit.len)));
+  endfunction
+
+  function automatic void see_host_request(input int a, input bk_hreq_flit_t flit);
+    if (!req_in_msg[a]) begin
+      seen_req_log.push_back('{agent: a, op: flit.op, line: longint'(flit.line), mask: flit.mask,
+                               nodata: flit.nodata, at: cycle});
+      case (flit.op)
+        BK_HREQ_RD_SHARED, BK_HREQ_RD_OWN: seen_read_sectors[a] += longint'(bk_popcount4(flit.mask));
+        BK_HREQ_UPGRADE: if (!flit.nodata) seen_upgrade_sectors[a] += longint'(bk_popcount4(flit.mask));
+        BK_HREQ_WRITEBACK: begin
+          seen_wb_sectors[a] += longint'(bk_popcount4(flit.mask));
+          wb_open[a][int'(flit.txn)] = longint'(flit.line);
+        end
+        default: ;
+      endcase
+    end
+    req_in_msg[a] = !flit.last;
+  endfunction
+
+  function automatic void see_host_response(input int a, input bk_hrsp_flit_t flit);
+    if (!flit.last) return;
+    if (flit.op == BK_HRSP_WB_ACK) begin
+      if (flit.txn < BK_TXN_FLIP_BASE) wb_open[a].delete(int'(flit.txn));
+    end else if (flit.status == BK_STATUS_ERR) begin
+      seen_grant_errors[a]++;
+    end else if (flit.txn < BK_TXN_FLIP_BASE) begin
+      seen_grant_sectors[a] += longint'(bk_popcount4(flit.granted));
+    end
+  endfunction
+
+  function automatic void see_snoop_response(input int a, input bk_srsp_flit_t flit);
+    if (!srsp_in_msg[a] && flit.op == BK_SRSP_SNOOP) begin
+      seen_snoop_data[a] += longint'(bk_popcount4(flit.datamask));
+      seen_wbpend[a] += longint'(bk_popcount4(flit.wbpend));
+    end
+    srsp_in_msg[a] = !flit.last;
+  endfunction
+
+  function automatic void see_read_beat(input int a, input bk_axi_r_t beat);
+    int id;
+    int len;
+    id = int'(beat.id);
+    if (!ar_len[a].exists(id) || ar_len[a][id].size() == 0) return;
+    if (!r_beat[a].exists(id)) r_beat[a][id] = 0;
+    if (!r_burst_err[a].exists(id)) r_burst_err[a][id] = 0;
+    if (beat.resp != 2'b00) begin
+      r_burst_err[a][id] = 1;
+      seen_r_err_beats[a]++;
+    end
+    r_beat[a][id]++;
+    if (!beat.last) return;
+    len = int'(ar_len[a][id].pop_front());
+    if (r_burst_err[a][id]) begin
+      seen_r_err_bursts[a]++;
+    end else begin
+      seen_r_ok_low[a] += (len == 0) ? 1 : 2;
+      seen_r_ok_high[a] += longint'(len + 1);
+    end
+    r_beat[a][id] = 0;
+    r_burst_err[a][id] = 0;
+  endfunction
+
+  function automatic void maint_irq_rose(input int a);
+    maint_irq_cycle[a] = cycle;
+    foreach (wb_open[a][txn])
+      if (in_range(a, wb_open[a][txn]))
+        tb_error($sformatf("agent %0d: maintenance interrupt while the write-back %0d of line 0x%010h is open", a,
+                           txn, wb_open[a][txn]));
+    foreach (aw_open[a][id])
+      if (in_range(a, aw_open[a][id]))
+        tb_error($sformatf("agent %0d: maintenance interrupt while the AXI write %0d of line 0x%010h is open", a,
+                           id, aw_open[a][id]));
+  endfunction
+
+  for (genvar inst = 0; inst < AGENTS; inst++) begin : g_seen
+    /* verilator lint_off BLKSEQ */
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        irq_before[inst] = 1'b0;
+      end else begin
+        for (int port = 0; port < BK_PORTS; port++) begin
+          if (tb_top.g_inst[inst].eng_req_valid[port] && tb_top.g_inst[inst].eng_req_ready[port])
+            see_engine(inst, port, tb_top.g_inst[inst].eng_req[port]);
+          if (tb_top.g_inst[inst].eng_rsp_valid[port] && tb_top.g_inst[inst].eng_rsp_ready[port] &&
+              tb_top.g_inst[inst].eng_rsp[port].status == BK_STATUS_ERR)
+            seen_eng_err_beats[inst]++;
+        end
+        if (tb_top.host_req_valid[inst] && tb_top.host_req_ready[inst]) see_host_request(inst, tb_top.host_req[inst]);
+        if (tb_top.host_rsp_valid[inst] && tb_top.host_rsp_ready[inst]) see_host_response(inst, tb_top.host_rsp[inst]);
+        if (tb_top.host_snp_valid[inst] && tb_top.host_snp_ready[inst]) begin
+          seen_snoops[inst]++;
+          snoop_line[inst][int'(tb_top.host_snp[inst].id)] = longint'(tb_top.host_snp[inst].line);
+        end
+        if (tb_top.host_srsp_valid[inst] && tb_top.host_srsp_ready[inst])
+          see_snoop_response(inst, tb_top.host_srsp[inst]);
+        if (tb_top.g_inst[inst].axi_ar_valid && tb_top.g_inst[inst].axi_ar_ready) begin
+          seen_ar_low[inst] += (tb_top.g_inst[inst].axi_ar.len == 0) ? 1 : 2;
+          seen_ar_high[inst] += longint'(tb_top.g_inst[inst].axi_ar.len) + 1;
+          ar_len[inst][int'(tb_top.g_inst[inst].axi_ar.id)].push_back(tb_top.g_inst[inst].axi_ar.len);
+          seen_ar_log[inst].push_back('{line: longint'(tb_top.g_inst[inst].axi_ar.addr >> 8), at: cycle});
+        end
+        if (tb_top.g_inst[inst].axi_r_valid && tb_top.g_inst[inst].axi_r_ready)
+          see_read_beat(inst, tb_top.g_inst[inst].axi_r);
+        if (tb_top.g_inst[inst].axi_aw_valid && tb_top.g_inst[inst].axi_aw_ready) begin
+          aw_open[inst][int'(tb_top.g_inst[inst].axi_aw.id)] = longint'(tb_top.g_inst[inst].axi_aw.addr >> 8);
+          seen_aw_log[inst].push_back('{line: longint'(tb_top.g_inst[inst].axi_aw.addr >> 8), at: cycle});
+        end
+        if (tb_top.g_inst[inst].axi_w_valid && tb_top.g_inst[inst].axi_w_ready &&
+            tb_top.g_inst[inst].axi_w.strb != 0)
+          seen_w_dirty[inst]++;
+        if (tb_top.g_inst[inst].axi_b_valid && tb_top.g_inst[inst].axi_b_ready) begin
+          aw_open[inst].delete(int'(tb_top.g_inst[inst].axi_b.id));
+          if (tb_top.g_inst[inst].axi_b.resp != 2'b00) seen_b_err[inst]++;
+        end
+        if (tb_top.g_inst[inst].irq && !irq_before[inst] && maint_watch[inst]) maint_irq_rose(inst);
+        irq_before[inst] = tb_top.g_inst[inst].irq;
+      end
+    end
+    /* verilator lint_on BLKSEQ */
+  end
+
+  // the host requests of one agent for one line since a cycle
+  function automatic int requests_for(input int a, input longint line, input longint since);
+    int count;
+    count = 0;
+    foreach (seen_req_log[i])
+    if (seen_req_log[i].agent == a && seen_req_log[i].line == line && seen_req_log[i].at >= since &&
+        seen_req_log[i].op inside {BK_HREQ_RD_SHARED, BK_HREQ_RD_OWN, BK_HREQ_UPGRADE} && !seen_req_log[i].nodata)
+      count++;
+    return count;
+  endfunction
+
+  function automatic int reads_for(input int a, input longint line, input longint since);
+    int count;
+    count = 0;
+    foreach (seen_ar_log[a][i]) if (seen_ar_log[a][i].line == line && seen_ar_log[a][i].at >= since) count++;
+    return count;
+  endfunction
+
+  function automatic int writes_for(input int a, input longint line, input longint since);
+    int count;
+    count = 0;
+    foreach (seen_aw_log[a][i]) if (seen_aw_log[a][i].line == line && seen_aw_log[a][i].at >= since) count++;
+    return count;
+  endfunction
+
+  // sectors of one line written back to the host since a cycle, per sector
+  function automatic void writebacks_for(input int a, input longint line, input longint since,
+                                         output int per_sector[4]);
+    for (int s = 0; s < 4; s++) per_sector[s] = 0;
+    foreach (seen_req_log[i])
+    if (seen_req_log[i].agent == a && seen_req_log[i].line == line && seen_req_log[i].at >= since &&
+        seen_req_log[i].op == BK_HREQ_WRITEBACK)
+      for (int s = 0; s < 4; s++) if (seen_req_log[i].mask[s]) per_sector[s]++;
+  endfunction
+
+  task automatic irq_expect(input int inst, input bit level, input string what);
+    wait_cycles(2);
+    if (irq_level[inst] !== level) tb_error($sformatf("apb %0d: irq is %0b %s", inst, irq_level[inst], what));
+  endtask
+
+  task automatic error_expect(input int inst, input logic [31:0] status, input longint addr, input longint count,
+                              input string what);
+    reg_expect(inst, REG_ERR_STATUS, status, '1, $sformatf("ERR_STATUS %s", what));
+    reg_expect(inst, REG_ERR_ADDR_LO, 32'(addr), '1, $sformatf("ERR_ADDR_LO %s", what));
+    reg_expect(inst, REG_ERR_ADDR_HI, 32'(addr >> 32), '1, $sformatf("ERR_ADDR_HI %s", what));
+    reg_expect(inst, REG_ERR_COUNT, 32'(count), '1, $sformatf("ERR_COUNT %s", what));
+  endtask
+
+  // register map, access types and address decoding of one instance
+  task automatic check_access(input int inst);
+    reg_info_t list[$];
+    logic [31:0] value;
+    bit error;
+    logic [11:0] unmapped[$];
+    logic [31:0] patterns[4];
+    patterns = '{32'hffff_ffff, 32'ha5a5_a5a5, 32'h5a5a_5a5a, 32'h0};
+    register_list(list);
+    check_reset_values(inst, 1, "after reset");
+
+    // read-only and write-one-to-clear registers keep their value
+    foreach (list[i]) begin
+      if (!list[i].read_only) continue;
+      reg_write(inst, list[i].addr, ~reset_value(inst, list[i].addr));
+      reg_expect(inst, list[i].addr, reset_value(inst, list[i].addr), '1, "read-only register after a write");
+    end
+
+    // write-only registers read zero, and commands without their bits do nothing
+    reg_write(inst, REG_MAINT_CMD, 32'h0);
+    reg_write(inst, REG_MAINT_CMD, 32'hffff_fffc);
+    reg_expect(inst, REG_MAINT_CMD, 32'h0, '1, "MAINT_CMD is write-only");
+    reg_expect(inst, REG_MAINT_STATUS, 32'h0, '1, "MAINT_STATUS after commands with neither bit");
+    reg_expect(inst, REG_STATUS, 32'h1, '1, "STATUS after commands with neither bit");
+    reg_write(inst, REG_FLIP_CMD, 32'hffff_fffe);
+    reg_expect(inst, REG_FLIP_CMD, 32'h0, '1, "FLIP_CMD is write-only");
+    reg_expect(inst, REG_FLIP_STATUS, 32'h0, '1, "FLIP_STATUS after a flip command with go clear");
+    reg_expect(inst, REG_ERR_STATUS, 32'h0, '1, "ERR_STATUS after a flip command with go clear");
+
+    // read-write fields
+    foreach (list[i]) begin
+      if (list[i].read_only || list[i].writable == 0) continue;
+      foreach (patterns[p]) begin
+        reg_write(inst, list[i].addr, patterns[p]);
+        reg_expect(inst, list[i].addr, patterns[p] & list[i].writable, '1, "read-write register");
+      end
+    end
+    reg_write(inst, REG_IRQ_ENABLE, 32'hf);
+    irq_expect(inst, 0, "with every interrupt enabled and none pending");
+    reg_write(inst, REG_IRQ_ENABLE, 32'h0);
+
+    // apb_paddr[1:0] is ignored
+    for (int low = 1; low < 4; low++) reg_expect(inst, 12'(REG_ID + low), BK_ID_VALUE, '1, "ID at an unaligned address");
+    reg_write(inst, 12'(REG_WINDOW_HI + 3), 32'h0000_1234);
+    reg_expect(inst, REG_WINDOW_HI, 32'h0000_1234, '1, "WINDOW_HI written at an unaligned address");
+    reg_write(inst, 12'(REG_WINDOW_HI + 1), 32'h0);
+    reg_expect(inst, 12'(REG_WINDOW_HI + 2), 32'h0, '1, "WINDOW_HI cleared at an unaligned address");
+
+    // every write writes the whole register, whatever its strobes
+    apb_strobe[inst] = 4'b0001;
+    reg_write(inst, REG_MAINT_START_LO, 32'hfedc_ba00);
+    apb_strobe[inst] = 4'b0000;
+    reg_write(inst, REG_FLIP_PAGE, 32'h0000_8421);
+    apb_strobe[inst] = 4'hf;
+    reg_expect(inst, REG_MAINT_START_LO, 32'hfedc_ba00, '1, "MAINT_START_LO written with one strobe");
+    reg_expect(inst, REG_FLIP_PAGE, 32'h0000_8421, '1, "FLIP_PAGE written without strobes");
+    reg_write(inst, REG_MAINT_START_LO, 32'h0);
+    reg_write(inst, REG_FLIP_PAGE, 32'h0);
+
+    // unmapped addresses fail, read zero and change nothing
+    unmapped = '{12'h00c, 12'h018, 12'h01c, 12'h038, 12'h03c, 12'h04c, 12'h068, 12'h06c, 12'h0fc,
+                 12'(REG_CNT_BASE + 8 * COUNTERS), 12'(REG_CNT_BASE + 8 * COUNTERS + 4), 12'h200, 12'h7f0, 12'hffc};
+    foreach (unmapped[i]) begin
+      apb(inst, 0, unmapped[i], '0, value, error);
+      if (!error || value != 0)
+        tb_error($sformatf("apb %0d: read of unmapped 0x%03h returned 0x%08h, PSLVERR %0b", inst, unmapped[i], value,
+                           error));
+      apb(inst, 1, unmapped[i], '1, value, error);
+      if (!error) tb_error($sformatf("apb %0d: write to unmapped 0x%03h completed without PSLVERR", inst, unmapped[i]));
+    end
+    check_reset_values(inst, 1, "after writes to unmapped addresses");
+
+    // both maintenance bits: PSLVERR and no effect
+    apb(inst, 1, REG_MAINT_CMD, CMD_FLUSH | CMD_INVAL, value, error);
+    if (!error) tb_error($sformatf("apb %0d: MAINT_CMD with both bits set completed without PSLVERR", inst));
+    reg_expect(inst, REG_MAINT_STATUS, 32'h0, '1, "MAINT_STATUS after MAINT_CMD with both bits");
+    reg_expect(inst, REG_STATUS, 32'h1, '1, "STATUS after MAINT_CMD with both bits");
+    reg_expect(inst, REG_ERR_STATUS, 32'h0, '1, "ERR_STATUS after MAINT_CMD with both bits");
+  endtask
+
+  // one read miss of a fresh line, answered by the host with status ERR
+  task automatic grant_error(input int inst, input int line);
+    host_grant_err_pct = 100;
+    push(inst * BK_PORTS, request(BK_OP_READ, line, 0, 64));
+    wait_idle(wd_bound);
+    host_grant_err_pct = 0;
+    wait_cycles(20);
+  endtask
+
+  task automatic wrong_sector(input int inst, input int line);
+    inject_wrong_sector[inst] = 1;
+    push(inst * BK_PORTS, request(BK_OP_READ, line, 0, 64));
+    wait_idle(wd_bound);
+    wait_cycles(20);
+  endtask
+
+  task automatic idle_grant(input int inst, input int txn);
+    inject_q[inst].push_back('{kind: INJECT_GRANT_IDLE, txn: 8'(txn)});
+    wait_cycles(300);
+  endtask
+
+  // first-error capture, clearing, the error count and the error interrupt
+  task automatic check_errors(input int inst);
+    longint line_a;
+    longint line_b;
+    longint count;
+    longint counter;
+    line_a = BASE_LINE + 3001;
+    line_b = BASE_LINE + 3002;
+    count = 0;
+
+    grant_error(inst, int'(line_a));
+    count++;
+    error_expect(inst, 32'h40, line_a << 8, count, "after a grant error");
+    reg_expect(inst, REG_IRQ_STATUS, IRQ_ERROR, '1, "IRQ_STATUS after a grant error");
+    irq_expect(inst, 0, "after an error with the error interrupt disabled");
+    reg_write(inst, REG_IRQ_ENABLE, IRQ_MAINT_DONE | IRQ_FLIP_DONE | IRQ_FLIP_REFUSED);
+    irq_expect(inst, 0, "with only the other interrupts enabled");
+    reg_write(inst, REG_IRQ_ENABLE, IRQ_ERROR);
+    irq_expect(inst, 1, "after enabling a pending error interrupt");
+
+    // later errors add their bits and keep the first address
+    idle_grant(inst, 100);
+    count++;
+    error_expect(inst, 32'h42, line_a << 8, count, "after a grant error and a grant for an idle id");
+    wrong_sector(inst, int'(line_b));
+    count++;
+    error_expect(inst, 32'h46, line_a << 8, count, "after a third error");
+    reg_write(inst, REG_ERR_STATUS, 32'h2);
+    error_expect(inst, 32'h44, line_a << 8, count, "after clearing bit 1");
+    reg_write(inst, REG_ERR_STATUS, 32'h0);
+    error_expect(inst, 32'h44, line_a << 8, count, "after writing zero");
+    reg_write(inst, REG_ERR_STATUS, 32'hffff_ffff);
+    error_expect(inst, 32'h0, line_a << 8, count, "after clearing every bit");
+    irq_expect(inst, 1, "after clearing ERR_STATUS, which leaves IRQ_STATUS");
+    reg_write(inst, REG_IRQ_STATUS, 32'h1);
+    reg_expect(inst, REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after clearing bit 0");
+    irq_expect(inst, 0, "after clearing IRQ_STATUS");
+
+    // the next error after a clear records its own address
+    wrong_sector(inst, int'(line_b + 16));
+    count++;
+    error_expect(inst, 32'h4, (line_b + 16) << 8, count, "after an error that follows a clear");
+    irq_expect(inst, 1, "after an error with the error interrupt enabled");
+    reg_write(inst, REG_ERR_STATUS, 32'h4);
+    idle_grant(inst, 101);
+    count++;
+    error_expect(inst, 32'h2, 0, count, "after an error without an address that follows a clear");
+    reg_write(inst, REG_ERR_STATUS, 32'h2);
+    wrong_sector(inst, int'(line_b + 32));
+    count++;
+    error_expect(inst, 32'h4, (line_b + 32) << 8, count, "after a third error that follows a clear");
+    reg_write(inst, REG_ERR_STATUS, 32'h4);
+    reg_write(inst, REG_IRQ_STATUS, 32'h1);
+    irq_expect(inst, 0, "after clearing every error");
+    counter_read(inst, 11, counter);
+    if (counter != count) tb_error($sformatf("apb %0d: error counter reads %0d after %0d errors", inst, counter, count));
+    reg_write(inst, REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // maintenance status, the range registers while busy, refusal and the maintenance interrupt
+  task automatic check_maint_regs(input int inst);
+    logic [31:0] value;
+    for (int i = 0; i < 64; i++) push(inst * BK_PORTS + i % 4, request(BK_OP_WRITE, BASE_LINE + 4000 + i, 0, 256));
+    wait_idle(wd_bound);
+
+    // an empty range completes at once and raises only its own status bits
+    set_range(inst, BASE_LINE + 4100, BASE_LINE + 4000);
+    reg_write(inst, REG_MAINT_CMD, CMD_FLUSH);
+    reg_poll(inst, REG_MAINT_STATUS, 32'h2, 2000, "empty flush done", value);
+    reg_expect(inst, REG_MAINT_STATUS, 32'h2, '1, "MAINT_STATUS after an empty flush");
+    reg_expect(inst, REG_IRQ_STATUS, IRQ_MAINT_DONE, '1, "IRQ_STATUS after an empty flush");
+    irq_expect(inst, 0, "after maintenance done with its interrupt disabled");
+    reg_write(inst, REG_IRQ_ENABLE, IRQ_MAINT_DONE);
+    irq_expect(inst, 1, "after enabling a pending maintenance interrupt");
+    reg_write(inst, REG_MAINT_STATUS, 32'h3);
+    reg_expect(inst, REG_MAINT_STATUS, 32'h0, '1, "MAINT_STATUS after clearing done");
+    irq_expect(inst, 1, "after clearing MAINT_STATUS.done, which leaves IRQ_STATUS");
+    reg_write(inst, REG_IRQ_STATUS, IRQ_MAINT_DONE);
+    irq_expect(inst, 0, "after clearing the maintenance interrupt");
+
+    // a flush of the whole address space with dirty lines to write back
+    set_range(inst, 0, (longint'(1) << 40) - 1);
+    reg_write(inst, REG_MAINT_CMD, CMD_FLUSH);
+    reg_expect(inst, REG_MAINT_STATUS, 32'h1, '1, "MAINT_STATUS right after a flush command");
+    reg_expect(inst, REG_STATUS, 32'h3, '1, "STATUS right after a flush command");
+    reg_write(inst, REG_MAINT_START_LO, 32'h1234_5600);
+    reg_write(inst, REG_MAINT_START_HI, 32'h0000_0042);
+    reg_write(inst, REG_MAINT_END_LO, 32'h0000_0000);
+    reg_write(inst, REG_MAINT_END_HI, 32'h0000_0000);
+    reg_write(inst, REG_MAINT_CMD, CMD_INVAL);
+    reg_expect(inst, REG_MAINT_STATUS, 32'h5, '1, "MAINT_STATUS after a command while busy");
+    reg_expect(inst, REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after a refused maintenance command");
+    reg_expect(inst, REG_MAINT_START_LO, 32'h0, '1, "MAINT_START_LO written while busy");
+    reg_expect(inst, REG_MAINT_START_HI, 32'h0, '1, "MAINT_START_HI written while busy");
+    reg_expect(inst, REG_MAINT_END_LO, 32'hffff_ff00, '1, "MAINT_END_LO written while busy");
+    reg_expect(inst, REG_MAINT_END_HI, 32'h0000_ffff, '1, "MAINT_END_HI written while busy");
+    reg_write(inst, REG_MAINT_STATUS, 32'h1);
+    reg_expect(inst, REG_MAINT_STATUS, 32'h5, '1, "MAINT_STATUS after writing its busy bit");
+    reg_poll(inst, REG_MAINT_STATUS, 32'h2, 20 * wd_bound, "flush done", value);
+    irq_expect(inst, 1, "after a flush with the maintenance interrupt enabled");
+    reg_expect(inst, REG_MAINT_STATUS, 32'h6, '1, "MAINT_STATUS after the flush");
+    reg_expect(inst, REG_STATUS, 32'h1, '1, "STATUS after the flush");
+    if (host_wb_sectors[inst] < 64 * 4)
+      tb_error($sformatf("apb %0d: flush of every line wrote back %0d sectors of 256 dirty ones", inst,
+                         host_wb_sectors[inst]));
+    reg_write(inst, REG_MAINT_STATUS, 32'h4);
+    reg_expect(inst, REG_MAINT_STATUS, 32'h2, '1, "MAINT_STATUS after clearing refused");
+    reg_write(inst, REG_MAINT_STATUS, 32'h2);
+    reg_write(inst, REG_IRQ_STATUS, 32'hf);
+    irq_expect(inst, 0, "after clearing the maintenance interrupt");
+    reg_write(inst, REG_IRQ_ENABLE, 32'h0);
+    set_range(inst, 0, 0);
+  endtask
+
+  // flip refusal, busy, the copy of FLIP_PAGE, flips without a change, and the flip interrupts
+  task automatic check_flip_regs(input int inst, input longint errors_before);
+    logic [31:0] value;
+    longint flips;
+    longint errors;
+    longint since;
+    int page;
+    int other;
+    page = 5;
+    other = 6;
+
+    reg_write(inst, REG_IRQ_ENABLE, IRQ_FLIP_REFUSED);
+    reg_write(inst, REG_FLIP_PAGE, 32'(page));
+    reg_write(inst, REG_FLIP_CMD, 32'h3);
+    reg_expect(inst, REG_FLIP_STATUS, 32'h4, '1, "FLIP_STATUS after a flip with the window disabled");
+    reg_expect(inst, REG_ERR_STATUS, 32'h200, '1, "ERR_STATUS after a refused flip");
+    reg_expect(inst, REG_IRQ_STATUS, IRQ_FLIP_REFUSED | IRQ_ERROR, '1, "IRQ_STATUS after a refused flip");
+    reg_expect(inst, REG_ERR_ADDR_LO, 32'h0, '1, "ERR_ADDR_LO after a refused flip");
+    reg_expect(inst, REG_ERR_ADDR_HI, 32'h0, '1, "ERR_ADDR_HI after a refused flip");
+    irq_expect(inst, 1, "after a refused flip with its interrupt enabled");
+    reg_write(inst, REG_FLIP_STATUS, 32'h4);
+    reg_write(inst, REG_ERR_STATUS, 32'h200);
+    reg_write(inst, REG_IRQ_STATUS, IRQ_FLIP_REFUSED);
+    irq_expect(inst, 0, "after clearing the flip refusal, with the error bit pending but disabled");
+    reg_write(inst, REG_IRQ_STATUS, IRQ_ERROR);
+
+    // a flip to device bias; FLIP_PAGE may change while it runs
+    window_on(inst);
+    reg_write(inst, REG_IRQ_ENABLE, IRQ_FLIP_DONE);
+    since = cycle;
+    reg_write(inst, REG_FLIP_PAGE, 32'(page));
+    reg_write(inst, REG_FLIP_CMD, 32'h3);
+    reg_expect(inst, REG_FLIP_STATUS, 32'h1, '1, "FLIP_STATUS right after a flip command");
+    reg_expect(inst, REG_STATUS, 32'h5, '1, "STATUS right after a flip command");
+    reg_write(inst, REG_FLIP_PAGE, 32'(other));
+    reg_expect(inst, REG_FLIP_PAGE, 32'(other), '1, "FLIP_PAGE written during a flip");
+    reg_write(inst, REG_FLIP_CMD, 32'h1);
+    reg_expect(inst, REG_FLIP_STATUS, 32'h5, '1, "FLIP_STATUS after a flip command while busy");
+    reg_expect(inst, REG_ERR_STATUS, 32'h200, '1, "ERR_STATUS after a flip command while busy");
+    reg_poll(inst, REG_FLIP_STATUS, 32'h2, 4 * wd_bound, "flip to device bias done", value);
+    reg_expect(inst, REG_FLIP_STATUS, 32'h6, '1, "FLIP_STATUS after the flip");
+    reg_expect(inst, REG_STATUS, 32'h1, '1, "STATUS after the flip");
+    reg_expect(inst, REG_IRQ_STATUS, IRQ_FLIP_DONE | IRQ_FLIP_REFUSED | IRQ_ERROR, '1, "IRQ_STATUS after the flip");
+    irq_expect(inst, 1, "after a flip with the flip interrupt enabled");
+    reg_write(inst, REG_FLIP_STATUS, 32'h6);
+    reg_write(inst, REG_ERR_STATUS, 32'h200);
+    reg_write(inst, REG_IRQ_STATUS, 32'hf);
+    irq_expect(inst, 0, "after clearing the flip interrupts");
+    counter_read(inst, 10, flips);
+    if (flips != 1) tb_error($sformatf("apb %0d: flip counter reads %0d after one flip", inst, flips));
+
+    // the page copied at the command is in device bias, the one written later is not
+    push(inst * BK_PORTS, request(BK_OP_READ, page_line(page, 3), 0, 256));
+    push(inst * BK_PORTS, request(BK_OP_READ, page_line(other, 3), 0, 256));
+    wait_idle(wd_bound);
+    if (reads_for(inst, page_line(page, 3), since) != 1 || requests_for(inst, page_line(page, 3), since) != 0)
+      tb_error($sformatf("apb %0d: a read of flipped page %0d was not served from device memory (%0d AXI reads, %0d host requests)",
+                         inst, page, reads_for(inst, page_line(page, 3), since), requests_for(inst, page_line(page, 3), since)));
+    if (reads_for(inst, page_line(other, 3), since) != 0 || requests_for(inst, page_line(other, 3), since) != 1)
+      tb_error($sformatf("apb %0d: a read of page %0d, written to FLIP_PAGE during the flip, left host bias", inst,
+                         other));
+
+    // a flip to the bias the page has is done and not counted; the flip back is
+    flip_page(inst, page, 1, 4 * wd_bound);
+    counter_read(inst, 10, flips);
+    if (flips != 1) tb_error($sformatf("apb %0d: flip counter reads %0d after a flip without a change", inst, flips));
+    flip_page(inst, page, 0, 4 * wd_bound);
+    counter_read(inst, 10, flips);
+    if (flips != 2) tb_error($sformatf("apb %0d: flip counter reads %0d after the flip back", inst, flips));
+    since = cycle;
+    push(inst * BK_PORTS, request(BK_OP_READ, page_line(page, 3), 0, 256));
+    wait_idle(wd_bound);
+    if (reads_for(inst, page_line(page, 3), since) != 0 || requests_for(inst, page_line(page, 3), since) != 1)
+      tb_error($sformatf("apb %0d: a read of page %0d after the flip back was not sent to the host", inst, page));
+    reg_write(inst, REG_IRQ_STATUS, 32'hf);
+    reg_write(inst, REG_IRQ_ENABLE, 32'h0);
+    reg_write(inst, REG_WINDOW_LO, 32'h0);
+    reg_write(inst, REG_WINDOW_HI, 32'h0);
+    counter_read(inst, 11, errors);
+    reg_expect(inst, REG_ERR_COUNT, 32'(errors), '1, "ERR_COUNT against the error counter");
+    if (errors != errors_before + 2)
+      tb_error($sformatf("apb %0d: error counter reads %0d after two refused flips, %0d before", inst, errors,
+                         errors_before));
+  endtask
+
+  // the low half of a counter snapshots the high half, which reads zero below 2^32
+  task automatic check_counters_read(input int inst);
+    logic [31:0] value;
+    longint counter;
+    for (int i = 0; i < COUNTERS; i++) begin
+      reg_expect(inst, 12'(REG_CNT_BASE + 8 * i + 4), 32'h0, '1, "CNT_HI before its CNT_LO");
+      counter_read(inst, i, counter);
+      if (counter < 0 || counter > 32'hffff_ffff)
+        tb_error($sformatf("apb %0d: counter %0d reads 0x%016h", inst, i, counter));
+      reg_write(inst, 12'(REG_CNT_BASE + 8 * i), 32'hffff_ffff);
+      read_reg(inst, 12'(REG_CNT_BASE + 8 * i), value);
+      if (longint'(value) < counter)
+        tb_error($sformatf("apb %0d: counter %0d went back from %0d to %0d after a write", inst, i, counter, value));
+    end
+  endtask
+
+  task automatic test_registers();
+    longint errors;
+    clear_seen();
+    for (int inst = 0; inst < AGENTS; inst++) check_access(inst);
+    check_errors(0);
+    counter_read(0, 11, errors);
+    check_maint_regs(0);
+    check_flip_regs(0, errors);
+    test_smoke();
+    for (int inst = 0; inst < AGENTS; inst++) check_counters_read(inst);
+  endtask
