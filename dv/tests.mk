@@ -25,6 +25,14 @@ TOP_TESTS += regs_top
 regs_top_ARGS := +test=regs
 regs_top_SEED := 3
 
+TOP_TESTS += maint_flush
+maint_flush_ARGS := +test=maint_flush
+maint_flush_SEED := 51
+
+TOP_TESTS += maint_inval
+maint_inval_ARGS := +test=maint_inval
+maint_inval_SEED := 52
+
 # two instances and the third agent
 TOP_TESTS += share_xfer
 share_xfer_ARGS := +test=share_xfer +cycles=20000

@@ -663,6 +663,15 @@ void bk_ref_resync_all(void) {
     if (ops[h].in_use) release_op(h);
 }
 
+/* an invalidate drops dirty device-bias data, so the older value in memory becomes legal again */
+void bk_ref_allow_store(uint64_t sector_addr) {
+  sector_t *s = &sectors[find_sector(sector_addr, 1)];
+  uint8_t value[BK_SECTOR_BYTES];
+  if (s->saturated) return;
+  bk_store_read(sector_addr, value);
+  if (conf_add(s, value, 0) < 0) saturate(s);
+}
+
 int bk_ref_sector_count(void) { return sector_count; }
 
 uint64_t bk_ref_sector_addr(int index) { return (index >= 0 && index < sector_count) ? sectors[index].addr : 0; }

@@ -995,6 +995,8 @@ module bk_tb_tests
       "reset_mid": test_reset_mid();
       "reset_first": test_first_access();
       "regs": test_registers();
+      "maint_flush": test_maint(0);
+      "maint_inval": test_maint(1);
       "unexpected": test_unexpected();
       "rand_long": begin
         host_third_permille = (host_third_permille == 0) ? 10 : host_third_permille;

@@ -761,3 +761,166 @@
     test_smoke();
     for (int inst = 0; inst < AGENTS; inst++) check_counters_read(inst);
   endtask
+
+  // maintenance
+
+  localparam int MAINT_PAGE = 9;
+
+  task automatic maint_start(input int inst, input longint first, input longint last, input logic [31:0] command);
+    maint_first[inst] = first;
+    maint_last[inst] = last;
+    maint_irq_cycle[inst] = -1;
+    maint_watch[inst] = 1;
+    reg_write(inst, REG_IRQ_ENABLE, IRQ_MAINT_DONE);
+    set_range(inst, first, last);
+    reg_write(inst, REG_MAINT_CMD, command);
+  endtask
+
+  // the interrupt ends the command; the monitor has checked the write-backs of the range at its rising edge
+  task automatic maint_wait(input int inst, input longint limit, input logic [31:0] status);
+    longint start;
+    start = cycle;
+    while (maint_irq_cycle[inst] < 0) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        tb_error($sformatf("apb %0d: maintenance not done after %0d cycles", inst, limit));
+        break;
+      end
+    end
+    maint_watch[inst] = 0;
+    reg_expect(inst, REG_MAINT_STATUS, status, '1, "MAINT_STATUS at the maintenance interrupt");
+    reg_expect(inst, REG_STATUS, 32'h1, '1, "STATUS at the maintenance interrupt");
+    reg_write(inst, REG_MAINT_STATUS, 32'h6);
+    reg_write(inst, REG_IRQ_STATUS, IRQ_MAINT_DONE);
+    reg_write(inst, REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // a full-line read that must miss (present = 0) or hit (present = 1)
+  task automatic expect_present(input int inst, input int line, input bit device, input bit present, input string what);
+    longint since;
+    int misses;
+    since = cycle;
+    push(inst * BK_PORTS, request(BK_OP_READ, line, 0, 256));
+    wait_port(inst * BK_PORTS, wd_bound);
+    misses = device ? reads_for(inst, line, since) : requests_for(inst, line, since);
+    if (present && misses != 0)
+      tb_error($sformatf("agent %0d: line 0x%010h %s missed", inst, line, what));
+    if (!present && misses == 0)
+      tb_error($sformatf("agent %0d: line 0x%010h %s was still cached", inst, line, what));
+  endtask
+
+  task automatic test_maint(input bit invalidate);
+    logic [31:0] command;
+    logic [31:0] value;
+    logic [3:0] dirty[int];
+    longint first;
+    longint last;
+    longint since;
+    int per_sector[4];
+    eng_cfg_t config_new;
+    command = invalidate ? CMD_INVAL : CMD_FLUSH;
+    first = BASE_LINE + 256;
+    last = page_line(MAINT_PAGE, 7);
+    clear_seen();
+    window_on(0);
+    flip_page(0, MAINT_PAGE, 1, 4 * wd_bound);
+
+    // dirty and clean lines inside the range, dirty lines below and above it
+    for (int i = 0; i < 96; i++) begin
+      int line;
+      line = int'(first) + 5 * i;
+      dirty[line] = 4'((i % 15) + 1);
+      for (int s = 0; s < 4; s++) if (dirty[line][s]) push(i % 4, request(BK_OP_WRITE, line, 64 * s, 64));
+      if (i % 3 == 0) push(i % 4, request(BK_OP_READ, line, 0, 256));
+    end
+    for (int i = 0; i < 32; i++) push(i % 4, request(BK_OP_WRITE, BASE_LINE + 100 + i, 0, 256));
+    for (int i = 0; i < 16; i++) push(i % 4, request(BK_OP_WRITE, page_line(MAINT_PAGE, i), 0, 256));
+    wait_idle(wd_bound);
+
+    // quiet walk: every dirty sector of the range written back exactly once, nothing outside it
+    since = cycle;
+    maint_start(0, first, last, command);
+    maint_wait(0, 20 * wd_bound, 32'h2);
+    foreach (dirty[line]) begin
+      writebacks_for(0, line, since, per_sector);
+      for (int s = 0; s < 4; s++)
+      if (per_sector[s] != int'(dirty[line][s]))
+        tb_error($sformatf("agent 0: sector %0d of line 0x%010h written back %0d times, dirty %0b", s, line,
+                           per_sector[s], dirty[line][s]));
+    end
+    for (int i = 0; i < 32; i++) begin
+      writebacks_for(0, BASE_LINE + 100 + i, since, per_sector);
+      if (per_sector.sum() != 0)
+        tb_error($sformatf("agent 0: line 0x%010h below the range written back", BASE_LINE + 100 + i));
+    end
+    for (int i = 0; i < 16; i++) begin
+      int writes;
+      writes = writes_for(0, page_line(MAINT_PAGE, i), since);
+      if (i < 8 && !invalidate && writes != 1)
+        tb_error($sformatf("agent 0: device line 0x%010h in the range written %0d times by a flush",
+                           page_line(MAINT_PAGE, i), writes));
+      if ((i >= 8 || invalidate) && writes != 0)
+        tb_error($sformatf("agent 0: device line 0x%010h written %0d times by %s", page_line(MAINT_PAGE, i), writes,
+                           i >= 8 ? "a walk of a range that ends below it" : "an invalidate"));
+      if (i < 8 && invalidate) for (int s = 0; s < 4; s++) bk_dpi_allow_store(sector_key(line_of(page_line(MAINT_PAGE, i)), s));
+    end
+
+    // the walk left nothing of the range cached and everything outside it
+    foreach (dirty[line]) expect_present(0, line, 0, 0, "in the range after the walk");
+    for (int i = 0; i < 32; i += 3) expect_present(0, BASE_LINE + 100 + i, 0, 1, "below the range after the walk");
+    for (int i = 0; i < 16; i++)
+      expect_present(0, page_line(MAINT_PAGE, i), 1, i >= 8, i >= 8 ? "above the range after the walk" :
+                     "in the range after the walk");
+
+    // a walk that starts while misses of the range are outstanding, under traffic into the range
+    host_rt = 400;
+    for (int i = 0; i < 16; i++) push(i % 4, request(BK_OP_READ, BASE_LINE + 1024 + i, 64 * (i % 4), 64));
+    wait_cycles(40);
+    since = cycle;
+    maint_start(0, first, last, command);
+    push(0, request(BK_OP_WRITE, BASE_LINE + 1024, 0, 64));
+    config_new = traffic();
+    config_new.base_line = BASE_LINE + 200;
+    config_new.lines = 600;
+    config_new.hot_lines = 64;
+    config_new.max_outstanding = 8;
+    set_traffic(1, BK_PORTS - 1, ENG_RANDOM, config_new);
+    set_traffic(BK_PORTS, ENGINES - 1, ENG_RANDOM, config_new);
+    config_new.read_pct = 100;
+    config_new.base_line = page_line(MAINT_PAGE, 0);
+    config_new.lines = 16;
+    config_new.hot_lines = 0;
+    set_traffic(3, 3, ENG_RANDOM, config_new);
+    host_third_base_line = BASE_LINE + 200;
+    host_third_lines = 600;
+    host_third_permille = 10;
+
+    // a command and range writes while busy are refused and ignored
+    read_reg(0, REG_MAINT_STATUS, value);
+    if (value != 32'h1) tb_error($sformatf("apb 0: MAINT_STATUS 0x%08h right after a command under traffic", value));
+    reg_write(0, REG_MAINT_CMD, command);
+    reg_write(0, REG_MAINT_END_LO, 32'h0);
+    reg_expect(0, REG_MAINT_END_LO, 32'(last << 8), '1, "MAINT_END_LO written while busy");
+    maint_wait(0, 20 * wd_bound, 32'h6);
+    stop_traffic();
+    host_third_permille = 0;
+    wait_idle(wd_bound);
+    host_rt = 200;
+    for (int i = 1; i < 16; i++) expect_present(0, BASE_LINE + 1024 + i, 0, 0, "missing when the walk started");
+
+    // an empty range
+    for (int i = 0; i < 8; i++) push(i % 4, request(BK_OP_WRITE, int'(first) + 3 + 7 * i, 0, 256));
+    wait_idle(wd_bound);
+    since = cycle;
+    maint_start(0, last, first, command);
+    maint_wait(0, wd_bound, 32'h2);
+    for (int i = 0; i < 8; i++) begin
+      writebacks_for(0, int'(first) + 3 + 7 * i, since, per_sector);
+      if (per_sector.sum() != 0)
+        tb_error($sformatf("agent 0: line 0x%010h written back by a walk of an empty range", int'(first) + 3 + 7 * i));
+      expect_present(0, int'(first) + 3 + 7 * i, 0, 1, "after a walk of an empty range");
+    end
+
+    flip_page(0, MAINT_PAGE, 0, 4 * wd_bound);
+    reg_write(0, REG_WINDOW_LO, 32'h0);
+  endtask
