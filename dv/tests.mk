@@ -25,6 +25,10 @@ TOP_TESTS += regs_top
 regs_top_ARGS := +test=regs
 regs_top_SEED := 3
 
+TOP_TESTS += counters
+counters_ARGS := +test=counters +cycles=4000
+counters_SEED := 53
+
 TOP_TESTS += maint_flush
 maint_flush_ARGS := +test=maint_flush
 maint_flush_SEED := 51

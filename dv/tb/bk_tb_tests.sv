@@ -997,6 +997,7 @@ module bk_tb_tests
       "regs": test_registers();
       "maint_flush": test_maint(0);
       "maint_inval": test_maint(1);
+      "counters": test_counters();
       "unexpected": test_unexpected();
       "rand_long": begin
         host_third_permille = (host_third_permille == 0) ? 10 : host_third_permille;

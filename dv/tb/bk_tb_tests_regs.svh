@@ -177,6 +177,7 @@
   longint seen_upgrade_sectors[AGENTS];
   longint seen_grant_sectors[AGENTS];
   longint seen_grant_errors[AGENTS];
+  longint seen_grant_error_sectors[AGENTS];
   longint seen_wb_sectors[AGENTS];
   longint seen_snoops[AGENTS];
   longint seen_snoop_data[AGENTS];
@@ -218,6 +219,7 @@
       seen_upgrade_sectors[a] = 0;
       seen_grant_sectors[a] = 0;
       seen_grant_errors[a] = 0;
+      seen_grant_error_sectors[a] = 0;
       seen_wb_sectors[a] = 0;
       seen_snoops[a] = 0;
       seen_snoop_data[a] = 0;
@@ -290,6 +292,7 @@
       if (flit.txn < BK_TXN_FLIP_BASE) wb_open[a].delete(int'(flit.txn));
     end else if (flit.status == BK_STATUS_ERR) begin
       seen_grant_errors[a]++;
+      seen_grant_error_sectors[a] += longint'(bk_popcount4(flit.granted));
     end else if (flit.txn < BK_TXN_FLIP_BASE) begin
       seen_grant_sectors[a] += longint'(bk_popcount4(flit.granted));
     end
@@ -923,4 +926,131 @@
 
     flip_page(0, MAINT_PAGE, 0, 4 * wd_bound);
     reg_write(0, REG_WINDOW_LO, 32'h0);
+  endtask
+
+  // counters against the traffic seen at the ports
+
+  task automatic counter_exact(input int inst, input int index, input longint expected, input string name);
+    longint value;
+    counter_read(inst, index, value);
+    $display("agent %0d counter %0d (%s): %0d, expected %0d", inst, index, name, value, expected);
+    if (value != expected)
+      tb_error($sformatf("agent %0d: counter %0d (%s) reads %0d, the ports show %0d", inst, index, name, value,
+                         expected));
+  endtask
+
+  task automatic counter_within(input int inst, input int index, input longint low, input longint high,
+                                input string name);
+    longint value;
+    counter_read(inst, index, value);
+    $display("agent %0d counter %0d (%s): %0d, expected %0d to %0d", inst, index, name, value, low, high);
+    if (value < low || value > high)
+      tb_error($sformatf("agent %0d: counter %0d (%s) reads %0d, the ports allow %0d to %0d", inst, index, name,
+                         value, low, high));
+  endtask
+
+  // a dirty line is pushed out of its set and read back while the victim buffer or tracker holds it
+  task automatic victim_rounds(input int inst, input int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int line;
+      line = BASE_LINE + 20_000 + round;
+      push(inst * BK_PORTS, request(BK_OP_WRITE, line, 0, 256));
+      wait_idle(wd_bound);
+      for (int k = 1; k <= CFG.ways; k++) push(inst * BK_PORTS, request(BK_OP_READ, line + k * CFG.sets, 0, 64));
+      push(inst * BK_PORTS + 1, request(BK_OP_READ, line, 64 * (round % 4), 64));
+      wait_cycles(longint'(10 * round));
+      if (round % 2 == 1)
+        third_q.push_back('{op: THIRD_SNOOP_SHARED, line: line_of(line), mask: 4'hf, broadcast: 1'b1, write: 1'b0});
+      wait_idle(wd_bound);
+    end
+  endtask
+
+  task automatic test_counters();
+    eng_cfg_t config_new;
+    longint refused;
+    longint flips[AGENTS];
+    longint value;
+    logic [31:0] status;
+    clear_seen();
+    refused = 0;
+    flips = '{0, 0};
+    window_on(0);
+    flip_page(0, 11, 1, 4 * wd_bound);
+    flip_page(0, 12, 1, 4 * wd_bound);
+    flip_page(0, 12, 1, 4 * wd_bound);
+    flips[0] += 2;
+
+    // a refused flip, an AXI read error and an AXI write error, one each
+    reg_write(1, REG_FLIP_CMD, 32'h3);
+    reg_expect(1, REG_FLIP_STATUS, 32'h4, '1, "FLIP_STATUS after a flip with the window disabled");
+    refused++;
+    push(1, request(BK_OP_WRITE, page_line(12, 0), 0, 256));
+    wait_idle(wd_bound);
+    mem_err_pct = 100;
+    push(0, request(BK_OP_READ, page_line(11, 0), 64, 64));
+    wait_idle(wd_bound);
+    maint_start(0, page_line(12, 0), page_line(12, 0), CMD_FLUSH);
+    maint_wait(0, wd_bound, 32'h2);
+    wait_cycles(200);
+    mem_err_pct = 0;
+
+    // victims, then a random mix on both instances with grant errors, snoops and device-bias lines
+    victim_rounds(0, 8);
+    victim_rounds(1, 4);
+    host_grant_err_pct = 2;
+    host_third_permille = 10;
+    config_new = traffic();
+    set_traffic(0, ENGINES - 1, ENG_RANDOM, config_new);
+    config_new.base_line = page_line(11, 0);
+    config_new.lines = 32;
+    config_new.hot_lines = 0;
+    set_traffic(3, 3, ENG_RANDOM, config_new);
+    run_random(run_cycles);
+    stop_traffic();
+    host_third_permille = 0;
+    wait_idle(4 * wd_bound);
+    host_grant_err_pct = 0;
+    flip_page(0, 11, 0, 4 * wd_bound);
+    flip_page(0, 12, 0, 4 * wd_bound);
+    flips[0] += 2;
+    reg_write(0, REG_WINDOW_LO, 32'h0);
+    wait_cycles(500);
+
+    for (int inst = 0; inst < AGENTS; inst++) begin
+      longint fills_low;
+      longint fills_high;
+      $display("agent %0d ports: %0d request sectors, %0d error beats, %0d error grants for %0d sectors, %0d AXI read bursts with errors",
+               inst, seen_eng_sectors[inst], seen_eng_err_beats[inst], seen_grant_errors[inst],
+               seen_grant_error_sectors[inst], seen_r_err_bursts[inst]);
+      if (seen_grant_sectors[inst] != host_granted[inst] || seen_wb_sectors[inst] != host_wb_sectors[inst] ||
+          seen_snoops[inst] != host_snoops[inst])
+        tb_error($sformatf("agent %0d: port monitor and host model disagree (%0d/%0d granted, %0d/%0d written back, %0d/%0d snoops)",
+                           inst, seen_grant_sectors[inst], host_granted[inst], seen_wb_sectors[inst],
+                           host_wb_sectors[inst], seen_snoops[inst], host_snoops[inst]));
+      fills_low = seen_grant_sectors[inst] + seen_r_ok_low[inst];
+      fills_high = seen_grant_sectors[inst] + seen_r_ok_high[inst];
+      counter_within(inst, 0, seen_eng_sectors[inst] - fills_high - 4 * seen_eng_err_beats[inst],
+                     seen_eng_sectors[inst], "hits");
+      counter_within(inst, 1, seen_read_sectors[inst] + seen_ar_low[inst], seen_read_sectors[inst] + seen_ar_high[inst],
+                     "misses");
+      counter_exact(inst, 2, seen_grant_sectors[inst], "host fills");
+      counter_within(inst, 3, seen_r_ok_low[inst], seen_r_ok_high[inst], "memory fills");
+      counter_exact(inst, 4, seen_wb_sectors[inst], "host write-backs");
+      counter_exact(inst, 5, seen_w_dirty[inst], "memory write-backs");
+      counter_exact(inst, 6, seen_upgrade_sectors[inst], "upgrades");
+      counter_exact(inst, 7, seen_snoops[inst], "snoops");
+      counter_exact(inst, 8, seen_snoop_data[inst], "snoop data");
+      counter_within(inst, 9, seen_wbpend[inst] + 1, seen_wbpend[inst] + seen_snoop_data[inst] + seen_read_sectors[inst]
+                     + seen_ar_high[inst], "victim hits");
+      counter_exact(inst, 10, flips[inst], "flips");
+      counter_within(inst, 11, seen_grant_errors[inst] + seen_r_err_bursts[inst] + seen_b_err[inst] +
+                     (inst == 1 ? refused : 0), seen_grant_errors[inst] + seen_r_err_beats[inst] + seen_b_err[inst] +
+                     (inst == 1 ? refused : 0), "errors");
+      counter_read(inst, 11, value);
+      reg_expect(inst, REG_ERR_COUNT, 32'(value), '1, "ERR_COUNT against the error counter");
+      read_reg(inst, REG_ERR_STATUS, status);
+      $display("agent %0d ERR_STATUS 0x%08h", inst, status);
+    end
+    if (seen_r_err_bursts[0] == 0 || seen_b_err[0] == 0)
+      tb_error("counters: the injected AXI read and write errors were not seen at the ports");
   endtask
