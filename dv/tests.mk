@@ -25,6 +25,11 @@ TOP_TESTS += regs_top
 regs_top_ARGS := +test=regs
 regs_top_SEED := 3
 
+# the register header is compiled on its own and drives a register test from C
+TOP_TESTS += regs_header
+regs_header_ARGS := +test=regs_header +root=$(CURDIR)
+regs_header_SEED := 54
+
 TOP_TESTS += counters
 counters_ARGS := +test=counters +cycles=4000
 counters_SEED := 53

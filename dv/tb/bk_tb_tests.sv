@@ -998,6 +998,7 @@ module bk_tb_tests
       "maint_flush": test_maint(0);
       "maint_inval": test_maint(1);
       "counters": test_counters();
+      "regs_header": test_regs_header();
       "unexpected": test_unexpected();
       "rand_long": begin
         host_third_permille = (host_third_permille == 0) ? 10 : host_third_permille;

@@ -22,6 +22,9 @@
   localparam logic [11:0] REG_IRQ_STATUS = 12'h064;
   localparam logic [11:0] REG_CNT_BASE = 12'h100;
   localparam int COUNTERS = 12;
+  localparam string COUNTER_NAMES[COUNTERS] = '{"hits", "misses", "host fills", "memory fills", "host write-backs",
+                                                "memory write-backs", "upgrades", "snoops", "snoop data",
+                                                "victim hits", "flips", "errors"};
 
   localparam logic [31:0] IRQ_ERROR = 32'h1;
   localparam logic [31:0] IRQ_MAINT_DONE = 32'h2;
@@ -190,6 +193,8 @@
   longint seen_r_err_beats[AGENTS];
   longint seen_w_dirty[AGENTS];
   longint seen_b_err[AGENTS];
+  longint seen_flip_messages[AGENTS];
+  longint other_errors[AGENTS];
   req_rec_t seen_req_log[$];
   line_rec_t seen_ar_log[AGENTS][$];
   line_rec_t seen_aw_log[AGENTS][$];
@@ -232,6 +237,8 @@
       seen_r_err_beats[a] = 0;
       seen_w_dirty[a] = 0;
       seen_b_err[a] = 0;
+      seen_flip_messages[a] = 0;
+      other_errors[a] = 0;
       seen_ar_log[a].delete();
       seen_aw_log[a].delete();
       wb_open[a].delete();
@@ -275,7 +282,11 @@
                                nodata: flit.nodata, at: cycle});
       case (flit.op)
         BK_HREQ_RD_SHARED, BK_HREQ_RD_OWN: seen_read_sectors[a] += longint'(bk_popcount4(flit.mask));
-        BK_HREQ_UPGRADE: if (!flit.nodata) seen_upgrade_sectors[a] += longint'(bk_popcount4(flit.mask));
+        BK_HREQ_UPGRADE: begin
+          if (!flit.nodata) seen_upgrade_sectors[a] += longint'(bk_popcount4(flit.mask));
+          else seen_flip_messages[a]++;
+        end
+        BK_HREQ_RELEASE: seen_flip_messages[a]++;
         BK_HREQ_WRITEBACK: begin
           seen_wb_sectors[a] += longint'(bk_popcount4(flit.mask));
           wb_open[a][int'(flit.txn)] = longint'(flit.line);
@@ -930,6 +941,61 @@
 
   // counters against the traffic seen at the ports
 
+  // where the Counters table leaves room, the bounds span every reading of it
+  function automatic void counter_bounds(input int inst, input int index, output longint low, output longint high);
+    case (index)
+      0: begin
+        high = seen_eng_sectors[inst];
+        low = high - seen_grant_sectors[inst] - seen_r_ok_high[inst] - 4 * seen_eng_err_beats[inst];
+        if (low < 0) low = 0;
+      end
+      1: begin
+        low  = seen_read_sectors[inst] + seen_ar_low[inst];
+        high = seen_read_sectors[inst] + seen_ar_high[inst];
+      end
+      2: begin
+        low  = seen_grant_sectors[inst];
+        high = low;
+      end
+      3: begin
+        low  = seen_r_ok_low[inst];
+        high = seen_r_ok_high[inst];
+      end
+      4: begin
+        low  = seen_wb_sectors[inst];
+        high = low;
+      end
+      5: begin
+        low  = seen_w_dirty[inst];
+        high = low;
+      end
+      6: begin
+        low  = seen_upgrade_sectors[inst];
+        high = low;
+      end
+      7: begin
+        low  = seen_snoops[inst];
+        high = low;
+      end
+      8: begin
+        low  = seen_snoop_data[inst];
+        high = low;
+      end
+      9: begin
+        low  = seen_wbpend[inst];
+        high = low + seen_snoop_data[inst] + seen_read_sectors[inst] + seen_ar_high[inst];
+      end
+      10: begin
+        low  = seen_flip_messages[inst] / 16;
+        high = low;
+      end
+      default: begin
+        low  = seen_grant_errors[inst] + seen_r_err_bursts[inst] + seen_b_err[inst] + other_errors[inst];
+        high = seen_grant_errors[inst] + seen_r_err_beats[inst] + seen_b_err[inst] + other_errors[inst];
+      end
+    endcase
+  endfunction
+
   task automatic counter_exact(input int inst, input int index, input longint expected, input string name);
     longint value;
     counter_read(inst, index, value);
@@ -967,12 +1033,10 @@
 
   task automatic test_counters();
     eng_cfg_t config_new;
-    longint refused;
     longint flips[AGENTS];
     longint value;
     logic [31:0] status;
     clear_seen();
-    refused = 0;
     flips = '{0, 0};
     window_on(0);
     flip_page(0, 11, 1, 4 * wd_bound);
@@ -983,7 +1047,7 @@
     // a refused flip, an AXI read error and an AXI write error, one each
     reg_write(1, REG_FLIP_CMD, 32'h3);
     reg_expect(1, REG_FLIP_STATUS, 32'h4, '1, "FLIP_STATUS after a flip with the window disabled");
-    refused++;
+    other_errors[1]++;
     push(1, request(BK_OP_WRITE, page_line(12, 0), 0, 256));
     wait_idle(wd_bound);
     mem_err_pct = 100;
@@ -1017,9 +1081,7 @@
     wait_cycles(500);
 
     for (int inst = 0; inst < AGENTS; inst++) begin
-      longint fills_low;
-      longint fills_high;
-      $display("agent %0d ports: %0d request sectors, %0d error beats, %0d error grants for %0d sectors, %0d AXI read bursts with errors",
+      $display("agent %0d ports: %0d request sectors, %0d ERR beats, %0d ERR grants for %0d sectors, %0d failed AXI read bursts",
                inst, seen_eng_sectors[inst], seen_eng_err_beats[inst], seen_grant_errors[inst],
                seen_grant_error_sectors[inst], seen_r_err_bursts[inst]);
       if (seen_grant_sectors[inst] != host_granted[inst] || seen_wb_sectors[inst] != host_wb_sectors[inst] ||
@@ -1027,25 +1089,16 @@
         tb_error($sformatf("agent %0d: port monitor and host model disagree (%0d/%0d granted, %0d/%0d written back, %0d/%0d snoops)",
                            inst, seen_grant_sectors[inst], host_granted[inst], seen_wb_sectors[inst],
                            host_wb_sectors[inst], seen_snoops[inst], host_snoops[inst]));
-      fills_low = seen_grant_sectors[inst] + seen_r_ok_low[inst];
-      fills_high = seen_grant_sectors[inst] + seen_r_ok_high[inst];
-      counter_within(inst, 0, seen_eng_sectors[inst] - fills_high - 4 * seen_eng_err_beats[inst],
-                     seen_eng_sectors[inst], "hits");
-      counter_within(inst, 1, seen_read_sectors[inst] + seen_ar_low[inst], seen_read_sectors[inst] + seen_ar_high[inst],
-                     "misses");
-      counter_exact(inst, 2, seen_grant_sectors[inst], "host fills");
-      counter_within(inst, 3, seen_r_ok_low[inst], seen_r_ok_high[inst], "memory fills");
-      counter_exact(inst, 4, seen_wb_sectors[inst], "host write-backs");
-      counter_exact(inst, 5, seen_w_dirty[inst], "memory write-backs");
-      counter_exact(inst, 6, seen_upgrade_sectors[inst], "upgrades");
-      counter_exact(inst, 7, seen_snoops[inst], "snoops");
-      counter_exact(inst, 8, seen_snoop_data[inst], "snoop data");
-      counter_within(inst, 9, seen_wbpend[inst] + 1, seen_wbpend[inst] + seen_snoop_data[inst] + seen_read_sectors[inst]
-                     + seen_ar_high[inst], "victim hits");
-      counter_exact(inst, 10, flips[inst], "flips");
-      counter_within(inst, 11, seen_grant_errors[inst] + seen_r_err_bursts[inst] + seen_b_err[inst] +
-                     (inst == 1 ? refused : 0), seen_grant_errors[inst] + seen_r_err_beats[inst] + seen_b_err[inst] +
-                     (inst == 1 ? refused : 0), "errors");
+      for (int index = 0; index < COUNTERS; index++) begin
+        longint low;
+        longint high;
+        counter_bounds(inst, index, low, high);
+        if (low == high) counter_exact(inst, index, low, COUNTER_NAMES[index]);
+        else counter_within(inst, index, low, high, COUNTER_NAMES[index]);
+      end
+      if (seen_flip_messages[inst] / 16 != flips[inst])
+        tb_error($sformatf("agent %0d: %0d flip messages at the host port after %0d flips", inst,
+                           seen_flip_messages[inst], flips[inst]));
       counter_read(inst, 11, value);
       reg_expect(inst, REG_ERR_COUNT, 32'(value), '1, "ERR_COUNT against the error counter");
       read_reg(inst, REG_ERR_STATUS, status);
@@ -1053,4 +1106,126 @@
     end
     if (seen_r_err_bursts[0] == 0 || seen_b_err[0] == 0)
       tb_error("counters: the injected AXI read and write errors were not seen at the ports");
+  endtask
+
+  // register header test, driven from C through the header's own macros
+
+  import "DPI-C" function int bk_hdr_start(input int inst);
+  import "DPI-C" function int bk_hdr_next(
+    input int data,
+    input int high,
+    input int error,
+    output int addr,
+    output int value
+  );
+  import "DPI-C" function int bk_hdr_failures();
+
+  localparam int ACT_END = 0;
+  localparam int ACT_READ = 1;
+  localparam int ACT_WRITE = 2;
+  localparam int ACT_WAIT = 3;
+  localparam int ACT_STIM = 4;
+  localparam int ACT_COUNTER = 5;
+  localparam int ACT_IRQ = 6;
+
+  task automatic header_stimulus(input int inst, input int code, input int argument);
+    int other;
+    other = 1 - inst;
+    case (code)
+      1: push(inst * BK_PORTS, request(BK_OP_WRITE, argument, 0, 256));
+      2: push(inst * BK_PORTS, request(BK_OP_READ, argument, 0, 64));
+      3: grant_error(inst, argument);
+      4: begin
+        idle_grant(inst, argument);
+        other_errors[inst]++;
+      end
+      5: begin
+        wrong_sector(inst, argument);
+        other_errors[inst]++;
+      end
+      6: mem_err_pct = argument;
+      7: third_q.push_back('{op: THIRD_SNOOP_SHARED, line: line_of(argument), mask: 4'hf, broadcast: 1'b1,
+                            write: 1'b0});
+      8: begin
+        push(other * BK_PORTS, request(BK_OP_READ, argument, 0, 256));
+        wait_idle(wd_bound);
+        push(inst * BK_PORTS, request(BK_OP_READ, argument, 0, 256));
+        wait_idle(wd_bound);
+        push(inst * BK_PORTS, request(BK_OP_WRITE, argument, 0, 64));
+      end
+      9: begin
+        inject_q[inst].push_back('{kind: INJECT_WB_ACK_IDLE, txn: 8'(argument)});
+        wait_cycles(300);
+        other_errors[inst]++;
+      end
+      default: tb_error($sformatf("register header test asks for stimulus %0d", code));
+    endcase
+    wait_idle(wd_bound);
+  endtask
+
+  task automatic test_regs_header();
+    string root;
+    int kind;
+    int addr;
+    int value;
+    int data;
+    int high;
+    int error;
+    int actions;
+    int inst;
+    inst = 1;
+    clear_seen();
+
+    // the header must build cleanly as C11 on its own terms
+    if (!$value$plusargs("root=%s", root)) tb_error("regs_header: no +root to find the register header");
+    else if ($system($sformatf("gcc -Wall -Wextra -Werror -std=c11 -pedantic -c -o /dev/null %s/dv/tb/bk_tb_regs_header.c",
+                               root)) != 0)
+      tb_error("regs_header: the register header does not compile with gcc -Wall -Werror -std=c11");
+
+    void'(bk_hdr_start(inst));
+    data = 0;
+    high = 0;
+    error = 0;
+    actions = 0;
+    forever begin
+      logic [31:0] read_value;
+      bit read_error;
+      longint low_bound;
+      longint high_bound;
+      kind = bk_hdr_next(data, high, error, addr, value);
+      if (kind == ACT_END) break;
+      actions++;
+      data = 0;
+      high = 0;
+      error = 0;
+      case (kind)
+        ACT_READ, ACT_WRITE: begin
+          apb(inst, kind == ACT_WRITE, 12'(addr), value, read_value, read_error);
+          data  = int'(read_value);
+          error = int'(read_error);
+        end
+        ACT_WAIT: wait_cycles(longint'(value));
+        ACT_STIM: header_stimulus(inst, addr, value);
+        ACT_COUNTER: begin
+          if (addr == 11) begin
+            read_reg(inst, REG_ERR_COUNT, read_value);
+            low_bound  = longint'(read_value);
+            high_bound = low_bound;
+          end else begin
+            counter_bounds(inst, addr, low_bound, high_bound);
+          end
+          data = int'(low_bound);
+          high = int'(high_bound);
+        end
+        ACT_IRQ: begin
+          wait_cycles(2);
+          data = int'(irq_level[inst]);
+        end
+        default: tb_error($sformatf("register header test asks for action %0d", kind));
+      endcase
+    end
+    $display("register header test: %0d actions, %0d failures", actions, bk_hdr_failures());
+    if (bk_hdr_failures() != 0)
+      tb_error($sformatf("register header test: %0d checks failed", bk_hdr_failures()));
+    if (actions < 200) tb_error($sformatf("register header test stopped after %0d actions", actions));
   endtask
