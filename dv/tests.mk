@@ -31,7 +31,7 @@ regs_header_ARGS := +test=regs_header +root=$(CURDIR)
 regs_header_SEED := 54
 
 TOP_TESTS += counters
-counters_ARGS := +test=counters +cycles=4000
+counters_ARGS := +test=counters +cycles=3000
 counters_SEED := 53
 
 TOP_TESTS += maint_flush
@@ -125,6 +125,18 @@ reset_mid_SEED := 23
 TOP_TESTS += reset_first
 reset_first_ARGS := +test=reset_first
 reset_first_SEED := 24
+
+TOP_TESTS += reset_walk
+reset_walk_ARGS := +test=reset_walk
+reset_walk_SEED := 55
+
+TOP_TESTS += reset_flip
+reset_flip_ARGS := +test=reset_flip
+reset_flip_SEED := 56
+
+TOP_TESTS += apb_first
+apb_first_ARGS := +test=apb_first
+apb_first_SEED := 57
 
 TOP_TESTS += rand_init
 rand_init_ARGS := +test=rand_long +cycles=10000

@@ -999,6 +999,9 @@ module bk_tb_tests
       "maint_inval": test_maint(1);
       "counters": test_counters();
       "regs_header": test_regs_header();
+      "reset_walk": test_reset_walk();
+      "reset_flip": test_reset_flip();
+      "apb_first": test_apb_first();
       "unexpected": test_unexpected();
       "rand_long": begin
         host_third_permille = (host_third_permille == 0) ? 10 : host_third_permille;

@@ -1229,3 +1229,225 @@
       tb_error($sformatf("register header test: %0d checks failed", bk_hdr_failures()));
     if (actions < 200) tb_error($sformatf("register header test stopped after %0d actions", actions));
   endtask
+
+  // reset and initialization
+
+  // registers away from their reset values, so that a reset has something to undo
+  task automatic dirty_registers(input int inst);
+    window_on(inst);
+    reg_write(inst, REG_IRQ_ENABLE, 32'hf);
+    reg_write(inst, REG_FLIP_PAGE, 32'h1234);
+    set_range(inst, BASE_LINE, BASE_LINE + 2 * LINES);
+    grant_error(inst, BASE_LINE + 30_000 + inst);
+  endtask
+
+  // reset with an APB read of ID and a full-line read waiting on every instance, released at the first
+  // cycle after initialization
+  task automatic reset_and_check(input int cycles);
+    longint released;
+    apb_rsp_t result;
+    @(negedge clk);
+    rst_n = 1'b0;
+    bk_dpi_resync();
+    for (int key = 0; key < ENGINES; key++) begin
+      first_ready_cycle[key] = -1;
+      dir_q[key].delete();
+    end
+    third_q.delete();
+    race_q.delete();
+    stop_traffic();
+    host_third_permille = 0;
+    host_grant_err_pct = 0;
+    mem_err_pct = 0;
+    repeat (cycles) @(negedge clk);
+    clear_seen();
+    for (int inst = 0; inst < AGENTS; inst++) begin
+      apb_result[inst].delete();
+      apb_q[inst].push_back('{write: 1'b0, addr: REG_ID, data: '0});
+    end
+    push(0, request(BK_OP_READ, BASE_LINE + 40_000, 0, 256));
+    push(BK_PORTS + 2, request(BK_OP_WRITE, BASE_LINE + 40_001, 0, 64));
+    rst_n = 1'b1;
+    released = cycle;
+    while (init_busy) @(posedge clk);
+    for (int inst = 0; inst < AGENTS; inst++) begin
+      while (apb_result[inst].size() == 0) @(posedge clk);
+      result = apb_result[inst].pop_front();
+      if (result.error || result.data != BK_ID_VALUE)
+        tb_error($sformatf("apb %0d: ID read across initialization returned 0x%08h, PSLVERR %0b", inst, result.data,
+                           result.error));
+      if (result.cycle - released < CFG.init_cycles || result.cycle - released > CFG.init_cycles + 4)
+        tb_error($sformatf("apb %0d: first transfer after reset completed %0d cycles after the release", inst,
+                           result.cycle - released));
+    end
+    wait_port(0, wd_bound);
+    wait_port(BK_PORTS + 2, wd_bound);
+    foreach (first_ready_cycle[key]) begin
+      if (key != 0 && key != BK_PORTS + 2) continue;
+      if (eng_first_accept[key] != first_ready_cycle[key])
+        tb_error($sformatf("engine %0d: first request after reset accepted in cycle %0d, ready first high in %0d",
+                           key, eng_first_accept[key], first_ready_cycle[key]));
+      if (first_ready_cycle[key] - released < CFG.init_cycles || first_ready_cycle[key] - released > CFG.init_cycles + 4)
+        tb_error($sformatf("engine %0d: ready first high %0d cycles after the release", key,
+                           first_ready_cycle[key] - released));
+    end
+
+    // every register back at its reset value; the two requests have moved only misses and fills
+    for (int inst = 0; inst < AGENTS; inst++) begin
+      check_reset_values(inst, 0, "after a reset");
+      for (int index = 0; index < COUNTERS; index++) begin
+        longint value;
+        longint low;
+        longint high;
+        counter_read(inst, index, value);
+        counter_bounds(inst, index, low, high);
+        if (index == 0) low = 0;
+        if (value < low || value > high)
+          tb_error($sformatf("apb %0d: counter %0d reads %0d after a reset and one request, expected %0d to %0d",
+                             inst, index, value, low, high));
+      end
+    end
+  endtask
+
+  // a page read after a reset goes to the host, because every page is in host bias again
+  task automatic expect_host_bias(input int inst, input int page);
+    longint since;
+    window_on(inst);
+    since = cycle;
+    push(inst * BK_PORTS, request(BK_OP_READ, page_line(page, 5), 0, 64));
+    wait_idle(wd_bound);
+    if (reads_for(inst, page_line(page, 5), since) != 0 || requests_for(inst, page_line(page, 5), since) != 1)
+      tb_error($sformatf("agent %0d: page %0d not in host bias after a reset", inst, page));
+    reg_write(inst, REG_WINDOW_LO, 32'h0);
+    reg_write(inst, REG_WINDOW_HI, 32'h0);
+  endtask
+
+  task automatic busy_traffic(input int page);
+    eng_cfg_t config_new;
+    config_new = traffic();
+    config_new.max_outstanding = 8;
+    set_traffic(0, ENGINES - 1, ENG_RANDOM, config_new);
+    config_new.base_line = page_line(page, 0);
+    config_new.lines = 16;
+    config_new.hot_lines = 0;
+    set_traffic(3, 3, ENG_RANDOM, config_new);
+    host_third_permille = 10;
+  endtask
+
+  task automatic test_reset_walk();
+    logic [31:0] value;
+    for (int round = 0; round < 3; round++) begin
+      for (int inst = 0; inst < AGENTS; inst++) dirty_registers(inst);
+      for (int i = 0; i < 64; i++) push(i % 4, request(BK_OP_WRITE, BASE_LINE + 7 * i, 0, 256));
+      wait_idle(wd_bound);
+      busy_traffic(20);
+      wait_cycles(500);
+      reg_write(0, REG_MAINT_CMD, round == 1 ? CMD_INVAL : CMD_FLUSH);
+      reg_write(1, REG_MAINT_CMD, CMD_FLUSH);
+      wait_cycles(longint'(20 + 150 * round + $urandom_range(50)));
+      read_reg(0, REG_MAINT_STATUS, value);
+      if (!value[0]) tb_error($sformatf("apb 0: maintenance not busy when the reset was due (round %0d)", round));
+      reset_and_check(5 + round);
+      busy_traffic(20);
+      run_random(3000);
+      stop_traffic();
+      host_third_permille = 0;
+      wait_idle(4 * wd_bound);
+    end
+  endtask
+
+  task automatic test_reset_flip();
+    logic [31:0] value;
+    for (int round = 0; round < 3; round++) begin
+      int page;
+      page = 20 + round;
+      for (int inst = 0; inst < AGENTS; inst++) dirty_registers(inst);
+      if (round == 2) begin
+        flip_page(0, page, 1, 4 * wd_bound);
+        for (int i = 0; i < 16; i++) push(i % 4, request(BK_OP_WRITE, page_line(page, i), 0, 256));
+        wait_idle(wd_bound);
+      end
+      busy_traffic(page);
+      wait_cycles(300);
+      reg_write(0, REG_FLIP_PAGE, 32'(page));
+      reg_write(0, REG_FLIP_CMD, round == 2 ? 32'h1 : 32'h3);
+      wait_cycles(longint'(10 + 120 * round + $urandom_range(40)));
+      read_reg(0, REG_FLIP_STATUS, value);
+      if (!value[0]) tb_error($sformatf("apb 0: flip not busy when the reset was due (round %0d)", round));
+      reset_and_check(5 + round);
+      expect_host_bias(0, page);
+      busy_traffic(page + 8);
+      run_random(3000);
+      stop_traffic();
+      host_third_permille = 0;
+      wait_idle(4 * wd_bound);
+    end
+  endtask
+
+  // APB transfers queued during reset: STATUS reads complete during initialization, the rest wait for it
+  task automatic test_apb_first();
+    typedef struct {
+      bit          write;
+      logic [11:0] addr;
+      logic [31:0] data;
+    } access_t;
+    access_t plan[$];
+    apb_rsp_t result;
+    longint released;
+    for (int round = 0; round < 4; round++) begin
+      plan.delete();
+      case (round)
+        0: plan = '{'{0, REG_STATUS, 0}, '{0, REG_STATUS, 0}, '{1, REG_IRQ_ENABLE, 32'h5}, '{0, REG_STATUS, 0}};
+        1: plan = '{'{1, REG_FLIP_PAGE, 32'h77}, '{0, REG_STATUS, 0}, '{0, REG_FLIP_PAGE, 0}};
+        2: plan = '{'{0, REG_STATUS, 0}, '{0, 12'h7f0, 0}, '{0, REG_STATUS, 0}};
+        default: plan = '{'{0, REG_ID, 0}, '{0, REG_STATUS, 0}};
+      endcase
+      @(negedge clk);
+      rst_n = 1'b0;
+      bk_dpi_resync();
+      repeat (4 + round) @(negedge clk);
+      for (int inst = 0; inst < AGENTS; inst++) begin
+        apb_result[inst].delete();
+        foreach (plan[i]) apb_q[inst].push_back('{write: plan[i].write, addr: plan[i].addr, data: plan[i].data});
+      end
+      if (round == 3) wait_cycles(100);
+      rst_n = 1'b1;
+      released = cycle;
+      for (int inst = 0; inst < AGENTS; inst++) begin
+        bit waited;
+        waited = 0;
+        foreach (plan[i]) begin
+          bit during_init;
+          while (apb_result[inst].size() == 0) @(posedge clk);
+          result = apb_result[inst].pop_front();
+          during_init = result.cycle - released < CFG.init_cycles;
+          if (!result.done) begin
+            tb_error($sformatf("apb %0d: transfer %0d after reset was cut off", inst, i));
+            continue;
+          end
+          if (plan[i].addr != REG_STATUS) waited = 1;
+          if (!waited && !during_init)
+            tb_error($sformatf("apb %0d: STATUS read %0d queued at reset completed %0d cycles after the release", inst,
+                               i, result.cycle - released));
+          if (waited && (result.cycle - released < CFG.init_cycles || result.cycle - released > CFG.init_cycles + 4 + 3 * i))
+            tb_error($sformatf("apb %0d: transfer %0d to 0x%03h queued at reset completed %0d cycles after the release",
+                               inst, i, plan[i].addr, result.cycle - released));
+          if (plan[i].addr == REG_STATUS && result.data != (during_init ? 32'h0 : 32'h1))
+            tb_error($sformatf("apb %0d: STATUS read %0d cycles after the release returned 0x%08h", inst,
+                               result.cycle - released, result.data));
+          if (plan[i].addr == 12'h7f0 && !result.error)
+            tb_error($sformatf("apb %0d: unmapped read queued at reset completed without PSLVERR", inst));
+          if (plan[i].addr != 12'h7f0 && result.error)
+            tb_error($sformatf("apb %0d: transfer to 0x%03h queued at reset completed with PSLVERR", inst,
+                               plan[i].addr));
+          if (plan[i].addr == REG_ID && result.data != BK_ID_VALUE)
+            tb_error($sformatf("apb %0d: ID read queued at reset returned 0x%08h", inst, result.data));
+          if (plan[i].addr == REG_FLIP_PAGE && !plan[i].write && result.data != 32'h77)
+            tb_error($sformatf("apb %0d: FLIP_PAGE write queued at reset reads back 0x%08h", inst, result.data));
+        end
+      end
+      if (round == 0) for (int inst = 0; inst < AGENTS; inst++)
+        reg_expect(inst, REG_IRQ_ENABLE, 32'h5, '1, "IRQ_ENABLE written during initialization");
+    end
+    test_smoke();
+  endtask
