@@ -233,7 +233,7 @@ module bk_tb_engine
           beat_in.data[63:0]
       );
     eng_beats[KEY]++;
-    error_allowed = (host_grant_err_pct > 0) || (mem_err_pct > 0);
+    error_allowed = (host_grant_err_pct > 0) || (mem_err_pct > 0) || eng_err_ok[KEY];
     if (!e.busy || !e.accepted) begin
       tb_error($sformatf("engine %0d.%0d: response for id %0d with nothing outstanding", INST, PORT, id));
       return;

@@ -514,6 +514,8 @@ module bk_tb_host
     host_req_log_mask.push_back(head.mask);
     host_req_log_op.push_back(head.op);
     host_req_log_agent.push_back(agent);
+    host_req_trace.push_back('{cycle: cycle, agent: agent, op: head.op, txn: head.txn, line: head.line,
+                             mask: head.mask, nodata: head.nodata});
     case (head.op)
       BK_HREQ_WRITEBACK: begin
         process_writeback(agent, flits);

@@ -222,6 +222,53 @@ package bk_tb_pkg;
   // device memory
   int mem_latency = 120;
   int mem_err_pct = 0;
+  int mem_b_latency = 120;
+
+  typedef struct {
+    longint               cycle;
+    int                   agent;
+    bk_hreq_op_e          op;
+    logic [BK_TXN_W-1:0]  txn;
+    logic [BK_LINE_W-1:0] line;
+    logic [3:0]           mask;
+    bit                   nodata;
+  } host_trace_t;
+
+  typedef struct {
+    longint               cycle;
+    bit                   write;
+    logic [6:0]           id;
+    logic [BK_LINE_W-1:0] line;
+    logic [3:0]           mask;
+    logic [1:0]           resp;
+  } mem_trace_t;
+
+  // address and response traces, and the faults the device memory is told to inject
+  host_trace_t host_req_trace[$];
+  mem_trace_t mem_ar_trace[AGENTS][$];
+  mem_trace_t mem_aw_trace[AGENTS][$];
+  mem_trace_t mem_b_trace[AGENTS][$];
+  longint mem_fail_read[AGENTS][$];
+  longint mem_fail_write[AGENTS][$];
+  int mem_stray_r[AGENTS];
+  int mem_stray_b[AGENTS];
+  longint mem_r_okay[AGENTS];
+  longint mem_r_error[AGENTS];
+  longint mem_w_dirty[AGENTS];
+  longint mem_errors_injected[AGENTS];
+
+  // bias of every window page the tests touched, as far as the tests know
+  typedef enum int {
+    PAGE_HOST,
+    PAGE_TO_DEVICE,
+    PAGE_DEVICE,
+    PAGE_TO_HOST
+  } page_bias_e;
+
+  page_bias_e page_bias[AGENTS][int];
+  logic [BK_LINE_W-1:20] window_base = 20'd1;
+  bit window_on[AGENTS];
+  bit eng_err_ok[ENGINES];
 
   // cycles an accepted request may wait with its response channel open
   longint wd_bound = 20000;
