@@ -174,3 +174,50 @@ perf_scatter_ARGS := +test=perf_scatter
 perf_scatter_SEED := 47
 # the final snoops of every line the adds touched take most of the run
 perf_scatter_TIMEOUT := 1200
+
+# device memory, bias flips and device memory errors
+TOP_TESTS += flip_misses
+flip_misses_ARGS := +test=flip_misses
+flip_misses_SEED := 51
+
+TOP_TESTS += flip_host_wb
+flip_host_wb_ARGS := +test=flip_host_wb
+flip_host_wb_SEED := 52
+
+TOP_TESTS += flip_device_owner
+flip_device_owner_ARGS := +test=flip_device_owner
+flip_device_owner_SEED := 53
+
+TOP_TESTS += flip_device_data
+flip_device_data_ARGS := +test=flip_device_data
+flip_device_data_SEED := 54
+
+TOP_TESTS += flip_race
+flip_race_ARGS := +test=flip_race
+flip_race_SEED := 55
+
+TOP_TESTS += flip_refused
+flip_refused_ARGS := +test=flip_refused
+flip_refused_SEED := 56
+
+TOP_TESTS += bias_init
+bias_init_ARGS := +test=bias_init
+bias_init_SEED := 57
+
+TOP_TESTS += axi_err
+axi_err_ARGS := +test=axi_err +cycles=16000
+axi_err_SEED := 58
+
+TOP_TESTS += rand_dev
+rand_dev_ARGS := +test=rand_dev +cycles=40000
+rand_dev_SEED := 59
+
+TOP_TESTS += perf_miss_dev
+perf_miss_dev_ARGS := +test=perf_miss_dev
+perf_miss_dev_SEED := 60
+perf_miss_dev_TIMEOUT := 1200
+
+TOP_TESTS += perf_store_miss_dev
+perf_store_miss_dev_ARGS := +test=perf_store_miss_dev
+perf_store_miss_dev_SEED := 61
+perf_store_miss_dev_TIMEOUT := 1200

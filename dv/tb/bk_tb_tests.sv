@@ -962,6 +962,8 @@ module bk_tb_tests
       tb_error("scatter-add moves more than 1.1 x 64 bytes per sector");
   endtask
 
+`include "bk_tb_tests_bias.svh"
+
   // test selection
 
   initial begin
@@ -1066,6 +1068,17 @@ module bk_tb_tests
       "perf_snoop_idle": test_perf_snoop(0);
       "perf_snoop_load": test_perf_snoop(1);
       "perf_scatter": test_perf_scatter();
+      "flip_misses": test_flip_misses();
+      "flip_host_wb": test_flip_host_wb();
+      "flip_device_owner": test_flip_device_owner();
+      "flip_device_data": test_flip_device_data();
+      "flip_race": test_flip_race();
+      "flip_refused": test_flip_refused();
+      "bias_init": test_bias_init();
+      "axi_err": test_axi_err();
+      "perf_miss_dev": test_perf_miss_dev(0);
+      "perf_store_miss_dev": test_perf_miss_dev(1);
+      "rand_dev": test_rand_dev();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

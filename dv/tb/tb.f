@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/bk_cache.f
 dv/tb/bk_tb_pkg.sv
 dv/tb/bk_tb_chan_sva.sv
