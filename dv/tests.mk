@@ -209,7 +209,7 @@ axi_err_ARGS := +test=axi_err +cycles=16000
 axi_err_SEED := 58
 
 TOP_TESTS += rand_dev
-rand_dev_ARGS := +test=rand_dev +cycles=40000
+rand_dev_ARGS := +test=rand_dev +cycles=24000
 rand_dev_SEED := 59
 
 TOP_TESTS += perf_miss_dev

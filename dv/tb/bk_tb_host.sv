@@ -755,6 +755,7 @@ module bk_tb_host
         host_bytes_out[agent] += 64;
       end
       if (head.wbpend[s] && d.hold[agent] == HOLD_X) d.wb_wait[agent] = 1;
+      if (head.wbpend[s]) host_wbpend_seen[agent]++;
       d.hold[agent]  = head.kept_s[s] ? HOLD_S : HOLD_I;
       directory[key] = d;
       check_single_writer(key);

@@ -243,6 +243,9 @@ module bk_tb_mem
       r <= '0;
       b <= '0;
     end else begin
+      mem_reads_open_sum[INST] += longint'(reads.size());
+      if (r_valid && !r_ready) mem_r_stall[INST]++;
+      if (!r_valid) mem_r_idle[INST]++;
       if (ar_valid && ar_ready) accept_read(ar);
       if (aw_valid && aw_ready) accept_write(aw);
       if (w_valid && w_ready) w_early.push_back(w);

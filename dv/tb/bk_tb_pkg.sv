@@ -191,6 +191,7 @@ package bk_tb_pkg;
   longint host_wb_sectors[AGENTS];
   longint host_writebacks[AGENTS];
   longint host_snoops[AGENTS];
+  longint host_wbpend_seen[AGENTS];
   longint snoop_lat_max[AGENTS];
   longint snoop_lat_sum[AGENTS];
   longint snoop_lat_count[AGENTS];
@@ -256,6 +257,9 @@ package bk_tb_pkg;
   longint mem_r_error[AGENTS];
   longint mem_w_dirty[AGENTS];
   longint mem_errors_injected[AGENTS];
+  longint mem_reads_open_sum[AGENTS];
+  longint mem_r_stall[AGENTS];
+  longint mem_r_idle[AGENTS];
 
   // bias of every window page the tests touched, as far as the tests know
   typedef enum int {

@@ -6,6 +6,7 @@
   localparam longint TRACE_SPAN = 20000;
 
   int trace_checked;
+  longint flip_cmd_cycle[AGENTS];
 
   function automatic int window_line(input int page, input int line_index);
     return int'({window_base[27:20], 16'(page), 4'(line_index)});
@@ -151,7 +152,33 @@
     page_bias[inst][page] = to_device ? PAGE_TO_DEVICE : PAGE_TO_HOST;
     write_reg(inst, 12'h040, 32'(page));
     write_reg(inst, 12'h044, {30'd0, to_device, 1'b1});
+    flip_cmd_cycle[inst] = cycle;
   endtask
+
+  // write-backs of the page that were sent and not yet answered when the last flip command was written
+  function automatic int writebacks_in_flight(input int inst, input int page);
+    int count;
+    count = 0;
+    for (int i = host_req_trace.size() - 1; i >= 0 && host_req_trace[i].cycle + TRACE_SPAN > flip_cmd_cycle[inst];
+         i--)
+    if (host_req_trace[i].agent == inst && host_req_trace[i].op == BK_HREQ_WRITEBACK &&
+        in_window(inst, host_req_trace[i].line) && page_of(host_req_trace[i].line) == page &&
+        host_req_trace[i].cycle <= flip_cmd_cycle[inst] &&
+        host_req_trace[i].cycle + longint'(host_rt) > flip_cmd_cycle[inst])
+      count++;
+    for (int i = mem_aw_trace[inst].size() - 1; i >= 0 && mem_aw_trace[inst][i].cycle + TRACE_SPAN > flip_cmd_cycle[inst];
+         i--) begin
+      bit answered;
+      if (page_of(mem_aw_trace[inst][i].line) != page || mem_aw_trace[inst][i].cycle > flip_cmd_cycle[inst]) continue;
+      answered = 0;
+      for (int k = 0; k < mem_b_trace[inst].size(); k++)
+      if (mem_b_trace[inst][k].id == mem_aw_trace[inst][i].id && mem_b_trace[inst][k].cycle > mem_aw_trace[inst][i].cycle &&
+          mem_b_trace[inst][k].cycle <= flip_cmd_cycle[inst])
+        answered = 1;
+      if (!answered) count++;
+    end
+    return count;
+  endfunction
 
   task automatic flip_wait(input int inst, input int page, input bit to_device, output longint done_cycle);
     logic [31:0] status;
@@ -391,7 +418,11 @@
 
   // write-backs of the page in flight when the flip starts, in each direction, then a host snoop
   task automatic test_flip_host_wb();
+    int host_in_flight;
+    int device_in_flight;
     mem_b_latency = 400;
+    host_in_flight = 0;
+    device_in_flight = 0;
     enable_window(0);
     for (int round = 0; round < 4; round++) begin
       int page;
@@ -403,6 +434,7 @@
       for (int k = 0; k < 16; k += 2) evict(k % 4, window_line(page, k), 0);
       wait_cycles(longint'(host_rt - 20 + 30 * round));
       flip(0, page, 1);
+      host_in_flight += writebacks_in_flight(0, page);
       wait_idle(wd_bound);
 
       // device write-backs in flight at the flip to host bias
@@ -411,6 +443,7 @@
       for (int k = 1; k < 16; k += 2) evict(k % 4, window_line(page, k), 32);
       wait_cycles(longint'(host_rt - 20 + 30 * round));
       flip(0, page, 0);
+      device_in_flight += writebacks_in_flight(0, page);
 
       // the host may snoop the page at once, and nothing of it is pending at the block
       for (int k = 0; k < 16; k++)
@@ -420,6 +453,9 @@
       for (int k = 0; k < 16; k++) push(BK_PORTS + k % 4, request(BK_OP_READ, window_line(page, k), 0, 256));
       wait_idle(wd_bound);
     end
+    $display("write-backs in flight at the flip commands: %0d to the host, %0d to device memory", host_in_flight,
+             device_in_flight);
+    if (host_in_flight == 0 || device_in_flight == 0) tb_error("no flip started with write-backs of its page in flight");
     expect_errors(0, 0, 0, 0, "flips with write-backs in flight");
     mem_b_latency = 120;
   endtask
@@ -524,25 +560,39 @@
 
   // the newest data reaches device memory before the no-data grant, and a release waits for its write responses
   task automatic test_flip_device_data();
+    longint pending_before;
     enable_window(0);
-    for (int round = 0; round < 8; round++) begin
+    pending_before = host_wbpend_seen[1];
+    // a slow request channel widens the time a write-back spends between the block and the host
+    host_req_stall_pct = 50;
+    for (int round = 0; round < 24; round++) begin
       int page;
       int line;
+      longint done_cycle;
+      int trace_from;
       page = 80 + round;
-      line = window_line(page, round);
+      line = window_line(page, 0);
 
       // the other instance's dirty copy is on its way as a write-back when the host snoops it
-      push(BK_PORTS + 1, request(BK_OP_WRITE, line, 64, 64));
-      push(BK_PORTS + 2, request(BK_OP_WRITE, window_line(page, 15 - round), 0, 256));
+      push(BK_PORTS + 1, request(BK_OP_WRITE, line, 0, 256));
+      push(BK_PORTS + 2, request(BK_OP_WRITE, window_line(page, 15), 64, 64));
       wait_idle(wd_bound);
+      trace_from = host_req_trace.size();
+      flip_start(0, page, 1);
+      wait_cycles(longint'(4 * round));
       evict(BK_PORTS + round % 4, line, 0);
-      wait_cycles(longint'(host_rt - 40 + 12 * round));
-      flip(0, page, 1);
+      flip_wait(0, page, 1, done_cycle);
+      check_flip_messages(0, page, 1, 1, trace_from, 0);
       for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_READ, window_line(page, k), 0, 256));
       wait_idle(wd_bound);
       flip(0, page, 0);
       wait_idle(wd_bound);
     end
+    $display("the other instance answered %0d snooped sectors with write-back pending", host_wbpend_seen[1] -
+                                                                                        pending_before);
+    if (host_wbpend_seen[1] == pending_before)
+      tb_error("no flip to device bias met a write-back of the other instance in flight");
+    host_req_stall_pct = 0;
 
     // the release waits for the write response of the page's dirty data
     mem_b_latency = 500;
@@ -552,7 +602,7 @@
       int trace_from;
       int aw_from;
       longint done_cycle;
-      page = 90 + round;
+      page = 130 + round;
       line = window_line(page, 3 + round);
       defer_q.push_back('{agent: 1, line: line_of(line), cycles: 6000});
       push(BK_PORTS, request(BK_OP_READ, line, 64, 64));
@@ -836,7 +886,7 @@
     for (int page = 120; page < 124; page++) flip(0, page, 1);
     for (int port = 0; port < BK_PORTS; port++) eng_err_ok[port] = 1;
 
-    // a failed sector fails every request waiting for it and stays invalid
+    // a failed sector fails its request, is recorded once and stays invalid
     for (int round = 0; round < 4; round++) begin
       line = window_line(120, 1 + round);
       error_count(0, count_before, counted_before);
@@ -845,14 +895,48 @@
       for (int port = 0; port < BK_PORTS; port++) errors_before[port] = eng_err_rsp[port];
       mem_fail_read[0].push_back(longint'({line_of(line), 2'(round), 6'd0}));
       push(0, request(BK_OP_READ, line, 64 * round, 64));
-      push(1, request(BK_OP_READ, line, 0, 256));
-      push(2, request(BK_OP_WRITE, line, 64 * round, 64));
       wait_idle(wd_bound);
-      if (eng_err_rsp[0] != errors_before[0] + 1 || eng_err_rsp[2] != errors_before[2] + 1 ||
-          eng_err_rsp[1] != errors_before[1] + 1)
-        tb_error($sformatf("read error on sector %0d of line 0x%010h: error beats %0d, %0d, %0d, expected 1 each",
-                           round, line, eng_err_rsp[0] - errors_before[0], eng_err_rsp[1] - errors_before[1],
-                           eng_err_rsp[2] - errors_before[2]));
+      if (eng_err_rsp[0] != errors_before[0] + 1)
+        tb_error($sformatf("read error on sector %0d of line 0x%010h gave %0d error beats", round, line,
+                           eng_err_rsp[0] - errors_before[0]));
+      expect_errors(0, 32'h1 << 7, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "read error");
+      error_count(0, count_after, counted_after);
+      if (count_after != count_before + 1 || counted_after != counted_before + 1)
+        tb_error($sformatf("one read error moved ERR_COUNT by %0d and the error counter by %0d",
+                           count_after - count_before, counted_after - counted_before));
+      counter_rd(0, 3, fills_after);
+      if (fills_after != fills_before || mem_r_okay[0] != okay_before)
+        tb_error($sformatf("memory fill counter moved by %0d over a failed beat", fills_after - fills_before));
+      ar_from = mem_ar_trace[0].size();
+      push(3, request(BK_OP_READ, line, 64 * round, 64));
+      wait_idle(wd_bound);
+      if (ar_count(0, line, round, ar_from) != 1)
+        tb_error($sformatf("sector %0d of line 0x%010h was not read again after its error", round, line));
+      if (eng_err_rsp[3] != errors_before[3]) tb_error("read of a sector after its error failed again");
+    end
+
+    // requests behind a failed fill: the primary fails, the others fail or miss again, and one error is recorded
+    for (int round = 0; round < 4; round++) begin
+      line = window_line(120, 8 + round);
+      error_count(0, count_before, counted_before);
+      counter_rd(0, 3, fills_before);
+      okay_before = mem_r_okay[0];
+      for (int port = 0; port < BK_PORTS; port++) errors_before[port] = eng_err_rsp[port];
+      mem_fail_read[0].push_back(longint'({line_of(line), 2'(round), 6'd0}));
+      push(0, request(BK_OP_READ, line, 0, 256));
+      wait_cycles(longint'(10 + 20 * round));
+      push(1, request(BK_OP_READ, line, 64 * round, 64));
+      push(2, request(BK_OP_WRITE, line, 64 * round, 64));
+      push(3, request(line[1] ? BK_OP_ADD_INT32 : BK_OP_ADD_FP32, line, 0, 256));
+      wait_idle(wd_bound);
+      if (eng_err_rsp[0] != errors_before[0] + 1)
+        tb_error($sformatf("read error on sector %0d of a full-line read of line 0x%010h gave %0d error beats", round,
+                           line, eng_err_rsp[0] - errors_before[0]));
+      if (eng_err_rsp[1] != errors_before[1] + 1 || eng_err_rsp[2] != errors_before[2] + 1 ||
+          eng_err_rsp[3] != errors_before[3] + 1)
+        tb_error($sformatf("requests waiting for failed sector %0d of line 0x%010h got %0d, %0d and %0d ERR beats, expected 1 each",
+                           round, line, eng_err_rsp[1] - errors_before[1], eng_err_rsp[2] - errors_before[2],
+                           eng_err_rsp[3] - errors_before[3]));
       expect_errors(0, 32'h1 << 7, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "read error");
       error_count(0, count_after, counted_after);
       if (count_after != count_before + 1 || counted_after != counted_before + 1)
@@ -862,12 +946,8 @@
       if (fills_after - fills_before != mem_r_okay[0] - okay_before)
         tb_error($sformatf("memory fill counter moved by %0d for %0d good beats", fills_after - fills_before,
                            mem_r_okay[0] - okay_before));
-      ar_from = mem_ar_trace[0].size();
-      push(3, request(BK_OP_READ, line, 64 * round, 64));
+      push(1, request(BK_OP_READ, line, 0, 256));
       wait_idle(wd_bound);
-      if (ar_count(0, line, round, ar_from) != 1)
-        tb_error($sformatf("sector %0d of line 0x%010h was not read again after its error", round, line));
-      if (eng_err_rsp[3] != errors_before[3]) tb_error("read of a sector after its error failed again");
     end
 
     // an error on a beat the block drops is ignored
@@ -977,6 +1057,9 @@
     longint fills_before;
     longint fills_after;
     longint okay_before;
+    longint open_sum;
+    longint stalled;
+    longint idle;
     real rate;
     if (!$value$plusargs("pages=%d", pages)) pages = 1700;
     enable_window(0);
@@ -1001,9 +1084,17 @@
     sectors = -mem_r_okay[0];
     completed = 0;
     for (int port = 0; port < BK_PORTS; port++) completed -= eng_completed[port];
+    open_sum = -mem_reads_open_sum[0];
+    stalled = -mem_r_stall[0];
+    idle = -mem_r_idle[0];
     wait_cycles(20000);
     sectors += mem_r_okay[0];
     for (int port = 0; port < BK_PORTS; port++) completed += eng_completed[port];
+    open_sum += mem_reads_open_sum[0];
+    stalled += mem_r_stall[0];
+    idle += mem_r_idle[0];
+    $display("over the window: %0.1f reads open at the memory on average, R valid and not ready in %0d cycles, no R valid in %0d cycles",
+             real'(open_sum) / 20000.0, stalled, idle);
     for (int port = 0; port < BK_PORTS; port++) begin
       if (dir_q[port].size() == 0) tb_error("device-bias miss traffic ran out of new lines before the window ended");
       dir_q[port].delete();
