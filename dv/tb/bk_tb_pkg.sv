@@ -35,6 +35,7 @@ package bk_tb_pkg;
     input bit [511:0] data
   );
   import "DPI-C" function void bk_dpi_resync();
+  import "DPI-C" function void bk_dpi_allow_store(input longint sector_addr);
   import "DPI-C" function int bk_dpi_sector_count();
   import "DPI-C" function longint bk_dpi_sector_addr(input int index);
   import "DPI-C" function int bk_dpi_pending(input longint sector_addr);
@@ -214,11 +215,13 @@ package bk_tb_pkg;
     logic [31:0] data;
     logic        error;
     logic        done;
+    longint      cycle;
   } apb_rsp_t;
 
   apb_cmd_t apb_q[AGENTS][$];
   apb_rsp_t apb_result[AGENTS][$];
   bit apb_busy[AGENTS];
+  logic [3:0] apb_strobe[AGENTS] = '{default: 4'hf};
 
   // device memory
   int mem_latency = 120;
