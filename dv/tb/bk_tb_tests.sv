@@ -14,6 +14,7 @@ module bk_tb_tests
 
   localparam int BASE_LINE = 32'h4_0000;
   localparam int LINES = CFG.sets * CFG.ways;
+  localparam int DRAIN_WINDOW = 256;
 
   string test_name;
   longint run_cycles;
@@ -149,15 +150,21 @@ module bk_tb_tests
     longint checks;
     longint saturations;
     longint max_configs;
+    longint swept;
     stop_traffic();
     host_third_permille = 0;
     wait_idle(4 * wd_bound);
     count = bk_dpi_sector_count();
     for (int i = 0; i < count; i++) lines[bk_dpi_sector_addr(i)>>8] = 1;
-    foreach (lines[line])
+    // the host model scans its whole queue every cycle, so the sweep is fed a window at a time
+    swept = cycle;
+    foreach (lines[line]) begin
+      while (host_busy + third_q.size() >= DRAIN_WINDOW && cycle - swept <= 4 * wd_bound) @(posedge clk);
       third_q.push_back('{op: THIRD_SNOOP_INV, line: line[BK_LINE_W-1:0], mask: 4'hf, broadcast: 1'b1,
                         write: 1'b0});
+    end
     wait_idle(4 * wd_bound + 16 * longint'(lines.size()));
+    $display("final snoops: %0d lines in %0d cycles", lines.size(), cycle - swept);
     for (int i = 0; i < count; i++) begin
       longint addr;
       logic [511:0] value;
