@@ -114,6 +114,15 @@ rand_init_ARGS := +test=rand_long +cycles=10000
 rand_init_SEED := 25
 rand_init_RANDOM_INIT := 1
 
+# whole-line writes and adds of both instances and the third agent on four lines
+TOP_TESTS += contention
+contention_ARGS := +test=contention +cycles=20000
+contention_SEED := 37
+
+TOP_TESTS += contention_slow_host
+contention_slow_host_ARGS := +test=contention +cycles=40000 +rt=600
+contention_slow_host_SEED := 38
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000

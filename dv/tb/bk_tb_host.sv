@@ -83,6 +83,9 @@ module bk_tb_host
     logic [3:0][511:0]   data;
   } msg_t;
 
+  // set by a test: share of third-agent writes that are adds instead
+  int third_add_pct;
+
   dir_t directory[longint];
   tx_t tx[int];
   int tx_next;
@@ -278,6 +281,27 @@ module bk_tb_host
     schedule_dirty = 1;
   endfunction
 
+  // the third agent adds like an engine, floating point on lines whose bit 1 is clear
+  function automatic void third_add(input longint key, input bit integer_lanes);
+    logic [511:0] addend;
+    logic [511:0] value;
+    logic [63:0] strobe;
+    int handle;
+    bk_dpi_store_read(addr_of(key), value);
+    for (int lane = 0; lane < 16; lane++) begin
+      strobe[lane*4+:4] = rand_pct(90) ? 4'hf : 4'h0;
+      addend[lane*32+:32] = integer_lanes ? $signed($urandom_range(2000)) - 1000 :
+          bk_dpi_fp32_of_int($signed($urandom_range(200)) - 100);
+      if (strobe[lane*4])
+        value[lane*32+:32] = integer_lanes ? value[lane*32+:32] + addend[lane*32+:32] :
+            bk_dpi_fp32_add(value[lane*32+:32], addend[lane*32+:32]);
+    end
+    bk_dpi_store_write(addr_of(key), value, '1);
+    handle = bk_dpi_write_begin(THIRD_SOURCE, addr_of(key), integer_lanes ? KIND_INT32 : KIND_FP32, addend,
+                                strobe);
+    void'(bk_dpi_write_end(handle));
+  endfunction
+
   function automatic void third_complete(input int id);
     tx_t t;
     dir_t d;
@@ -295,7 +319,9 @@ module bk_tb_host
       endcase
       directory[key_of(t.line, s)] = d;
       check_single_writer(key_of(t.line, s));
-      if (t.third_op == THIRD_OWN && t.third_write) begin
+      if (t.third_op == THIRD_OWN && t.third_write && third_add_pct > 0 && rand_pct(third_add_pct)) begin
+        third_add(key_of(t.line, s), t.line[1]);
+      end else if (t.third_op == THIRD_OWN && t.third_write) begin
         for (int lane = 0; lane < 16; lane++)
         data[lane*32+:32] = bk_dpi_fp32_of_int($signed($urandom_range(2000)) - 1000);
         strobe = {$urandom, $urandom};

@@ -205,6 +205,7 @@ module bk_tb_tests
         host_bytes_in[a],
         host_bytes_out[a]
     );
+    latency_report();
   endfunction
 
   task automatic finish_test();
@@ -969,6 +970,8 @@ module bk_tb_tests
       tb_error("scatter-add moves more than 1.1 x 64 bytes per sector");
   endtask
 
+  `include "bk_tb_tests_race.svh"
+
   // test selection
 
   initial begin
@@ -1073,6 +1076,7 @@ module bk_tb_tests
       "perf_snoop_idle": test_perf_snoop(0);
       "perf_snoop_load": test_perf_snoop(1);
       "perf_scatter": test_perf_scatter();
+      "contention": test_contention();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
