@@ -102,7 +102,6 @@ module bk_regs
   logic                   mapped;
   logic                   command_error;
   logic [31:0]            read_value;
-  logic [31:0]            write_mask;
   logic                   counter_hit;
   logic [3:0]             counter_index;
   logic                   counter_high;
@@ -118,15 +117,18 @@ module bk_regs
   logic [BK_PAGE_W-1:0]   flip_page_reg;
   logic                   flip_done_flag;
   logic                   flip_refused_flag;
-  logic [15:0]            err_status;
-  logic [15:0]            err_status_cleared;
+  logic [10:1]            err_status;
+  logic [10:1]            err_status_cleared;
   logic [BK_ADDR_W-1:0]   err_addr;
   logic [31:0]            err_count;
+  logic [32:0]            err_count_sum;
   logic [IRQ_CAUSES-1:0]  irq_enable;
   logic [IRQ_CAUSES-1:0]  irq_status;
   logic [IRQ_CAUSES-1:0]  irq_set;
 
-  logic [63:0]            counter      [COUNTERS];
+  logic [31:0]            count_low    [COUNTERS];
+  logic [31:0]            count_high   [COUNTERS];
+  logic [COUNTERS-1:0]    carry;
   logic [31:0]            snapshot     [COUNTERS];
   logic [INC_W-1:0]       increment    [COUNTERS];
   logic [INC_W-1:0]       increment_q  [COUNTERS];
@@ -148,13 +150,9 @@ module bk_regs
   assign write_access = access && pready && pwrite;
   assign read_access = access && pready && !pwrite;
 
-  assign counter_hit = (address >= ADDR_COUNTER_BASE) && (address < ADDR_COUNTER_BASE + 12'(8 * COUNTERS))
-                       ;
+  assign counter_hit = (address >= ADDR_COUNTER_BASE) && (address < ADDR_COUNTER_BASE + 12'(8 * COUNTERS));
   assign counter_index = 4'((address - ADDR_COUNTER_BASE) >> 3);
   assign counter_high = address[2];
-
-  // every write is full width
-  assign write_mask = '1;
 
   // read mux and decode
   always_comb begin
@@ -175,7 +173,7 @@ module bk_regs
       ADDR_FLIP_PAGE: read_value = 32'(flip_page_reg);
       ADDR_FLIP_CMD: read_value = '0;
       ADDR_FLIP_STATUS: read_value = {29'd0, flip_refused_flag, flip_done_flag, flip_busy};
-      ADDR_ERR_STATUS: read_value = {16'd0, err_status};
+      ADDR_ERR_STATUS: read_value = {21'd0, err_status, 1'b0};
       ADDR_ERR_ADDR_LO: read_value = err_addr[31:0];
       ADDR_ERR_ADDR_HI: read_value = {16'd0, err_addr[47:32]};
       ADDR_ERR_COUNT: read_value = err_count;
@@ -184,7 +182,7 @@ module bk_regs
       default: begin
         if (counter_hit) begin
           for (int index = 0; index < COUNTERS; index++) begin
-            if (counter_index == 4'(index)) read_value = counter_high ? snapshot[index] : counter[index][31:0];
+            if (counter_index == 4'(index)) read_value = counter_high ? snapshot[index] : count_low[index];
           end
         end else begin
           mapped = 1'b0;
@@ -206,6 +204,7 @@ module bk_regs
   assign flip_cmd_valid = write_access && (address == ADDR_FLIP_CMD) && pwdata[0];
   assign flip_cmd_page = flip_page_reg;
   assign flip_cmd_device = pwdata[1];
+  assign irq = |(irq_status & irq_enable);
   assign window_base = {window_hi, window_lo[31:28]};
   assign window_en = window_lo[0];
 
@@ -222,8 +221,9 @@ module bk_regs
     end
   end
 
-  assign err_status_cleared = (write_access && address == ADDR_ERR_STATUS) ? (err_status & ~pwdata[15:0])
+  assign err_status_cleared = (write_access && address == ADDR_ERR_STATUS) ? (err_status & ~pwdata[10:1])
                               : err_status;
+  assign err_count_sum = {1'b0, err_count} + 33'(err_new);
 
   assign irq_set[IRQ_ERROR] = err_any;
   assign irq_set[IRQ_MAINT_DONE] = maint_done;
@@ -249,32 +249,17 @@ module bk_regs
       err_count <= '0;
       irq_enable <= '0;
       irq_status <= '0;
-      irq <= 1'b0;
     end else begin
       if (write_access) begin
         case (address)
-          ADDR_WINDOW_LO: begin
-            window_lo <= (window_lo & ~write_mask) | (pwdata & write_mask & 32'hf000_0001);
-          end
-          ADDR_WINDOW_HI: window_hi <= (window_hi & ~write_mask[15:0]) | (pwdata[15:0] & write_mask[15:0]);
-          ADDR_MAINT_START_LO: if (!maint_busy) begin
-            maint_start_lo <= (maint_start_lo & ~write_mask[31:8]) | (pwdata[31:8] & write_mask[31:8]);
-          end
-          ADDR_MAINT_START_HI: if (!maint_busy) begin
-            maint_start_hi <= (maint_start_hi & ~write_mask[15:0]) | (pwdata[15:0] & write_mask[15:0]);
-          end
-          ADDR_MAINT_END_LO: if (!maint_busy) begin
-            maint_end_lo <= (maint_end_lo & ~write_mask[31:8]) | (pwdata[31:8] & write_mask[31:8]);
-          end
-          ADDR_MAINT_END_HI: if (!maint_busy) begin
-            maint_end_hi <= (maint_end_hi & ~write_mask[15:0]) | (pwdata[15:0] & write_mask[15:0]);
-          end
-          ADDR_FLIP_PAGE: begin
-            flip_page_reg <= (flip_page_reg & ~write_mask[15:0]) | (pwdata[15:0] & write_mask[15:0]);
-          end
-          ADDR_IRQ_ENABLE: begin
-            irq_enable <= (irq_enable & ~write_mask[3:0]) | (pwdata[3:0] & write_mask[3:0]);
-          end
+          ADDR_WINDOW_LO: window_lo <= pwdata & 32'hf000_0001;
+          ADDR_WINDOW_HI: window_hi <= pwdata[15:0];
+          ADDR_MAINT_START_LO: if (!maint_busy) maint_start_lo <= pwdata[31:8];
+          ADDR_MAINT_START_HI: if (!maint_busy) maint_start_hi <= pwdata[15:0];
+          ADDR_MAINT_END_LO: if (!maint_busy) maint_end_lo <= pwdata[31:8];
+          ADDR_MAINT_END_HI: if (!maint_busy) maint_end_hi <= pwdata[15:0];
+          ADDR_FLIP_PAGE: flip_page_reg <= pwdata[BK_PAGE_W-1:0];
+          ADDR_IRQ_ENABLE: irq_enable <= pwdata[IRQ_CAUSES-1:0];
           default: ;
         endcase
       end
@@ -285,7 +270,7 @@ module bk_regs
         if (pwdata[2]) maint_refused_flag <= 1'b0;
       end
       if (maint_done) maint_done_flag <= 1'b1;
-      if (write_access && address == ADDR_MAINT_CMD && pwdata[1:0] != 2'b00 && maint_busy) begin
+      if (write_access && address == ADDR_MAINT_CMD && pwdata[1:0] != 2'b00 && !command_error && maint_busy) begin
         maint_refused_flag <= 1'b1;
       end
 
@@ -299,17 +284,17 @@ module bk_regs
       // an error in the cycle of a clearing write is recorded after the clear
       err_status <= err_status_cleared;
       for (int source = 0; source < BK_ERR_SOURCES; source++) begin
-        if (err_valid[source]) err_status[err[source].code] <= 1'b1;
+        for (int code = 1; code <= 10; code++) begin
+          if (err_valid[source] && 32'(err[source].code) == code) err_status[code] <= 1'b1;
+        end
       end
       if (err_any && err_status_cleared == '0) err_addr <= err_first.addr;
-      if (err_any && err_count != '1) err_count <= err_count + 32'(err_new);
+      if (err_any) err_count <= err_count_sum[32] ? '1 : err_count_sum[31:0];
 
       irq_status <= irq_status | irq_set;
       if (write_access && address == ADDR_IRQ_STATUS) begin
-        irq_status <= (irq_status & ~(pwdata[3:0] & write_mask[3:0])) | irq_set;
+        irq_status <= (irq_status & ~pwdata[IRQ_CAUSES-1:0]) | irq_set;
       end
-
-      irq <= |(irq_status & irq_enable);
     end
   end
 
@@ -333,19 +318,24 @@ module bk_regs
     increment[11] = increment[11] + INC_W'(err_new);
   end
 
+  // the carry out of the low half is added to the high half a cycle later, so while it is in flight
+  // the counter's value is {count_high + carry, count_low}, which is what the snapshot takes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      carry <= '0;
       for (int index = 0; index < COUNTERS; index++) begin
         increment_q[index] <= '0;
-        counter[index] <= '0;
+        count_low[index] <= '0;
+        count_high[index] <= '0;
         snapshot[index] <= '0;
       end
     end else begin
       for (int index = 0; index < COUNTERS; index++) begin
         increment_q[index] <= increment[index];
-        counter[index] <= counter[index] + 64'(increment_q[index]);
+        {carry[index], count_low[index]} <= {1'b0, count_low[index]} + 33'(increment_q[index]);
+        count_high[index] <= count_high[index] + 32'(carry[index]);
         if (read_access && counter_hit && !counter_high && counter_index == 4'(index)) begin
-          snapshot[index] <= counter[index][63:32];
+          snapshot[index] <= count_high[index] + 32'(carry[index]);
         end
       end
     end

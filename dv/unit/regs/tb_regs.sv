@@ -167,6 +167,7 @@ module tb_regs;
   int unsigned                          maint_hold;
   int unsigned                          flip_hold;
   bit                                   flip_refuse_next;
+  bit                                   hit_once;
 
   // error model
   int unsigned                          err_total;
@@ -231,7 +232,8 @@ module tb_regs;
         end
       end
       err_status_model |= codes;
-      err_total += recorded;
+      // ERR_COUNT stops at its maximum
+      err_total = (longint'(err_total) + longint'(recorded) > 64'hffff_ffff) ? 32'hffff_ffff : err_total + recorded;
       count_model[11] += 64'(recorded);
       for (int i = 0; i < COUNTERS; i++) count_history[0][i] = count_model[i];
     end
@@ -259,6 +261,11 @@ module tb_regs;
         // units raise no error events, errors arrive on err_valid
         value.errors = '0;
         evt[s] <= events_on ? value : '0;
+      end
+      if (hit_once) begin
+        evt[0] <= '0;
+        evt[0].hits <= 4'd1;
+        hit_once = 1'b0;
       end
       if (errors_queued) begin
         err_valid <= queued_valid;
@@ -573,6 +580,8 @@ module tb_regs;
     expect_reg(MAINT_END_HI, 32'h0000_cdef, "range written while busy,");
     if (maint_lo !== 40'h00ab_8765_43 || maint_hi !== 40'hcdef_fedc_ba)
       fail("range outputs changed while busy");
+    write_reg(MAINT_CMD, 32'h3, 1'b1);
+    expect_reg(MAINT_STATUS, 32'h1, "MAINT_CMD with both bits while busy,");
     write_reg(MAINT_CMD, 32'h2);
     idle(3);
     if (maint_pulses != pulses + 1) fail("command while busy passed on");
@@ -583,15 +592,13 @@ module tb_regs;
     expect_reg(IRQ_STATUS, 32'h2, "walker done,");
     if (irq !== 1'b0) fail("irq without enable");
     write_reg(IRQ_ENABLE, 32'h2);
-    idle(2);
-    if (irq !== 1'b1) fail("irq low with maintenance done enabled");
+    if (irq !== 1'b1) fail("irq low in the cycle after maintenance done was enabled");
     write_reg(MAINT_STATUS, 32'h2);
     expect_reg(MAINT_STATUS, 32'h4, "done cleared,");
     write_reg(MAINT_STATUS, 32'h5);
     expect_reg(MAINT_STATUS, 32'h0, "refused cleared,");
     write_reg(IRQ_STATUS, 32'h2);
-    idle(2);
-    if (irq !== 1'b0) fail("irq high after IRQ_STATUS cleared");
+    if (irq !== 1'b0) fail("irq high in the cycle after IRQ_STATUS was cleared");
     write_reg(MAINT_START_LO, 32'h1111_1100);
     expect_reg(MAINT_START_LO, 32'h1111_1100, "range written when idle,");
     write_reg(MAINT_CMD, 32'h2);
@@ -715,6 +722,49 @@ module tb_regs;
     check_errors("after random errors");
     if (count_model[0] < 1000 || err_total < 20) fail("too few events");
 
+    // reads of a counter while the carry of its low half is in flight, and the wrap at 2 to the 64
+    for (int wrap = 0; wrap < 2; wrap++) begin
+      for (int delay = 0; delay < 8; delay++) begin
+        longint unsigned start_value;
+        preset_hits(wrap == 0 ? 32'h0000_1234 : 32'hffff_ffff, 32'hffff_ffff);
+        start_value = count_model[0];
+        fork
+          begin
+            @(negedge clk);
+            hit_once = 1'b1;
+          end
+          begin
+            idle(delay);
+            read_reg(CNT_BASE, low);
+          end
+        join
+        read_reg(CNT_BASE + 12'd4, high);
+        if ({high, low} != start_value && {high, low} != start_value + 1)
+          fail($sformatf("hits read %h_%h around a carry (delay %0d), %h or %h expected", high, low, delay,
+                         start_value, start_value + 1));
+        idle(4);
+        read_reg(CNT_BASE, low);
+        read_reg(CNT_BASE + 12'd4, high);
+        if ({high, low} != count_model[0])
+          fail($sformatf("hits %h_%h after a carry, %h expected", high, low, count_model[0]));
+      end
+    end
+
+    // ERR_COUNT saturates, also with several errors in one cycle
+    force u_dut.err_count = 32'hffff_fffd;
+    @(negedge clk);
+    release u_dut.err_count;
+    err_total = 32'hffff_fffd;
+    raise_errors('{1'b1, 1'b1, 1'b1, 1'b1},
+                 '{BK_ERR_GRANT_SECTOR, BK_ERR_AXI_ID, BK_ERR_FLIT_COUNT, BK_ERR_SNP_DEVICE},
+                 '{48'h0000_0000_0200, 48'h0, 48'h0, 48'h0000_0000_0300});
+    check_errors("count saturated");
+    expect_reg(ERR_COUNT, 32'hffff_ffff, "saturated");
+    raise_errors('{1'b0, 1'b1, 1'b0, 1'b0}, '{BK_ERR_NONE, BK_ERR_AXI_ID, BK_ERR_NONE, BK_ERR_NONE},
+                 '{0, 48'h0, 0, 0});
+    expect_reg(ERR_COUNT, 32'hffff_ffff, "after saturation");
+    check_errors("after saturation");
+
     // reset in the middle of traffic
     events_on  = 1'b1;
     error_rate = 5;
@@ -737,6 +787,21 @@ module tb_regs;
     $display("PASS");
     $finish;
   end
+
+  // counter 0 is preset with a quiet bench, so that the model can follow
+  task automatic preset_hits(input logic [31:0] high, input logic [31:0] low);
+    events_on  = 1'b0;
+    error_rate = 0;
+    idle(5);
+    @(negedge clk);
+    force u_dut.count_low[0] = low;
+    force u_dut.count_high[0] = high;
+    @(negedge clk);
+    release u_dut.count_low[0];
+    release u_dut.count_high[0];
+    count_model[0] = {high, low};
+    idle(HISTORY);
+  endtask
 
   task automatic raise_errors(input bit valid[BK_ERR_SOURCES], input bk_err_e code[BK_ERR_SOURCES],
                               input logic [BK_ADDR_W-1:0] addr[BK_ERR_SOURCES]);
