@@ -20,6 +20,8 @@ module bk_tag_pipe
     input logic [BK_PAGE_LINE_W-1:0] flip_page,
     input logic [     BK_LINE_W-1:0] maint_lo,
     input logic [     BK_LINE_W-1:0] maint_hi,
+    input logic                      hold_valid,
+    input logic [     BK_LINE_W-1:0] hold_line,
 
     // lookups at T2
     output logic        [BK_LINE_W-1:0] vb_look_line,
@@ -49,6 +51,8 @@ module bk_tag_pipe
     output bk_snp_res_t      snp_res,
     output logic             probe_res_valid,
     output bk_probe_res_t    probe_res,
+    output logic                 probe_hold,
+    output logic [BK_LINE_W-1:0] probe_hold_line,
 
     // fill installs and line release from the MSHR file
     input logic        install_valid,
@@ -326,7 +330,23 @@ module bk_tag_pipe
       && !t2_op.replay && t3_park.op.port == t2_op.port && t3_park.op.line == t2_op.line
       && (t3_park.op.mask & t2_op.mask) != '0);
 
-  assign flip_match = flip_active && (t2_op.line[BK_LINE_W-1:4] == flip_page);
+  // the maintenance walker's held line waits like a flipped page, forwarded from T3 in its first cycle
+  logic [WAYS-1:0] t2_held_ways;
+  tag_t t2_held_tag;
+  logic t3_probe_hold;
+  logic [BK_LINE_W-1:0] t3_probe_hold_line;
+
+  always_comb begin
+    t2_held_ways = t2_in_range & t2_active;
+    t2_held_ways = t2_held_ways & (~t2_held_ways + WAYS'(1));
+    t2_held_tag = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (t2_held_ways[w]) t2_held_tag = t2_held_tag | t2_tags[w];
+    end
+  end
+
+  assign flip_match = (flip_active && (t2_op.line[BK_LINE_W-1:4] == flip_page))
+      || (hold_valid && (t2_op.line == hold_line)) || (t3_probe_hold && (t3_probe_hold_line == t2_op.line));
 
   // decision
   logic [WAYS-2:0] plru_next;
@@ -440,6 +460,7 @@ module bk_tag_pipe
       t3_victim_take_valid  <= 1'b0;
       t3_snp_res_valid      <= 1'b0;
       t3_probe_res_valid    <= 1'b0;
+      t3_probe_hold         <= 1'b0;
       line_write_valid      <= 1'b0;
       tag_write_valid       <= 1'b0;
       tag_write_prev_valid  <= 1'b0;
@@ -453,6 +474,7 @@ module bk_tag_pipe
       t3_victim_take_valid  <= d_victim_take_valid;
       t3_snp_res_valid      <= d_snp_res_valid;
       t3_probe_res_valid    <= d_probe_res_valid;
+      t3_probe_hold         <= t2_valid && (t2_op.kind == BK_KIND_MAINT) && (t2_held_ways != '0);
       line_write_valid      <= d_line_write_valid;
       tag_write_valid       <= d_tag_write_valid;
       tag_write_prev_valid  <= tag_write_valid;
@@ -471,6 +493,7 @@ module bk_tag_pipe
     t3_victim_take  <= d_victim_take;
     t3_snp_res      <= d_snp_res;
     t3_probe_res    <= d_probe_res;
+    t3_probe_hold_line <= {t2_held_tag, t2_full_set};
     t3_tags         <= t2_tags;
     plru_write_set  <= t2_set;
     plru_write_bits <= plru_next;
@@ -498,6 +521,8 @@ module bk_tag_pipe
   assign snp_res = t3_snp_res;
   assign probe_res_valid = t3_probe_res_valid;
   assign probe_res = t3_probe_res;
+  assign probe_hold = t3_probe_hold;
+  assign probe_hold_line = t3_probe_hold_line;
   // counts of the op in T3
   always_comb begin
     evt = '0;

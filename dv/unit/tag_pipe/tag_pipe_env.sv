@@ -34,6 +34,10 @@ module tag_pipe_env
   logic             [BK_PAGE_LINE_W-1:0] flip_page;
   logic             [     BK_LINE_W-1:0] maint_lo;
   logic             [     BK_LINE_W-1:0] maint_hi;
+  logic                                  hold_valid;
+  logic             [     BK_LINE_W-1:0] hold_line;
+  logic                                  probe_hold;
+  logic             [     BK_LINE_W-1:0] probe_hold_line;
   logic             [     BK_LINE_W-1:0] vb_look_line;
   bk_vb_look_t                           vb_look;
   logic                                  wo_look_valid;
@@ -75,6 +79,8 @@ module tag_pipe_env
       .flip_page         (flip_page),
       .maint_lo          (maint_lo),
       .maint_hi          (maint_hi),
+      .hold_valid        (hold_valid),
+      .hold_line         (hold_line),
       .vb_look_line      (vb_look_line),
       .vb_look           (vb_look),
       .wo_look_valid     (wo_look_valid),
@@ -98,6 +104,8 @@ module tag_pipe_env
       .snp_res           (snp_res),
       .probe_res_valid   (probe_res_valid),
       .probe_res         (probe_res),
+      .probe_hold        (probe_hold),
+      .probe_hold_line   (probe_hold_line),
       .install_valid     (install_valid),
       .install           (install),
       .evt               (evt)
@@ -197,6 +205,8 @@ module tag_pipe_env
     bk_snp_res_t            snp_res;
     logic                   probe_res_valid;
     bk_probe_res_t          probe_res;
+    logic                   probe_hold;
+    logic [BK_LINE_W-1:0]   probe_hold_line;
     bk_evt_t                evt;
     logic [31:0]            written_set;
     logic [31:0]            written_way;
@@ -231,6 +241,8 @@ module tag_pipe_env
     result.snp_res = '0;
     result.probe_res_valid = 1'b0;
     result.probe_res = '0;
+    result.probe_hold = 1'b0;
+    result.probe_hold_line = '0;
     result.evt = '0;
     result.written_set = '1;
     result.written_way = '0;
@@ -261,6 +273,9 @@ module tag_pipe_env
   int unsigned count_install_race;
   int unsigned count_probe_evict;
   int unsigned count_probe_busy;
+  int unsigned count_probe_hold;
+  int unsigned count_hold_park;
+  int unsigned count_hold_forward;
   int unsigned count_replay_done;
   int unsigned count_forward_victim;
   int unsigned count_forward_order;
@@ -473,6 +488,13 @@ module tag_pipe_env
         else if (present && (model_pending[set][way] & op.mask) != '0) reason = BK_WAIT_SECTOR;
         else if (((look.held | look.tracked) & op.mask) != '0) reason = BK_WAIT_VICTIM;
         else if (flip_active && op.line[BK_LINE_W-1:4] == flip_page) reason = BK_WAIT_FLIP;
+        // the walker's held line, and the line a probe in T3 is about to hold
+        else if ((hold_valid && op.line == hold_line) || (expected.probe_hold && expected.probe_hold_line == op.line))
+        begin
+          reason = BK_WAIT_FLIP;
+          count_hold_park++;
+          if (!(hold_valid && op.line == hold_line)) count_hold_forward++;
+        end
         else if (alloc_new && !(op.replay ? mshr_avail_replay : mshr_avail_new)) reason = BK_WAIT_MSHR;
         else if (!present && victim < 0) reason = BK_WAIT_WAYS;
         else if (need_entry && !vb_avail) reason = BK_WAIT_VICTIM;
@@ -721,6 +743,13 @@ module tag_pipe_env
           evictable[w] = in_range[w] && !model_active[set][w] && state_mask(set, w, BK_I) != '1;
           if (in_range[w] && model_active[set][w]) out.probe_res.busy = 1'b1;
         end
+        for (int w = WAYS - 1; w >= 0; w--) begin
+          if (in_range[w] && model_active[set][w]) begin
+            out.probe_hold = 1'b1;
+            out.probe_hold_line = model_line[set][w];
+          end
+        end
+        if (out.probe_hold) count_probe_hold++;
         for (int w = WAYS - 1; w >= 0; w--) if (evictable[w]) chosen = w;
         if (chosen >= 0) begin
           dirty = state_mask(set, chosen, BK_M);
@@ -793,6 +822,9 @@ module tag_pipe_env
     if (probe_res_valid !== want.probe_res_valid) fail("probe_res_valid");
     if (want.probe_res_valid && probe_res !== want.probe_res)
       fail($sformatf("probe_res %p expected %p", probe_res, want.probe_res));
+    if (probe_hold !== want.probe_hold) fail($sformatf("probe_hold %b", probe_hold));
+    if (want.probe_hold && probe_hold_line !== want.probe_hold_line)
+      fail($sformatf("probe_hold_line %h expected %h", probe_hold_line, want.probe_hold_line));
     if (evt !== want.evt) fail($sformatf("evt %p expected %p", evt, want.evt));
   endtask
 
@@ -1242,6 +1274,8 @@ module tag_pipe_env
     rst_n = 1'b0;
     flip_active <= 1'b0;
     flip_page <= '0;
+    hold_valid <= 1'b0;
+    hold_line <= '0;
     mshr_avail_new <= 1'b0;
     mshr_avail_replay <= 1'b0;
     vb_avail <= 1'b0;
@@ -1321,6 +1355,10 @@ module tag_pipe_env
         flip_active <= (cycle < DIRECTED_END) ? 1'b0 : chance(50);
         flip_page   <= random_page();
       end
+      if (cycle > DIRECTED_END && cycle % 16 == 0) begin
+        hold_valid <= chance(50);
+        hold_line  <= (t1_valid && chance(50)) ? t1_op.line : random_line();
+      end
       #1;
 
       // model: installs of this cycle first, then the decision of the op in T2
@@ -1349,6 +1387,9 @@ module tag_pipe_env
              count_alloc, count_merge, count_upgrade, count_replay_done);
     $display("  dirty victims %0d, clean victims %0d, probe evictions %0d, probes busy %0d",
              count_dirty_victim, count_clean_victim, count_probe_evict, count_probe_busy);
+    $display("  probes holding a line %0d, requests parked on a held line %0d (%0d on a probe in T3)",
+             count_probe_hold, count_hold_park, count_hold_forward);
+    if (count_probe_hold == 0 || count_hold_park == 0) fail("no probe held a line or no request parked on one");
     $display("  snoops with data %0d, from victims %0d, from the array %0d, wbpend %0d, device errors %0d",
              count_snoop_data, count_snoop_victim, count_snoop_array, count_wbpend, count_snoop_error);
     $display("  snoop-invalidates of S with an upgrade pending %0d, snoops of other pending sectors %0d",
