@@ -112,6 +112,8 @@ module bk_cache
   bk_snp_res_t                      snp_res            [BK_PIPES];
   logic             [BK_PIPES-1:0]  probe_res_valid;
   bk_probe_res_t                    probe_res          [BK_PIPES];
+  logic             [BK_PIPES-1:0]  probe_hold;
+  logic             [BK_LINE_W-1:0] probe_hold_line    [BK_PIPES];
   logic             [BK_PIPES-1:0]  install_valid;
   bk_install_t                      install            [BK_PIPES];
 
@@ -197,6 +199,10 @@ module bk_cache
   logic [BK_LINE_W-1:0]      maint_hi;
   logic                      maint_busy;
   logic                      maint_done;
+  logic [BK_PIPES-1:0]       maint_hold_valid;
+  logic [BK_LINE_W-1:0]      maint_hold_line [BK_PIPES];
+  logic                      maint_hold_wait;
+  logic                      park_flip_wait;
 
   // events and errors
   bk_evt_t                      evt          [BK_EVT_SOURCES];
@@ -272,6 +278,8 @@ module bk_cache
         .flip_page         (flip_page),
         .maint_lo          (maint_lo),
         .maint_hi          (maint_hi),
+        .hold_valid        (maint_hold_valid[pipe]),
+        .hold_line         (maint_hold_line[pipe]),
         .vb_look_line      (vb_look_line[pipe]),
         .vb_look           (vb_look[pipe]),
         .wo_look_valid     (wo_look_valid[pipe]),
@@ -295,6 +303,8 @@ module bk_cache
         .snp_res           (snp_res[pipe]),
         .probe_res_valid   (probe_res_valid[pipe]),
         .probe_res         (probe_res[pipe]),
+        .probe_hold        (probe_hold[pipe]),
+        .probe_hold_line   (probe_hold_line[pipe]),
         .install_valid     (install_valid[pipe]),
         .install           (install[pipe]),
         .evt               (tag_evt[pipe])
@@ -371,7 +381,7 @@ module bk_cache
       .cap_done_valid   (cap_done_valid),
       .cap_done_victim  (cap_done_victim),
       .vb_free          (vb_free),
-      .flip_active      (flip_active),
+      .flip_active      (park_flip_wait),
       .flip_page        (flip_page),
       .flip_page_busy   (mshr_page_busy),
       .evt              (evt[3]),
@@ -587,8 +597,17 @@ module bk_cache
       .mnt_grant      (mnt_grant),
       .probe_res_valid(probe_res_valid),
       .probe_res      (probe_res),
+      .probe_hold     (probe_hold),
+      .probe_hold_line(probe_hold_line),
+      .hold_valid     (maint_hold_valid),
+      .hold_line      (maint_hold_line),
+      .hold_wait      (maint_hold_wait),
       .evict_entries  (evict_entries)
   );
+
+  // Requests parked on the walker's held line share the flip wait reason, so the wait buffers keep
+  // them while either is active. The page-busy report of the MSHR file is only read during a flip.
+  assign park_flip_wait = flip_active || maint_hold_wait;
 
 `ifndef SYNTHESIS
   closed_before_init :

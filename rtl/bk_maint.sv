@@ -19,6 +19,13 @@ module bk_maint
     input  logic          [BK_PIPES-1:0] mnt_grant,
     input  logic          [BK_PIPES-1:0] probe_res_valid,
     input  bk_probe_res_t                probe_res       [BK_PIPES],
+    input  logic          [BK_PIPES-1:0] probe_hold,
+    input  logic          [BK_LINE_W-1:0] probe_hold_line [BK_PIPES],
+
+    // line of the range whose new requests wait, per pipe
+    output logic [BK_PIPES-1:0]  hold_valid,
+    output logic [BK_LINE_W-1:0] hold_line  [BK_PIPES],
+    output logic                 hold_wait,
 
     // victim and tracker entries in use
     input logic [ENTRIES-1:0] evict_entries
@@ -43,38 +50,31 @@ module bk_maint
   logic   [3:0]           backoff     [BK_PIPES];
   logic   [ENTRIES-1:0]   waiting;
   logic   [BK_PIPES-1:0]  answered;
+  logic   [BK_PIPES-1:0]  hold_drop;
+  logic                   hold_dropped;
+  logic   [BK_PIPES-1:0][SET_W-1:0] set;
 
   assign busy = (state != MAINT_IDLE);
 
   for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_pipe
-    logic [SET_W-1:0] set;
-
     if (SET_W > 1) begin : g_set
-      assign set = {index[pipe], 1'(pipe)};
+      assign set[pipe] = {index[pipe], 1'(pipe)};
     end else begin : g_one_set
-      assign set = 1'(pipe);
+      assign set[pipe] = 1'(pipe);
     end
 
     assign answered[pipe] = outstanding[pipe] && probe_res_valid[pipe]
-                            && (probe_res[pipe].op == op) && (probe_res[pipe].set == BK_SET_W'(set));
+                            && (probe_res[pipe].op == op) && (probe_res[pipe].set == BK_SET_W'(set[pipe]));
 
     always_comb begin
       mnt_op[pipe] = '0;
       mnt_op[pipe].kind = BK_KIND_MAINT;
       mnt_op[pipe].maint_op = op;
-      mnt_op[pipe].line = BK_LINE_W'(set);
+      mnt_op[pipe].line = BK_LINE_W'(set[pipe]);
     end
 
     assign mnt_valid[pipe] = (state == MAINT_WALK) && !finished[pipe] && !outstanding[pipe]
                              && (backoff[pipe] == '0);
-
-`ifndef SYNTHESIS
-    probe_held :
-    assert property (@(posedge clk) disable iff (!rst_n) mnt_valid[pipe] && !mnt_grant[pipe] |=> mnt_valid[pipe]
-                     && $stable(
-        set
-    ));
-`endif
 
     // one probe a set until it reports nothing left in range
     always_ff @(posedge clk or negedge rst_n) begin
@@ -103,7 +103,35 @@ module bk_maint
         end
       end
     end
+
+    // The held line is kept while a probe is refused for want of a victim entry, because the line
+    // may be the one that waits to be evicted, and released once a probe finds nothing busy.
+    assign hold_drop[pipe] = hold_valid[pipe] && answered[pipe]
+                             && (probe_hold[pipe] ? (probe_hold_line[pipe] != hold_line[pipe]) : !probe_res[pipe].busy);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_valid[pipe] <= 1'b0;
+        hold_line[pipe] <= '0;
+      end else if (answered[pipe]) begin
+        if (probe_hold[pipe]) begin
+          hold_valid[pipe] <= 1'b1;
+          hold_line[pipe] <= probe_hold_line[pipe];
+        end else if (!probe_res[pipe].busy) begin
+          hold_valid[pipe] <= 1'b0;
+        end
+      end
+    end
   end
+
+  // Requests parked on a held line wake when the wait level is low. It is pulled low for one cycle
+  // whenever a line is released, so that a release in one pipe is not masked by a hold in the other.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_dropped <= 1'b0;
+    else hold_dropped <= |hold_drop;
+  end
+
+  assign hold_wait = (hold_valid != '0) && !hold_dropped;
 
   // done once every victim and tracker entry in use at the end of the walk has been freed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,6 +175,18 @@ module bk_maint
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !busy);
   flush_or_invalidate :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> op == BK_MAINT_FLUSH || op == BK_MAINT_INVAL);
+  no_hold_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) state != MAINT_WALK |-> hold_valid == '0);
+
+  for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_check
+    probe_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mnt_valid[pipe] && !mnt_grant[pipe] |=> mnt_valid[pipe] && $stable(set[pipe]));
+    hold_in_own_pipe :
+    assert property (@(posedge clk) disable iff (!rst_n) hold_valid[pipe] |-> hold_line[pipe][0] == 1'(pipe));
+    hold_only_on_answer :
+    assert property (@(posedge clk) disable iff (!rst_n) probe_hold[pipe] |-> probe_res_valid[pipe]);
+  end
 `endif
 
 endmodule
