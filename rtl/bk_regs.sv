@@ -136,6 +136,7 @@ module bk_regs
   logic                   err_any;
   bk_err_t                err_first;
   logic [2:0]             err_new;
+  logic [2:0]             err_new_q;
 
   // the block answers nothing until reset has ended
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,7 +224,7 @@ module bk_regs
 
   assign err_status_cleared = (write_access && address == ADDR_ERR_STATUS) ? (err_status & ~pwdata[10:1])
                               : err_status;
-  assign err_count_sum = {1'b0, err_count} + 33'(err_new);
+  assign err_count_sum = {1'b0, err_count} + 33'(err_new_q);
 
   assign irq_set[IRQ_ERROR] = err_any;
   assign irq_set[IRQ_MAINT_DONE] = maint_done;
@@ -247,6 +248,7 @@ module bk_regs
       err_status <= '0;
       err_addr <= '0;
       err_count <= '0;
+      err_new_q <= '0;
       irq_enable <= '0;
       irq_status <= '0;
     end else begin
@@ -289,7 +291,9 @@ module bk_regs
         end
       end
       if (err_any && err_status_cleared == '0) err_addr <= err_first.addr;
-      if (err_any) err_count <= err_count_sum[32] ? '1 : err_count_sum[31:0];
+      // errors are counted a cycle after they are recorded, so that the add starts from a register
+      err_new_q <= err_new;
+      err_count <= err_count_sum[32] ? '1 : err_count_sum[31:0];
 
       irq_status <= irq_status | irq_set;
       if (write_access && address == ADDR_IRQ_STATUS) begin
