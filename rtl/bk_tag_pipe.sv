@@ -330,7 +330,9 @@ module bk_tag_pipe
       && !t2_op.replay && t3_park.op.port == t2_op.port && t3_park.op.line == t2_op.line
       && (t3_park.op.mask & t2_op.mask) != '0);
 
-  // the maintenance walker's held line waits like a flipped page, forwarded from T3 in its first cycle
+  // The maintenance walker's held line waits like a flipped page, and so does every other active line
+  // of the range in the held set. A probe in T3 holds its line and set a cycle before the walker does.
+  logic t2_active_in_range;
   logic [WAYS-1:0] t2_held_ways;
   tag_t t2_held_tag;
   logic t3_probe_hold;
@@ -345,8 +347,13 @@ module bk_tag_pipe
     end
   end
 
+  assign t2_active_in_range = |(t2_tag_equal & t2_in_range & t2_active);
+
   assign flip_match = (flip_active && (t2_op.line[BK_LINE_W-1:4] == flip_page))
-      || (hold_valid && (t2_op.line == hold_line)) || (t3_probe_hold && (t3_probe_hold_line == t2_op.line));
+      || (hold_valid && ((t2_op.line == hold_line)
+                         || (t2_active_in_range && (hold_line[SET_BITS-1:0] == t2_full_set))))
+      || (t3_probe_hold && ((t3_probe_hold_line == t2_op.line)
+                            || (t2_active_in_range && (t3_probe_hold_line[SET_BITS-1:0] == t2_full_set))));
 
   // decision
   logic [WAYS-2:0] plru_next;

@@ -276,6 +276,11 @@ module tag_pipe_env
   int unsigned count_probe_hold;
   int unsigned count_hold_park;
   int unsigned count_hold_forward;
+  int unsigned count_hold_set;
+
+  function automatic logic same_set(input logic [BK_LINE_W-1:0] first, input logic [BK_LINE_W-1:0] second);
+    return first[SET_BITS-1:0] == second[SET_BITS-1:0];
+  endfunction
   int unsigned count_replay_done;
   int unsigned count_forward_victim;
   int unsigned count_forward_order;
@@ -433,6 +438,7 @@ module tag_pipe_env
     logic do_wait;
     bk_wait_e reason;
     bk_vb_look_t look;
+    logic active_in_range;
 
     out = empty_expect();
     out.line = op.line;
@@ -445,6 +451,7 @@ module tag_pipe_env
         way = w;
       end
     end
+    active_in_range = present && model_active[set][way] && op.line >= maint_lo && op.line <= maint_hi;
     valid_sectors = '0;
     if (present) valid_sectors = ~state_mask(set, way, BK_I);
     is_store = op.eng_op != BK_OP_READ;
@@ -488,12 +495,16 @@ module tag_pipe_env
         else if (present && (model_pending[set][way] & op.mask) != '0) reason = BK_WAIT_SECTOR;
         else if (((look.held | look.tracked) & op.mask) != '0) reason = BK_WAIT_VICTIM;
         else if (flip_active && op.line[BK_LINE_W-1:4] == flip_page) reason = BK_WAIT_FLIP;
-        // the walker's held line, and the line a probe in T3 is about to hold
-        else if ((hold_valid && op.line == hold_line) || (expected.probe_hold && expected.probe_hold_line == op.line))
+        // the walker's held line and the other active lines of the range in its set, also for a probe in T3
+        else if ((hold_valid && (op.line == hold_line || (active_in_range && same_set(op.line, hold_line)))) ||
+                 (expected.probe_hold && (op.line == expected.probe_hold_line ||
+                                          (active_in_range && same_set(op.line, expected.probe_hold_line)))))
         begin
           reason = BK_WAIT_FLIP;
           count_hold_park++;
-          if (!(hold_valid && op.line == hold_line)) count_hold_forward++;
+          if (op.line != hold_line && op.line != expected.probe_hold_line) count_hold_set++;
+          if (!hold_valid || !(op.line == hold_line || (active_in_range && same_set(op.line, hold_line))))
+            count_hold_forward++;
         end
         else if (alloc_new && !(op.replay ? mshr_avail_replay : mshr_avail_new)) reason = BK_WAIT_MSHR;
         else if (!present && victim < 0) reason = BK_WAIT_WAYS;
@@ -1387,8 +1398,8 @@ module tag_pipe_env
              count_alloc, count_merge, count_upgrade, count_replay_done);
     $display("  dirty victims %0d, clean victims %0d, probe evictions %0d, probes busy %0d",
              count_dirty_victim, count_clean_victim, count_probe_evict, count_probe_busy);
-    $display("  probes holding a line %0d, requests parked on a held line %0d (%0d on a probe in T3)",
-             count_probe_hold, count_hold_park, count_hold_forward);
+    $display("  probes holding a line %0d, requests parked on a held line %0d (%0d on a probe in T3, %0d on another line of the set)",
+             count_probe_hold, count_hold_park, count_hold_forward, count_hold_set);
     if (count_probe_hold == 0 || count_hold_park == 0) fail("no probe held a line or no request parked on one");
     $display("  snoops with data %0d, from victims %0d, from the array %0d, wbpend %0d, device errors %0d",
              count_snoop_data, count_snoop_victim, count_snoop_array, count_wbpend, count_snoop_error);
