@@ -220,13 +220,48 @@ upgrades or releases under transaction ids 128 to 143. It counts granted sectors
 because the host may split a grant, and counts release acknowledges before it writes the
 new bias bit.
 
-The range walker sends maintenance probes to every set through its pipe. A probe evicts the first
-line of the set that lies in the range and reports whether more remain. A line with an
-active MSHR entry answers busy, and the walker retries that set eight cycles later until
-the entry has retired. New requests to such a line are not parked, so a line that keeps
-missing can delay the walk (see the known issues). Once every set has been passed, the
-walker takes a snapshot of the victim and tracker entries in use and reports done when
-each of them has been freed, which covers every write-back that the walk started.
+The range walker sends maintenance probes to every set through its pipe, one set at a time in
+each pipe. A probe evicts the first line of the set that lies in the range and is not active,
+and reports whether more lines of the range remain. A probe that finds an active line in the
+range, or that cannot get a victim entry for a dirty line, answers busy, and the walker
+retries the set eight cycles later.
+
+A busy probe also reports the lowest active line of the range in its set, and the walker
+holds that line until a later probe of the set answers without anything busy. The held line
+of each pipe goes back to the tag pipe, where it is matched in T2 like the page of a flip, so
+new requests to it park with the flip wait reason and can no longer add sectors to its MSHR
+entry. The line held by a probe that is in T3 is matched as well, so a request picked right
+after the probe parks too. Requests to the other lines of the range in the held set park
+while those lines are active, so none of their entries can grow either. Such a line that
+retires is evicted by the next probe of the set, unless a new miss makes it active again first,
+in which case it is parked again and will be held in its turn. A probe that is refused for want
+of a victim entry keeps the hold, because the held line may be the dirty line that waits for
+the entry.
+
+Requests parked on a held line wake when the MSHR file's flip level falls. That level is the
+OR of the flip sequencer's ``flip_active`` and the walker's ``hold_wait``, which is high while
+any line is held but low for one cycle after every release. The pulse lets a line released in
+one pipe wake its requests while the other pipe still holds a line. Requests of a line that
+is still held only replay and park again. While a flip is busy, every request parked with the
+flip reason waits for its end, whichever of the two parked it.
+
+Once every set has been passed, the walker takes a snapshot of the victim and tracker entries
+in use and reports done when each of them has been freed, which covers every write-back that
+the walk started.
+
+Registers
+---------
+
+The register file decodes APB in the access phase and answers without wait states once
+``init_done`` is high. Before that only a read of STATUS completes. Errors of the units arrive
+on four error sources, and the sector events of seven sources are summed a cycle before they
+are added to the counters.
+
+Each 64-bit traffic counter is kept as two 32-bit halves. The low half adds the summed events
+and registers its carry, which the high half adds in the next cycle. While a carry is in
+flight the counter's value is the high half plus that carry, so a read of CNT_LO(*i*) loads the
+snapshot with that sum and a following CNT_HI(*i*) read returns a consistent value. The split
+takes the 64-bit add out of one cycle.
 
 Reset
 -----
