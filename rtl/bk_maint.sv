@@ -35,6 +35,7 @@ module bk_maint
   localparam int unsigned PIPE_SETS = CFG.sets / BK_PIPES;
   localparam int unsigned INDEX_W = bk_clog2(PIPE_SETS);
   localparam int unsigned RETRY_CYCLES = 8;
+  localparam logic [ENTRIES-1:0] TRACKER_ENTRIES = {{CFG.trackers{1'b1}}, {CFG.victims{1'b0}}};
 
   typedef enum logic [1:0] {
     MAINT_IDLE,
@@ -49,6 +50,9 @@ module bk_maint
   logic   [BK_PIPES-1:0]  finished;
   logic   [3:0]           backoff     [BK_PIPES];
   logic   [ENTRIES-1:0]   waiting;
+  logic   [ENTRIES-1:0]   waiting_next;
+  logic   [ENTRIES-1:0]   entries_q;
+  logic   [ENTRIES-1:0]   handed_over;
   logic   [BK_PIPES-1:0]  answered;
   logic   [BK_PIPES-1:0]  hold_drop;
   logic                   hold_dropped;
@@ -133,15 +137,22 @@ module bk_maint
 
   assign hold_wait = (hold_valid != '0) && !hold_dropped;
 
+  // A victim entry hands its line to a tracker entry before it is freed, so while a waited victim
+  // entry is in use every newly taken tracker entry is waited for as well.
+  assign handed_over = (waiting & ~TRACKER_ENTRIES) != '0 ? (evict_entries & ~entries_q & TRACKER_ENTRIES) : '0;
+  assign waiting_next = (waiting & evict_entries) | handed_over;
+
   // done once every victim and tracker entry in use at the end of the walk has been freed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= MAINT_IDLE;
       op <= BK_MAINT_FLUSH;
       waiting <= '0;
+      entries_q <= '0;
       done <= 1'b0;
     end else begin
       done <= 1'b0;
+      entries_q <= evict_entries;
       case (state)
         MAINT_IDLE: begin
           if (cmd_valid) begin
@@ -158,8 +169,8 @@ module bk_maint
         end
 
         MAINT_DRAIN: begin
-          waiting <= waiting & evict_entries;
-          if ((waiting & evict_entries) == '0) begin
+          waiting <= waiting_next;
+          if (waiting_next == '0) begin
             state <= MAINT_IDLE;
             done <= 1'b1;
           end

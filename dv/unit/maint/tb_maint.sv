@@ -2,6 +2,7 @@ module tb_maint;
   import bk_pkg::*;
 
   localparam bk_cfg_t CFG = BK_CFG_SMALL;
+  localparam int unsigned VICTIMS = CFG.victims;
   localparam int unsigned ENTRIES = CFG.victims + CFG.trackers;
   localparam int unsigned SETS = CFG.sets;
   localparam int unsigned SET_W = bk_clog2(CFG.sets);
@@ -90,8 +91,10 @@ module tb_maint;
   logic        [SET_W-1:0]   probe_set         [BK_PIPES];
   int unsigned               entry_timer       [ENTRIES];
   bit                        snapshot_taken;
-  logic        [ENTRIES-1:0] snapshot;
-  logic        [ENTRIES-1:0] freed_since;
+  // entries that must be freed before done: those in use at the end of the walk and the tracker
+  // entries that their victim entries hand their lines to
+  logic        [ENTRIES-1:0] unfinished;
+  int unsigned               handovers;
   int unsigned               done_count;
   int unsigned               hold_answers;
   int unsigned               held_requests;
@@ -140,10 +143,10 @@ module tb_maint;
     if (evict >= 0 && !blocked) begin
       lines[set][evict].present = 1'b0;
       if (chance(50)) begin
-        for (int entry = 0; entry < ENTRIES; entry++) begin
+        for (int entry = 0; entry < VICTIMS; entry++) begin
           if (!entries_model[entry]) begin
             entries_model[entry] = 1'b1;
-            entry_timer[entry] = 1 + $urandom % 60;
+            entry_timer[entry] = 5 + $urandom % 60;
             break;
           end
         end
@@ -239,9 +242,23 @@ module tb_maint;
 
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (entries_model[entry]) begin
+          // a victim entry takes a tracker entry when its write-back starts and is freed a few cycles later
+          if (entry < VICTIMS && entry_timer[entry] == 4) begin
+            for (int tracker = VICTIMS; tracker < ENTRIES; tracker++) begin
+              if (!entries_model[tracker]) begin
+                entries_model[tracker] = 1'b1;
+                entry_timer[tracker] = 20 + $urandom % 60;
+                if (unfinished[entry]) begin
+                  unfinished[tracker] = 1'b1;
+                  handovers++;
+                end
+                break;
+              end
+            end
+          end
           entry_timer[entry]--;
           if (entry_timer[entry] == 0) entries_model[entry] = 1'b0;
-        end else if (chance(2)) begin
+        end else if (entry >= VICTIMS && chance(2)) begin
           entries_model[entry] = 1'b1;
           entry_timer[entry] = 1 + $urandom % 60;
         end
@@ -279,17 +296,16 @@ module tb_maint;
       if (busy && !snapshot_taken && pipe_finished[0] && pipe_finished[1] && countdown[0] == 0 &&
           countdown[1] == 0 && !probe_res_valid[0] && !probe_res_valid[1]) begin
         snapshot_taken = 1'b1;
-        snapshot = evict_entries;
-        freed_since = ~evict_entries;
+        unfinished = evict_entries;
       end else if (snapshot_taken) begin
-        freed_since = freed_since | ~evict_entries;
+        unfinished = unfinished & evict_entries;
       end
 
       if (done) begin
         done_count++;
         if (!snapshot_taken) fail("done before the walk ended");
-        else if ((snapshot & ~freed_since) != '0)
-          fail($sformatf("done while entries %b in use at the end of the walk are still held", snapshot & ~freed_since));
+        else if (unfinished != '0)
+          fail($sformatf("done while entries %b of the walk are still held", unfinished));
         for (int set = 0; set < SETS; set++) begin
           for (int slot = 0; slot < LINES; slot++) begin
             if (lines[set][slot].present) fail($sformatf("done with line %h still cached", lines[set][slot].line));
@@ -305,6 +321,7 @@ module tb_maint;
     int unsigned waited;
     populate();
     snapshot_taken = 1'b0;
+    unfinished = '0;
     done_count = 0;
     for (int pipe = 0; pipe < BK_PIPES; pipe++) begin
       next_index[pipe] = 0;
@@ -335,6 +352,7 @@ module tb_maint;
     int unsigned holds_seen;
 
     hold_answers = 0;
+    handovers = 0;
     held_requests = 0;
     blocked_answers = 0;
     cmd_op = BK_MAINT_FLUSH;
@@ -358,7 +376,9 @@ module tb_maint;
 
     $display("answers holding a line %0d, blocked %0d, cycles a held line took no request %0d", hold_answers,
              blocked_answers, held_requests);
+    $display("write-backs handed from a waited victim entry to a tracker entry %0d", handovers);
     if (hold_answers == 0 || held_requests == 0 || blocked_answers == 0) fail("no line was held or blocked");
+    if (handovers == 0) fail("no waited victim entry handed its line over");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;
