@@ -310,11 +310,11 @@ with wires, clock tree and repair included.
      - -429
      - arbiter pointer, through ``pick_op``, into the bias table column
    * - ``u_maint``
-     - 10
-     - arbiter pointer, through the maintenance grant, into the walker
+     - 42
+     - probe answer into the walker's set index
    * - ``u_regs``
-     - -137
-     - 64-bit sector-traffic counter increment
+     - 18
+     - saturating ERR_COUNT add (the split traffic counters have more slack)
    * - arbitration
      - -526
      - as for ``u_tag_pipe``
