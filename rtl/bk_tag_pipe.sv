@@ -330,8 +330,8 @@ module bk_tag_pipe
       && !t2_op.replay && t3_park.op.port == t2_op.port && t3_park.op.line == t2_op.line
       && (t3_park.op.mask & t2_op.mask) != '0);
 
-  // The maintenance walker's held line waits like a flipped page, and so does every other active line
-  // of the range in the held set. A probe in T3 holds its line and set a cycle before the walker does.
+  // the walker's held line and the other active lines of the range in its set wait like a flipped
+  // page. a probe in T3 holds them a cycle before the walker does.
   logic t2_active_in_range;
   logic [WAYS-1:0] t2_held_ways;
   tag_t t2_held_tag;
