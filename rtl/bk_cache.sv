@@ -605,8 +605,8 @@ module bk_cache
       .evict_entries  (evict_entries)
   );
 
-  // Requests parked on the walker's held line share the flip wait reason, so the wait buffers keep
-  // them while either is active. The page-busy report of the MSHR file is only read during a flip.
+  // requests parked on the walker's held lines share the flip wait reason and wake when neither is
+  // active. the mshr file reads its page-busy report only during a flip, where this changes nothing.
   assign park_flip_wait = flip_active || maint_hold_wait;
 
 `ifndef SYNTHESIS

@@ -108,8 +108,8 @@ module bk_maint
       end
     end
 
-    // The held line is kept while a probe is refused for want of a victim entry, because the line
-    // may be the one that waits to be evicted, and released once a probe finds nothing busy.
+    // a probe refused for want of a victim entry keeps the hold, because the held line may be the
+    // dirty line that waits for the entry. the hold ends when a probe finds nothing busy.
     assign hold_drop[pipe] = hold_valid[pipe] && answered[pipe]
                              && (probe_hold[pipe] ? (probe_hold_line[pipe] != hold_line[pipe]) : !probe_res[pipe].busy);
 
@@ -128,8 +128,8 @@ module bk_maint
     end
   end
 
-  // Requests parked on a held line wake when the wait level is low. It is pulled low for one cycle
-  // whenever a line is released, so that a release in one pipe is not masked by a hold in the other.
+  // the wait level drops for one cycle on every release, or a hold in the other pipe would keep the
+  // released line's requests parked
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) hold_dropped <= 1'b0;
     else hold_dropped <= |hold_drop;
@@ -137,8 +137,8 @@ module bk_maint
 
   assign hold_wait = (hold_valid != '0) && !hold_dropped;
 
-  // A victim entry hands its line to a tracker entry before it is freed, so while a waited victim
-  // entry is in use every newly taken tracker entry is waited for as well.
+  // a victim entry hands its line to a tracker entry before it is freed, so while a waited victim
+  // entry is in use every newly taken tracker entry is waited for as well
   assign handed_over = (waiting & ~TRACKER_ENTRIES) != '0 ? (evict_entries & ~entries_q & TRACKER_ENTRIES) : '0;
   assign waiting_next = (waiting & evict_entries) | handed_over;
 

@@ -291,7 +291,7 @@ module bk_regs
         end
       end
       if (err_any && err_status_cleared == '0) err_addr <= err_first.addr;
-      // errors are counted a cycle after they are recorded, so that the add starts from a register
+      // errors are counted a cycle after they are recorded, to start the add from a register
       err_new_q <= err_new;
       err_count <= err_count_sum[32] ? '1 : err_count_sum[31:0];
 
@@ -322,8 +322,8 @@ module bk_regs
     increment[11] = increment[11] + INC_W'(err_new);
   end
 
-  // the carry out of the low half is added to the high half a cycle later, so while it is in flight
-  // the counter's value is {count_high + carry, count_low}, which is what the snapshot takes
+  // the low half's carry reaches the high half a cycle later, and a snapshot taken while it is in
+  // flight adds it, which keeps a CNT_LO then CNT_HI read consistent
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry <= '0;
