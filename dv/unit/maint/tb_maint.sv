@@ -165,8 +165,8 @@ module tb_maint;
     end
   endtask
 
-  // Lines that are not parked keep missing. Their requests re-arm the retirement more often than it
-  // can come, so only the parking of the held line lets its entry retire.
+  // lines that are not parked keep missing, and their requests re-arm the retirement more often than
+  // it can come. only the parking of the held line lets its entry retire.
   task automatic age_lines();
     for (int set = 0; set < SETS; set++) begin
       for (int slot = 0; slot < LINES; slot++) begin
