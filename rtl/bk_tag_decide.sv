@@ -336,7 +336,7 @@ module bk_tag_decide
             park_valid = 1'b1;
             park.park  = 1'b1;
             if (wait_reason == BK_WAIT_VICTIM) begin
-              event_victim_hits = held & op.mask;
+              event_victim_hits = (held | tracked) & op.mask;
             end
           end else begin
             park_valid = op.replay;
@@ -420,7 +420,7 @@ module bk_tag_decide
             snp_res.victim_data = op.mask & held & captured;
             snp_res.wbpend = op.mask & tracked;
             event_snoop_data = snp_res.bank_data | snp_res.victim_data;
-            event_victim_hits = op.mask & held;
+            event_victim_hits = op.mask & (held | tracked);
           end
         end
 

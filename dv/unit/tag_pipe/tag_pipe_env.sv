@@ -519,7 +519,7 @@ module tag_pipe_env
           out.park.park   = 1'b1;
           out.park.reason = reason;
           if (reason == BK_WAIT_VICTIM) begin
-            out.evt.victim_hits = bk_popcount4(look.held & op.mask);
+            out.evt.victim_hits = bk_popcount4((look.held | look.tracked) & op.mask);
           end
           if (op.replay) begin
             model_waits[op.port][int'(op.wait_idx)].in_flight = 1'b0;
@@ -694,7 +694,7 @@ module tag_pipe_env
           out.snp_res.wbpend = op.mask & look.tracked;
           if ((out.bank_cmd.hit | out.bank_cmd.alt_mask) != '0) out.bank_cmd.op = BK_BANK_SNOOP;
           out.evt.snoop_data  = bk_popcount4(out.snp_res.bank_data | out.snp_res.victim_data);
-          out.evt.victim_hits = bk_popcount4(op.mask & look.held);
+          out.evt.victim_hits = bk_popcount4(op.mask & (look.held | look.tracked));
           if ((out.snp_res.bank_data | out.snp_res.victim_data) != '0) count_snoop_data++;
           if (out.snp_res.wbpend != '0) count_wbpend++;
         end
