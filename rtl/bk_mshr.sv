@@ -574,7 +574,7 @@ module bk_mshr
           .grant_index  (slot_op[p][q].wait_idx[bk_clog2(CFG.wait_depth)-1:0]),
           .free_count   (wait_free[p][q]),
           .look_line    (wo_look_op[p].line),
-          .look_mask    (wo_look_op[p].mask),
+          .look_mask    (wo_look_op[p].mask & ~wo_look_op[p].served),
           .look_replay  (wo_look_op[p].replay),
           .look_wait_idx(wo_look_op[p].wait_idx[bk_clog2(CFG.wait_depth)-1:0]),
           .look_conflict(look_conflict[B])

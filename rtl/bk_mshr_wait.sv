@@ -61,7 +61,9 @@ module bk_mshr_wait
   logic [DEPTH-1:0][DEPTH-1:0] older_q;
   logic [DEPTH-1:0][DEPTH-1:0] ahead_q;
 
-  // events per entry
+  // events per entry, on the sectors not yet served
+  logic [BK_SECTORS-1:0] open_mask[DEPTH];
+  logic [BK_SECTORS-1:0] park_open;
   logic [DEPTH-1:0] sector_hit;
   logic [DEPTH-1:0] ways_hit;
   logic [DEPTH-1:0] same_line;
@@ -73,11 +75,13 @@ module bk_mshr_wait
   endfunction
 
   always_comb begin
+    park_open = park.op.mask & ~park.op.served;
     for (int i = 0; i < DEPTH; i++) begin
-      sector_hit[i] = sector_event(op_q[i].line, op_q[i].mask, install_valid, install_line, install_mask) ||
-          sector_event(op_q[i].line, op_q[i].mask, done_valid, done_line, done_mask);
+      open_mask[i] = op_q[i].mask & ~op_q[i].served;
+      sector_hit[i] = sector_event(op_q[i].line, open_mask[i], install_valid, install_line, install_mask) ||
+          sector_event(op_q[i].line, open_mask[i], done_valid, done_line, done_mask);
       ways_hit[i] = release_valid && (op_q[i].line[SET_BITS-1:0] == release_set);
-      same_line[i] = (op_q[i].line == park.op.line) && ((op_q[i].mask & park.op.mask) != '0);
+      same_line[i] = (op_q[i].line == park.op.line) && ((open_mask[i] & park_open) != '0);
     end
   end
 
@@ -124,10 +128,10 @@ module bk_mshr_wait
   logic park_freed;
 
   always_comb begin
-    park_sector = sector_event(park.op.line, park.op.mask, install_valid, install_line, install_mask) ||
-        sector_event(park.op.line, park.op.mask, done_valid, done_line, done_mask) ||
-        sector_event(park.op.line, park.op.mask, last_install_valid, last_install_line, last_install_mask) ||
-        sector_event(park.op.line, park.op.mask, last_done_valid, last_done_line, last_done_mask);
+    park_sector = sector_event(park.op.line, park_open, install_valid, install_line, install_mask) ||
+        sector_event(park.op.line, park_open, done_valid, done_line, done_mask) ||
+        sector_event(park.op.line, park_open, last_install_valid, last_install_line, last_install_mask) ||
+        sector_event(park.op.line, park_open, last_done_valid, last_done_line, last_done_mask);
     park_victim = victim_free || last_victim_free;
     park_ways = (release_valid && (park.op.line[SET_BITS-1:0] == release_set)) ||
         (last_release_valid && (park.op.line[SET_BITS-1:0] == last_release_set));
@@ -244,9 +248,14 @@ module bk_mshr_wait
         end
       end
 
+      // a replay that served some sectors no longer orders the requests that share none of the rest
       if (update) begin
         flight_q[park_index] <= 1'b0;
         reason_q[park_index] <= park.reason;
+        for (int k = 0; k < DEPTH; k++) begin
+          ahead_q[k][park_index] <= ahead_q[k][park_index] && same_line[k];
+          ahead_q[park_index][k] <= ahead_q[park_index][k] && same_line[k];
+        end
         ready_q[park_index] <= ready_at_park(
             park.reason,
             seen_sector_q[park_index] || park_sector,
@@ -283,6 +292,7 @@ module bk_mshr_wait
 
   always_ff @(posedge clk) begin
     if (insert && insert_room) op_q[insert_index] <= park.op;
+    if (update) op_q[park_index].served <= park.op.served;
   end
 
   // replay candidate: the oldest ready entry with no older entry of its line and sectors left
@@ -324,7 +334,7 @@ module bk_mshr_wait
     look_conflict = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
       if (valid_q[i] && !remove_mask[i] && (op_q[i].line == look_line) &&
-          ((op_q[i].mask & look_mask) != '0) &&
+          ((open_mask[i] & look_mask) != '0) &&
           (!look_replay || older_q[i][look_index])) begin
         look_conflict = 1'b1;
       end
@@ -342,6 +352,9 @@ module bk_mshr_wait
       grant |-> valid_q[grant_entry] && !flight_q[grant_entry]);
   a_oldest_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(oldest));
+  a_served_grows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update |-> (op_q[park_index].served & ~park.op.served) == '0 && park_open != '0);
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) free_count == (BK_WAIT_W + 1)'(DEPTH - $countones(
       valid_q

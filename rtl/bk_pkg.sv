@@ -258,6 +258,8 @@ package bk_pkg;
     bk_eng_op_e                 eng_op;
     logic [BK_LINE_W-1:0]       line;
     logic [BK_SECTORS-1:0]      mask;
+    // sectors that an earlier pass served, while mask keeps the bank slots and store-data slots in step
+    logic [BK_SECTORS-1:0]      served;
     logic [BK_SDB_W-1:0]        sdb_slot;
     logic [BK_WAIT_W-1:0]       wait_idx;
     bk_snp_op_e                 snp_op;

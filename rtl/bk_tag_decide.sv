@@ -173,6 +173,7 @@ module bk_tag_decide
   end
 
   // outcome rules
+  logic [BK_SECTORS-1:0] open_sectors;
   logic [BK_SECTORS-1:0] valid_sectors;
   logic [BK_SECTORS-1:0] hit_sectors;
   logic [BK_SECTORS-1:0] read_sectors;
@@ -183,6 +184,10 @@ module bk_tag_decide
   logic needs_victim_entry;
   logic must_wait;
   bk_wait_e wait_reason;
+  logic [BK_SECTORS-1:0] blocked_sectors;
+  logic [BK_SECTORS-1:0] split_hits;
+  logic [BK_SECTORS-1:0] split_misses;
+  logic split;
   logic [WAYS-1:0] maint_ways;
   logic [WAYS-1:0] maint_evictable;
   logic [WAYS-1:0] maint_chosen;
@@ -194,16 +199,17 @@ module bk_tag_decide
   logic maint_evict;
 
   always_comb begin
+    open_sectors = op.mask & ~op.served;
     valid_sectors = present ? ~sectors_in(line_state, BK_I) : '0;
     is_store = (op.eng_op != BK_OP_READ);
     hit_sectors = '0;
     upgrade_sectors = '0;
-    read_sectors = op.mask & ~valid_sectors;
+    read_sectors = open_sectors & ~valid_sectors;
     if (is_store) begin
-      hit_sectors = op.mask & (sectors_in(line_state, BK_E) | sectors_in(line_state, BK_M));
-      upgrade_sectors = op.mask & sectors_in(line_state, BK_S);
+      hit_sectors = open_sectors & (sectors_in(line_state, BK_E) | sectors_in(line_state, BK_M));
+      upgrade_sectors = open_sectors & sectors_in(line_state, BK_S);
     end else begin
-      hit_sectors = op.mask & valid_sectors;
+      hit_sectors = open_sectors & valid_sectors;
     end
     need_mshr = (read_sectors | upgrade_sectors) != '0;
     need_new = need_mshr && !(present && line_active);
@@ -212,9 +218,9 @@ module bk_tag_decide
     must_wait = 1'b1;
     if (order_conflict) begin
       wait_reason = BK_WAIT_ORDER;
-    end else if (present && (line_pending & op.mask) != '0) begin
+    end else if (present && (line_pending & open_sectors) != '0) begin
       wait_reason = BK_WAIT_SECTOR;
-    end else if (((held | tracked) & op.mask) != '0) begin
+    end else if (((held | tracked) & open_sectors) != '0) begin
       wait_reason = BK_WAIT_VICTIM;
     end else if (flip_match) begin
       wait_reason = BK_WAIT_FLIP;
@@ -228,6 +234,12 @@ module bk_tag_decide
       wait_reason = BK_WAIT_SECTOR;
       must_wait   = 1'b0;
     end
+
+    // sectors of a waiting request that can go ahead on their own
+    blocked_sectors = open_sectors & ((present ? line_pending : '0) | held | tracked);
+    split_hits = hit_sectors & ~blocked_sectors;
+    split_misses = line_active ? ((read_sectors | upgrade_sectors) & ~blocked_sectors) : '0;
+    split = must_wait && present && !order_conflict && !flip_match && ((split_hits | split_misses) != '0);
 
     maint_ways = way_in_range & live;
     maint_evictable = maint_ways & ~way_active;
@@ -332,11 +344,37 @@ module bk_tag_decide
       unique case (op.kind)
         BK_KIND_REQ: begin
           bank_cmd_valid = 1'b1;
-          if (must_wait) begin
+          if (split) begin
+            park_valid = 1'b1;
+            park.park = 1'b1;
+            park.op.served = op.served | split_hits | split_misses;
+            bank_cmd.hit = split_hits;
+            if (split_hits != '0) begin
+              bank_cmd.op = is_store ? BK_BANK_RMW : BK_BANK_READ;
+            end
+            plru_write = 1'b1;
+            write_valid = 1'b1;
+            write_state_enable = is_store ? split_hits : '0;
+            write_state = {BK_SECTORS{BK_M}};
+            write_pending_set = split_misses;
+            if (split_misses != '0) begin
+              miss_valid = 1'b1;
+              miss.rd_shared = is_store ? '0 : (read_sectors & split_misses);
+              miss.rd_own = is_store ? (read_sectors & split_misses) : '0;
+              miss.upgrade = upgrade_sectors & split_misses;
+              miss.target_mask = split_misses;
+            end
+            event_hits = split_hits;
+            event_misses = read_sectors & split_misses;
+            event_upgrades = upgrade_sectors & split_misses;
+            if (wait_reason == BK_WAIT_VICTIM) begin
+              event_victim_hits = held & open_sectors;
+            end
+          end else if (must_wait) begin
             park_valid = 1'b1;
             park.park  = 1'b1;
             if (wait_reason == BK_WAIT_VICTIM) begin
-              event_victim_hits = held & op.mask;
+              event_victim_hits = held & open_sectors;
             end
           end else begin
             park_valid = op.replay;
@@ -493,6 +531,12 @@ module bk_tag_decide
   assert property (@(posedge clk) disable iff (!rst_n) victim_alloc_valid |-> vb_avail);
   a_write_one_way :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> $onehot(write_ways));
+  a_split_leaves_some :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op.kind == BK_KIND_REQ && split |-> (open_sectors & ~(split_hits | split_misses)) != '0);
+  a_served_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op.kind == BK_KIND_REQ |-> (op.served & ~op.mask) == '0 && open_sectors != '0);
 `endif
 
 endmodule

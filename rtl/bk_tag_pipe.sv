@@ -324,7 +324,7 @@ module bk_tag_pipe
   // a new park in T3 is older than a new request behind it; replays keep their place in the buffer
   assign order_conflict = wo_conflict || (t3_park_valid && t3_park.park && !t3_park.op.replay
       && !t2_op.replay && t3_park.op.port == t2_op.port && t3_park.op.line == t2_op.line
-      && (t3_park.op.mask & t2_op.mask) != '0);
+      && (t3_park.op.mask & ~t3_park.op.served & t2_op.mask & ~t2_op.served) != '0);
 
   assign flip_match = flip_active && (t2_op.line[BK_LINE_W-1:4] == flip_page);
 
@@ -514,7 +514,8 @@ module bk_tag_pipe
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick_op.line[0] == 1'(PIPE));
   a_park_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      park_valid && park.park |-> !miss_valid && !victim_alloc_valid && bank_cmd.hit == '0);
+      park_valid && park.park |-> !(miss_valid && miss.alloc) && !victim_alloc_valid &&
+      (bank_cmd.hit & ~park.op.served) == '0 && (miss_valid ? miss.target_mask & ~park.op.served : '0) == '0);
   a_held_same_set :
   assert property (@(posedge clk) disable iff (!rst_n)
       t2_valid && vb_look.held != '0 |-> vb_look.set == BK_SET_W'(t2_full_set));

@@ -319,6 +319,7 @@ module mshr_env
   int count_order_checks;
   int count_bounces;
   int count_races;
+  int count_splits;
 
   function automatic int key_of(input int set, input int way);
     return set * WAYS + way;
@@ -420,6 +421,10 @@ module mshr_env
     end
   endfunction
 
+  function automatic logic [BK_SECTORS-1:0] open_of(input bk_pipe_op_t op);
+    return op.mask & ~op.served;
+  endfunction
+
   // order conflict that the wait buffer must report for an op at T2
   function automatic logic expect_conflict(input int pipe, input bk_pipe_op_t op, input int rid);
     logic found;
@@ -430,7 +435,7 @@ module mshr_env
       other = buffers[pipe][op.port][i].op;
       if (t3_park_valid[pipe] && t3_park[pipe].done && t3_rid[pipe] == buffers[pipe][op.port][i].rid)
         continue;
-      if (other.line == op.line && (other.mask & op.mask) != '0) found = 1'b1;
+      if (other.line == op.line && (open_of(other) & open_of(op)) != '0) found = 1'b1;
     end
     return found;
   endfunction
@@ -456,6 +461,12 @@ module mshr_env
     logic wait_now;
     bk_wait_e reason;
     logic expected;
+    logic [BK_SECTORS-1:0] open;
+    logic [BK_SECTORS-1:0] held_sectors;
+    logic [BK_SECTORS-1:0] blocked;
+    logic [BK_SECTORS-1:0] split_hits;
+    logic [BK_SECTORS-1:0] split_misses;
+    logic split;
 
     op = requests[st.rid].op;
     set = set_of_line(op.line);
@@ -463,11 +474,12 @@ module mshr_env
     present = way >= 0;
     valid_sectors = present ? ~in_state(ways[set][way].state, BK_I) : '0;
     is_store = op.eng_op != BK_OP_READ;
-    hit_sectors = is_store ? op.mask & (in_state(ways[set][way].state, BK_E) |
-                                        in_state(ways[set][way].state, BK_M)) : op.mask & valid_sectors;
+    open = open_of(op);
+    hit_sectors = is_store ? open & (in_state(ways[set][way].state, BK_E) |
+                                     in_state(ways[set][way].state, BK_M)) : open & valid_sectors;
     if (!present) hit_sectors = '0;
-    upgrade_sectors = (is_store && present) ? op.mask & in_state(ways[set][way].state, BK_S) : '0;
-    read_sectors = op.mask & ~valid_sectors;
+    upgrade_sectors = (is_store && present) ? open & in_state(ways[set][way].state, BK_S) : '0;
+    read_sectors = open & ~valid_sectors;
     need_mshr = (read_sectors | upgrade_sectors) != '0;
     need_new = need_mshr && !(present && ways[set][way].active);
 
@@ -484,12 +496,13 @@ module mshr_env
     end
     order = expected || (t3_park_valid[pipe] && t3_park[pipe].park && !t3_park[pipe].op.replay &&
         !st.op.replay && t3_park[pipe].op.port == op.port && t3_park[pipe].op.line == op.line &&
-        (t3_park[pipe].op.mask & op.mask) != '0);
+        (open_of(t3_park[pipe].op) & open) != '0);
 
-    held = 1'b0;
+    held_sectors = '0;
     for (int v = 0; v < VICTIMS; v++) begin
-      if (victims[v].busy && victims[v].line == op.line && (victims[v].held & op.mask) != '0) held = 1'b1;
+      if (victims[v].busy && victims[v].line == op.line) held_sectors = held_sectors | (victims[v].held & open);
     end
+    held = held_sectors != '0;
 
     victim_way   = -1;
     victim_dirty = '0;
@@ -518,7 +531,7 @@ module mshr_env
     wait_now = 1'b1;
     reason   = BK_WAIT_SECTOR;
     if (order) reason = BK_WAIT_ORDER;
-    else if (present && (ways[set][way].pending & op.mask) != '0) reason = BK_WAIT_SECTOR;
+    else if (present && (ways[set][way].pending & open) != '0) reason = BK_WAIT_SECTOR;
     else if (held) reason = BK_WAIT_VICTIM;
     else if (flip_active && op.line[BK_LINE_W-1:4] == flip_page) reason = BK_WAIT_FLIP;
     else if (need_new && !(st.op.replay ? mshr_avail_replay[pipe] : mshr_avail_new[pipe]))
@@ -531,15 +544,32 @@ module mshr_env
     n3_park[pipe] = '0;
     n3_park[pipe].op = st.op;
     n3_miss[pipe] = '0;
+
+    // a waiting request serves the sectors that nothing blocks and parks with the rest
+    blocked = open & ((present ? ways[set][way].pending : '0) | held_sectors);
+    split_hits = hit_sectors & ~blocked;
+    split_misses = (present && ways[set][way].active) ? ((read_sectors | upgrade_sectors) & ~blocked) : '0;
+    split = wait_now && present && !order && !(flip_active && op.line[BK_LINE_W-1:4] == flip_page) &&
+        (split_hits | split_misses) != '0;
+
     if (wait_now) begin
       n3_park_valid[pipe]  = 1'b1;
       n3_park[pipe].park   = 1'b1;
       n3_park[pipe].reason = reason;
       count_parks[int'(reason)]++;
-      return;
+      if (!split) return;
+      n3_park[pipe].op.served = op.served | split_hits | split_misses;
+      requests[st.rid].op.served = n3_park[pipe].op.served;
+      hit_sectors = split_hits;
+      read_sectors = read_sectors & split_misses;
+      upgrade_sectors = upgrade_sectors & split_misses;
+      need_mshr = split_misses != '0;
+      need_new = 1'b0;
+      count_splits++;
+    end else begin
+      n3_park_valid[pipe] = st.op.replay;
+      n3_park[pipe].done  = 1'b1;
     end
-    n3_park_valid[pipe] = st.op.replay;
-    n3_park[pipe].done  = 1'b1;
 
     // hits
     for (int s = 0; s < BK_SECTORS; s++) begin
@@ -652,7 +682,7 @@ module mshr_env
     port = int'(pk.op.port);
     if (pk.op.kind == BK_KIND_PRIMARY) return;
     if (pk.park && pk.reason == BK_WAIT_SECTOR && install_valid[pipe] && install[pipe].line == pk.op.line &&
-        (install[pipe].mask & pk.op.mask) != '0) begin
+        (install[pipe].mask & open_of(pk.op)) != '0) begin
       count_races++;
       if (trace) $display("[%0d] %0d race rid %0d replay %0b", SEED, cycle, t3_rid[pipe], pk.op.replay);
     end
@@ -674,6 +704,7 @@ module mshr_env
       if (requests.exists(t3_rid[pipe])) requests[t3_rid[pipe]].phase = R_WAITING;
     end else begin
       buffers[pipe][port][found].reason = pk.reason;
+      buffers[pipe][port][found].op.served = pk.op.served;
       buffers[pipe][port][found].flight = 1'b0;
       buffers[pipe][port][found].woken_at = -1;
       buffers[pipe][port][found].parked_at = cycle;
@@ -696,8 +727,9 @@ module mshr_env
           logic blocked;
           b = buffers[p][q][i];
           sector_now = (install_valid[p] && !install[p].hold_pending && install[p].line == b.op.line &&
-                        (install[p].mask & b.op.mask) != '0) ||
-              (primary_done_valid[p] && primary_done_line[p] == b.op.line && (primary_done_mask[p] & b.op.mask) != '0);
+                        (install[p].mask & open_of(b.op)) != '0) ||
+              (primary_done_valid[p] && primary_done_line[p] == b.op.line &&
+               (primary_done_mask[p] & open_of(b.op)) != '0);
           victim_now = vb_free[p];
           ways_now = install_valid[p] && install[p].release_line &&
               install[p].set[SET_BITS-1:0] == b.op.line[SET_BITS-1:0];
@@ -716,7 +748,7 @@ module mshr_env
           end
           blocked = 1'b0;
           for (int k = 0; k < i; k++) begin
-            if (buffers[p][q][k].op.line == b.op.line && (buffers[p][q][k].op.mask & b.op.mask) != '0) begin
+            if (buffers[p][q][k].op.line == b.op.line && (open_of(buffers[p][q][k].op) & open_of(b.op)) != '0) begin
               blocked = 1'b1;
             end
           end
@@ -1108,7 +1140,7 @@ module mshr_env
             for (int k = 0; k < found; k++) begin
               bk_pipe_op_t older;
               older = buffers[pipe][q][k].op;
-              if (older.line == op.line && (older.mask & op.mask) != '0)
+              if (older.line == op.line && (open_of(older) & open_of(op)) != '0)
                 fail("replay overtakes an older op of its line");
             end
             if (trace)
@@ -1452,7 +1484,8 @@ module mshr_env
              count_replays);
     $display("[%0d] parks sector %0d order %0d victim %0d flip %0d mshr %0d ways %0d", SEED, count_parks[0],
              count_parks[1], count_parks[2], count_parks[3], count_parks[4], count_parks[5]);
-    $display("[%0d] wake-ups in the park cycle %0d", SEED, count_races);
+    $display("[%0d] wake-ups in the park cycle %0d, requests served in part %0d", SEED, count_races, count_splits);
+    if (count_splits == 0) fail("no waiting request was served in part");
     $display("[%0d] error grants %0d retried %0d unexpected grants %0d capture waits %0d order checks %0d",
              SEED, count_error_grants, count_bounces, count_bogus, count_capture_waits, count_order_checks);
     if (count_deferred == 0 || count_primaries == 0 || count_parks[0] == 0 || count_parks[1] == 0 ||

@@ -262,6 +262,7 @@ module tag_pipe_env
   int unsigned count_probe_evict;
   int unsigned count_probe_busy;
   int unsigned count_replay_done;
+  int unsigned count_split;
   int unsigned count_forward_victim;
   int unsigned count_forward_order;
 
@@ -369,7 +370,8 @@ module tag_pipe_env
     blocked = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
       if (entries[op.port][i].valid && i != skip && entries[op.port][i].age < own_age
-          && entries[op.port][i].op.line == op.line && (entries[op.port][i].op.mask & op.mask) != '0)
+          && entries[op.port][i].op.line == op.line
+          && (entries[op.port][i].op.mask & ~entries[op.port][i].op.served & op.mask & ~op.served) != '0)
         blocked = 1'b1;
     end
     return blocked;
@@ -418,6 +420,11 @@ module tag_pipe_env
     logic do_wait;
     bk_wait_e reason;
     bk_vb_look_t look;
+    logic [BK_SECTORS-1:0] open;
+    logic [BK_SECTORS-1:0] blocked;
+    logic [BK_SECTORS-1:0] split_hits;
+    logic [BK_SECTORS-1:0] split_misses;
+    logic split;
 
     out = empty_expect();
     out.line = op.line;
@@ -449,14 +456,15 @@ module tag_pipe_env
     case (op.kind)
       BK_KIND_REQ: begin
         out.bank_cmd_valid = 1'b1;
+        open = op.mask & ~op.served;
         hit = '0;
         upgrade = '0;
-        fetch = op.mask & ~valid_sectors;
+        fetch = open & ~valid_sectors;
         if (present && is_store) begin
-          hit = op.mask & (state_mask(set, way, BK_E) | state_mask(set, way, BK_M));
-          upgrade = op.mask & state_mask(set, way, BK_S);
+          hit = open & (state_mask(set, way, BK_E) | state_mask(set, way, BK_M));
+          upgrade = open & state_mask(set, way, BK_S);
         end else if (present) begin
-          hit = op.mask & valid_sectors;
+          hit = open & valid_sectors;
         end
         alloc_new = (fetch | upgrade) != '0 && !(present && model_active[set][way]);
         for (int w = 0; w < WAYS; w++) allowed[w] = !model_active[set][w];
@@ -470,13 +478,20 @@ module tag_pipe_env
         do_wait = 1'b1;
         reason = BK_WAIT_SECTOR;
         if (order_blocked(model_waits, op, op.replay ? int'(op.wait_idx) : -1)) reason = BK_WAIT_ORDER;
-        else if (present && (model_pending[set][way] & op.mask) != '0) reason = BK_WAIT_SECTOR;
-        else if (((look.held | look.tracked) & op.mask) != '0) reason = BK_WAIT_VICTIM;
+        else if (present && (model_pending[set][way] & open) != '0) reason = BK_WAIT_SECTOR;
+        else if (((look.held | look.tracked) & open) != '0) reason = BK_WAIT_VICTIM;
         else if (flip_active && op.line[BK_LINE_W-1:4] == flip_page) reason = BK_WAIT_FLIP;
         else if (alloc_new && !(op.replay ? mshr_avail_replay : mshr_avail_new)) reason = BK_WAIT_MSHR;
         else if (!present && victim < 0) reason = BK_WAIT_WAYS;
         else if (need_entry && !vb_avail) reason = BK_WAIT_VICTIM;
         else do_wait = 1'b0;
+
+        // a waiting request serves the sectors that nothing blocks and parks with the rest
+        blocked = open & ((present ? model_pending[set][way] : '0) | look.held | look.tracked);
+        split_hits = hit & ~blocked;
+        split_misses = (present && model_active[set][way]) ? ((fetch | upgrade) & ~blocked) : '0;
+        split = do_wait && present && !order_blocked(model_waits, op, op.replay ? int'(op.wait_idx) : -1) &&
+            !(flip_active && op.line[BK_LINE_W-1:4] == flip_page) && (split_hits | split_misses) != '0;
 
         out.park.op = op;
         if (cycle < DIRECTED_END) directed_outcome[op.eng_id] = do_wait ? int'(reason) : SERVED;
@@ -485,12 +500,20 @@ module tag_pipe_env
           out.park_valid  = 1'b1;
           out.park.park   = 1'b1;
           out.park.reason = reason;
+          if (split) begin
+            out.park.op.served = op.served | split_hits | split_misses;
+            hit = split_hits;
+            fetch = fetch & split_misses;
+            upgrade = upgrade & split_misses;
+            count_split++;
+          end
           if (reason == BK_WAIT_VICTIM) begin
-            out.evt.victim_hits = bk_popcount4(look.held & op.mask);
+            out.evt.victim_hits = bk_popcount4(look.held & open);
           end
           if (op.replay) begin
             model_waits[op.port][int'(op.wait_idx)].in_flight = 1'b0;
             model_waits[op.port][int'(op.wait_idx)].op.replay = 1'b0;
+            model_waits[op.port][int'(op.wait_idx)].op.served = out.park.op.served;
           end else begin
             for (int i = 0; i < DEPTH; i++) begin
               if (!model_waits[op.port][i].valid) begin
@@ -498,20 +521,20 @@ module tag_pipe_env
                 model_waits[op.port][i].in_flight = 1'b0;
                 model_waits[op.port][i].age = wait_age;
                 wait_age++;
-                model_waits[op.port][i].op = op;
+                model_waits[op.port][i].op = out.park.op;
                 out.park_index = i;
                 break;
               end
               if (i == DEPTH - 1) fail("testbench wait buffer overflow");
             end
           end
-        end else begin
-          if (op.replay) begin
-            out.park_valid = 1'b1;
-            out.park.done = 1'b1;
-            model_waits[op.port][int'(op.wait_idx)].valid = 1'b0;
-            count_replay_done++;
-          end
+        end else if (op.replay) begin
+          out.park_valid = 1'b1;
+          out.park.done = 1'b1;
+          model_waits[op.port][int'(op.wait_idx)].valid = 1'b0;
+          count_replay_done++;
+        end
+        if (!do_wait || split) begin
           if (!present) way = victim;
           out.bank_cmd.hit = hit;
           out.bank_cmd.way = BK_WAY_W'(way);
@@ -816,6 +839,8 @@ module tag_pipe_env
         dut_waits[op.port][int'(op.wait_idx)].valid = 1'b0;
       end else if (!op.replay) begin
         dut_waits[op.port][seen.park_index] = '{1'b1, 1'b0, 32'(wait_age_of(op.port, seen.park_index)), op};
+      end else begin
+        dut_waits[op.port][int'(op.wait_idx)].op.served = op.served;
       end
     end
   endtask
@@ -844,6 +869,7 @@ module tag_pipe_env
     bits = {random32(), random32(), random32()};
     op = bits[$bits(bk_pipe_op_t)-1:0];
     op.replay = 1'b0;
+    op.served = '0;
     op.line = random_line();
     op.mask = random_range();
     // back-to-back ops on one line and port reach the forwarding paths
@@ -1345,8 +1371,8 @@ module tag_pipe_env
     $display("  waits order %0d sector %0d victim %0d flip %0d mshr %0d ways %0d",
              count_reason[BK_WAIT_ORDER], count_reason[BK_WAIT_SECTOR], count_reason[BK_WAIT_VICTIM],
              count_reason[BK_WAIT_FLIP], count_reason[BK_WAIT_MSHR], count_reason[BK_WAIT_WAYS]);
-    $display("  hit sectors %0d, new entries %0d, merges %0d, upgrades %0d, replays done %0d", count_hits,
-             count_alloc, count_merge, count_upgrade, count_replay_done);
+    $display("  hit sectors %0d, new entries %0d, merges %0d, upgrades %0d, replays done %0d, split %0d",
+             count_hits, count_alloc, count_merge, count_upgrade, count_replay_done, count_split);
     $display("  dirty victims %0d, clean victims %0d, probe evictions %0d, probes busy %0d",
              count_dirty_victim, count_clean_victim, count_probe_evict, count_probe_busy);
     $display("  snoops with data %0d, from victims %0d, from the array %0d, wbpend %0d, device errors %0d",
@@ -1355,6 +1381,7 @@ module tag_pipe_env
              count_snoop_upgrade, count_snoop_pending);
     $display("  installs %0d, installs racing T2 %0d, forwarded victims %0d, forwarded order %0d",
              count_installs, count_install_race, count_forward_victim, count_forward_order);
+    if (count_split == 0) fail("no waiting request served part of its sectors");
     finished = 1'b1;
   end
 
