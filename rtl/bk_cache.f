@@ -23,6 +23,8 @@ rtl/bk_mshr_alloc.sv
 rtl/bk_mshr_wait.sv
 rtl/bk_mshr_fill.sv
 rtl/bk_mshr_send.sv
+rtl/bk_mshr_replay.sv
+rtl/bk_mshr_entries.sv
 rtl/bk_mshr.sv
 rtl/bk_host_req.sv
 rtl/bk_host_rsp.sv

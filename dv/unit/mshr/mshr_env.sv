@@ -1475,7 +1475,7 @@ module mshr_env
       end
     end
     if (expect_errs.size() != 0) fail("expected errors not reported");
-    if (u_dut.e_valid != '0) fail("entries still valid after the drain");
+    if (u_dut.entry_valid != '0) fail("entries still valid after the drain");
     for (int p = 0; p < BK_PIPES; p++) begin
       if (!mshr_avail_new[p]) fail("no entry offered after the drain");
     end
