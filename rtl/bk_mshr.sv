@@ -361,6 +361,16 @@ module bk_mshr
       !(ack_busy && ack_index == release_pick) && !merge_hit[entry_pipe[release_pick]][release_pick] &&
       !(pass_valid && pass_pipe == entry_pipe[release_pick]);
 
+  // A device entry whose last sector fills in this pass, with no primary deferred and nothing to
+  // acknowledge, releases its line in the install of that pass. A separate release would wait for a
+  // pipe without fills, which holds entries back while misses stream.
+  logic pass_release;
+
+  assign pass_release = pass_valid && !pass_host && !pass_deferred && entry_valid[pass_index] &&
+      !entry_releasing[pass_index] && !entry_send[pass_index] && !entry_wait_capture[pass_index] &&
+      (entry_pending[pass_index] == sector_bit(pass_sector)) && (entry_deferred[pass_index] == '0) &&
+      (entry_ack[pass_index] == '0) && !merge_hit[pass_pipe][pass_index];
+
   // installs, registered
   logic [BK_PIPES-1:0] install_q;
   bk_install_t install_data[BK_PIPES];
@@ -384,7 +394,8 @@ module bk_mshr
       for (int p = 0; p < BK_PIPES; p++) begin
         install_q[p] <= (pass_valid && pass_pipe == 1'(p)) ||
             (release_start && entry_pipe[release_pick] == 1'(p));
-        release_q[p] <= release_start && entry_pipe[release_pick] == 1'(p);
+        release_q[p] <= (release_start && entry_pipe[release_pick] == 1'(p)) ||
+            (pass_release && pass_pipe == 1'(p));
       end
     end
   end
@@ -402,7 +413,7 @@ module bk_mshr
         install_data[p].mask         <= sector_bit(pass_sector);
         install_data[p].state        <= pass_state;
         install_data[p].hold_pending <= pass_deferred;
-        install_data[p].release_line <= 1'b0;
+        install_data[p].release_line <= pass_release;
         release_index[p]             <= pass_index;
       end else begin
         install_data[p].set          <= entry_set[release_pick];

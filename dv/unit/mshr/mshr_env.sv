@@ -320,6 +320,7 @@ module mshr_env
   int count_bounces;
   int count_races;
   int count_splits;
+  int count_fill_releases;
 
   function automatic int key_of(input int set, input int way);
     return set * WAYS + way;
@@ -933,8 +934,13 @@ module mshr_env
         fail($sformatf("install %p not expected now", in));
         return;
       end
-      if (in !== expect_installs[found].install) begin
-        fail($sformatf("install %p expected %p", in, expect_installs[found].install));
+      // the last fill of a device entry may carry the release, which the checks below judge
+      begin
+        bk_install_t want;
+        want = expect_installs[found].install;
+        want.release_line = in.release_line && entries[set][way].device;
+        if (in !== want) fail($sformatf("install %p expected %p", in, want));
+        if (in.release_line) count_fill_releases++;
       end
       if ((ways[set][way].pending & in.mask) != in.mask) fail("install of a sector that is not pending");
       for (int s = 0; s < BK_SECTORS; s++) begin
@@ -1479,9 +1485,9 @@ module mshr_env
     for (int p = 0; p < BK_PIPES; p++) begin
       if (!mshr_avail_new[p]) fail("no entry offered after the drain");
     end
-    $display("[%0d] requests %0d fills %0d deferred %0d primaries %0d acks %0d releases %0d replays %0d",
+    $display("[%0d] requests %0d fills %0d deferred %0d primaries %0d acks %0d releases %0d (%0d with a fill) replays %0d",
              SEED, count_requests, count_fills, count_deferred, count_primaries, count_acks, count_releases,
-             count_replays);
+             count_fill_releases, count_replays);
     $display("[%0d] parks sector %0d order %0d victim %0d flip %0d mshr %0d ways %0d", SEED, count_parks[0],
              count_parks[1], count_parks[2], count_parks[3], count_parks[4], count_parks[5]);
     $display("[%0d] wake-ups in the park cycle %0d, requests served in part %0d", SEED, count_races, count_splits);
@@ -1490,7 +1496,8 @@ module mshr_env
              SEED, count_error_grants, count_bounces, count_bogus, count_capture_waits, count_order_checks);
     if (count_deferred == 0 || count_primaries == 0 || count_parks[0] == 0 || count_parks[1] == 0 ||
         count_parks[2] == 0 || count_parks[3] == 0 || count_parks[4] + count_parks[5] == 0 ||
-        count_error_grants == 0 || count_bounces == 0 || count_capture_waits == 0 || count_bogus == 0) begin
+        count_error_grants == 0 || count_bounces == 0 || count_capture_waits == 0 || count_bogus == 0 ||
+        count_fill_releases == 0) begin
       fail("a case the test must reach did not happen");
     end
     finished = 1'b1;
