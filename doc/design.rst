@@ -193,6 +193,64 @@ wait-buffer entry and is never parked. Because the host sends no snoop before th
 acknowledge and the active entry keeps the line from eviction, it always hits, and the
 acknowledge follows it.
 
+An entry with nothing left retires through a line release, an install of no sector in a cycle
+when its pipe has no fill pass. A device entry whose last sector fills with no primary deferred
+releases in the install of that fill instead, so entries do not wait for a free install cycle
+while misses stream.
+
+A request that must wait still serves the sectors that nothing blocks, provided its line is
+present and neither an older request of its port nor a flip holds it back. Sectors held with
+the permission it needs are read or written in that pass, sectors that need a grant are merged
+into the line's active entry as primary targets, and the op parks with the rest. The sectors
+served so far are kept in the op's ``served`` mask. Its ``mask`` stays whole, so every later
+pass books the same bank, return and store-data slots as the first one and accesses only the
+sectors outside ``served``. The wait buffer wakes an entry, and holds back later requests of its
+port, on the unserved sectors alone. The port's response unit counts sector completions per
+engine id, so a store still returns its one beat after its last sector.
+
+.. list-table:: MSHR file modules
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``bk_mshr``
+     - fill retries, installs and line releases, errors, and the wiring of the modules below
+   * - ``bk_mshr_entries``
+     - entry table: per-sector phases, primary targets, allocation and merge updates, flip page
+       check
+   * - ``bk_mshr_replay``
+     - deferred primaries, replay slots, the eight wait buffers and the entry wake-up rotation
+   * - ``bk_mshr_wait``
+     - one wait buffer with its order matrix and replay candidate
+   * - ``bk_mshr_alloc``
+     - free entries offered to the pipes
+   * - ``bk_mshr_send``
+     - host and device memory requests, completion acknowledges
+   * - ``bk_mshr_fill``
+     - grant and R beat intake, fill pass booking
+   * - ``bk_mshr_pick``
+     - round-robin pick over the entries
+
+Completion bound
+~~~~~~~~~~~~~~~~
+
+The bound of the specification follows from the way a sector of a request gets served once
+backpressure is released. Let *G* = (*A* + 1) · *R*. The host runs one transaction per sector
+at a time and every agent has at most one open on a sector, so a sector request of the block is
+granted within *G*. A sector that parks behind another target of the block is installed within
+*G*, and the woken request then hits it or, when another agent took it back after the
+acknowledge, requests it itself and is granted within a second *G*. Because sectors are served
+one by one, the sectors of a request wait side by side and not one after another. The port's
+wait buffer for the pipe holds *W* requests, so a request waits for at most *W* - 1 older
+requests of its port on the same sector, and each of them and the request itself takes at most
+2 · *G*, which gives 2 · *W* · *G*. A request that waits for an entry is behind at most
+2 · *P* · *W* other waiters, and freed entries go to waiters before new misses, so it needs
+⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each. One more *G* covers a write-back
+acknowledge that a sector in the victim buffer or tracker waits for, one the time in the request
+queue, and one is kept as margin. The constant of 1,000 cycles covers the pipe, captures, fill
+bookings and replays.
+
 Victims and write-backs
 -----------------------
 

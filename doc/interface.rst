@@ -952,6 +952,11 @@ the freedom the block has, is as follows.
        Their responses may come in any order.
    * - requests of one port on different sectors
      - any order
+   * - the sectors of one multi-sector request
+     - Each sector takes effect as soon as it is held with the permission the request needs,
+       so some sectors may take effect while others still wait for a grant. A later request of
+       the same port to a sector that has not yet taken effect waits behind it. The response
+       follows `Responses`_.
    * - requests of different ports on one sector
      - any order, each sector of a request atomic. Every add takes effect, none is lost.
    * - a multi-sector write and a read of the same sectors from another port
@@ -975,6 +980,45 @@ the freedom the block has, is as follows.
    * - maintenance and engine traffic
      - Lines brought in after the walker passed their set may stay. A line with an active
        MSHR entry is evicted after the entry retires.
+
+Completion bound
+~~~~~~~~~~~~~~~~
+
+Every accepted engine request completes, with its beat carrying ``last`` valid, within
+*T*\ :sub:`c` cycles of its acceptance, counted from the cycle from which ``eng_rsp_ready``
+of its port, ``host_req_ready``, ``host_srsp_ready`` and the AXI ready inputs stay high:
+
+*T*\ :sub:`c` = (⌈2 · *P* · *W* / *M*⌉ + 2 · *W* + 3) · (*A* + 1) · *R* + 1,000
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Symbol
+     - Default
+     - Meaning
+   * - *R*
+     - 200
+     - Host round trip. The longest time the host takes for one transaction on a sector,
+       from the request to the last flit of its grant, once no earlier transaction on that
+       sector is open. For device-bias lines it is the read latency of device memory.
+   * - *A*
+     - 2
+     - Other agents that may request the same sectors (the second instance and the host's
+       own agent in the testbench)
+   * - *M*
+     - 128
+     - ``CFG.mshrs``
+   * - *W*
+     - 8
+     - ``CFG.wait_depth``
+   * - *P*
+     - 4
+     - engine ports
+
+The default configuration gives 13,000 cycles with a 200-cycle round trip, and
+``BK_CFG_SMALL`` gives 10,000 cycles. The bound holds while the host keeps its obligations
+and serves the transactions of a sector in the order it receives them.
 
 Reset and initialization
 ------------------------
