@@ -381,6 +381,8 @@ module bk_tb_engine
       if (!entry[id].busy || !entry[id].accepted) continue;
       if (ready_now) entry[id].age++;
       if (entry[id].age > eng_max_age[KEY]) eng_max_age[KEY] = entry[id].age;
+      if (entry[id].request.opcode != BK_OP_READ && entry[id].age > eng_max_store_age[KEY])
+        eng_max_store_age[KEY] = entry[id].age;
       if (entry[id].age > wd_bound && !entry[id].overdue) begin
         entry[id].overdue = 1;
         tb_error($sformatf(

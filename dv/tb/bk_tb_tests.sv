@@ -184,9 +184,10 @@ module bk_tb_tests
     for (int key = 0; key < ENGINES; key++) begin
       if (eng_accepted[key] == 0) continue;
       $display(
-          "engine %0d.%0d: %0d accepted, %0d completed, %0d beats, %0d errors, first beat %0d..%0d, age %0d",
+          "engine %0d.%0d: %0d accepted, %0d completed, %0d beats, %0d errors, first beat %0d..%0d, age %0d, store age %0d",
           key / BK_PORTS, key % BK_PORTS, eng_accepted[key], eng_completed[key], eng_beats[key],
-          eng_err_rsp[key], eng_lat_first_min[key], eng_lat_first_max[key], eng_max_age[key]);
+          eng_err_rsp[key], eng_lat_first_min[key], eng_lat_first_max[key], eng_max_age[key],
+          eng_max_store_age[key]);
     end
     for (int a = 0; a < AGENTS; a++)
     $display(
