@@ -253,7 +253,7 @@ module bk_mshr_fill
     fill_cmd.data = book_fill.data;
   end
 
-  // fill pass in flight until its install in f+12
+  // fill pass in flight until its install, in the cycle of its bank write
   typedef struct packed {
     index_t               index;
     logic                 pipe;
