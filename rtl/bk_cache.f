@@ -37,6 +37,8 @@ rtl/bk_evict_data.sv
 rtl/bk_evict_send.sv
 rtl/bk_evict_vsnp.sv
 rtl/bk_evict_track.sv
+rtl/bk_evict_vb.sv
+rtl/bk_evict_pick.sv
 rtl/bk_evict.sv
 rtl/bk_maint.sv
 rtl/bk_regs.sv
