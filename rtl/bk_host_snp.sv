@@ -170,16 +170,6 @@ module bk_host_snp
         res_hit[p][i] = snp_res_valid[p] && slot_busy[i] && !slot_res[i] && slot_snoop[i].id == snp_res[p].id;
       end
     end
-
-`ifndef SYNTHESIS
-    a_cand_room :
-    assert property (@(posedge clk) disable iff (!rst_n) accept && snp.line[0] == 1'(p) |-> push_ready);
-    a_res_known :
-    assert property (@(posedge clk) disable iff (!rst_n) snp_res_valid[p] |-> $onehot(res_hit[p]));
-    a_res_data_disjoint :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        snp_res_valid[p] |-> (snp_res[p].bank_data & snp_res[p].victim_data) == '0);
-`endif
   end
 
   // snoop data into the per-bank buffers
@@ -218,11 +208,6 @@ module bk_host_snp
         .waddr(write_slot),
         .wdata(write_data)
     );
-
-`ifndef SYNTHESIS
-    a_data_owner :
-    assert property (@(posedge clk) disable iff (!rst_n) snp_data_valid[b] |-> $onehot(data_hit[b]));
-`endif
   end
 
   // slot state
@@ -420,6 +405,23 @@ module bk_host_snp
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({issue_snoop, ack_ready, fack_ready}));
   a_idle_without_enable :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !snp_ready);
+
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_pipe_check
+    a_cand_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accept && snp.line[0] == 1'(p) |-> g_pipes[p].push_ready);
+    a_res_known :
+    assert property (@(posedge clk) disable iff (!rst_n) snp_res_valid[p] |-> $onehot(res_hit[p]));
+    a_res_data_disjoint :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snp_res_valid[p] |-> (snp_res[p].bank_data & snp_res[p].victim_data) == '0);
+  end
+
+  for (genvar b = 0; b < BK_SECTORS; b++) begin : g_bank_check
+    a_data_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) snp_data_valid[b] |-> $onehot(data_hit[b]));
+  end
+
   for (genvar i = 0; i < SLOTS; i++) begin : g_slot_check
     a_snoop_id_unique :
     assert property (@(posedge clk) disable iff (!rst_n) accept |-> !(slot_busy[i] && slot_snoop[i].id == snp.id));
