@@ -58,7 +58,8 @@ module bk_mem_flip
     FLIP_GRANTS,
     FLIP_UNDO,
     FLIP_UNDO_WAIT,
-    FLIP_TABLE
+    FLIP_TABLE,
+    FLIP_CLOSE
   } flip_state_e;
 
   flip_state_e           state;
@@ -89,8 +90,9 @@ module bk_mem_flip
   logic                  settled;
   logic                  already;
 
-  assign flip_busy = (state != FLIP_IDLE);
-  assign flip_active = flip_busy;
+  // busy covers the done cycle, so that a status read never sees the flip neither busy nor done
+  assign flip_busy = (state != FLIP_IDLE) || flip_done;
+  assign flip_active = (state != FLIP_IDLE);
   assign flip_page = {window_base, page};
   assign accept = flip_cmd_valid && !flip_busy && init_done && window_en;
   assign flip_refused = flip_cmd_valid && !accept;
@@ -266,9 +268,18 @@ module bk_mem_flip
           end
         end
 
+        // an op picked in the cycle before a table write has read the old bias and reaches the
+        // flip check in T2 two cycles later, so requests to the page stay parked that long
         FLIP_TABLE: begin
           written <= written | table_write;
           if ((written | table_write) == '1) begin
+            state  <= FLIP_CLOSE;
+            settle <= 3'd1;
+          end
+        end
+
+        FLIP_CLOSE: begin
+          if (settled) begin
             state <= FLIP_IDLE;
             flip_done <= 1'b1;
             flip_changed <= 1'b1;

@@ -327,6 +327,9 @@ module mem_env
   bit                              run_old;
   int unsigned                     window_off;
   bit                              flip_hung;
+  longint unsigned                 park_until;
+  bit                              busy_before;
+  bit                              done_before;
   logic            [          3:0] granted           [      16];
   grant_t                          grants_due        [       $];
   int unsigned                     refusals_expected;
@@ -518,6 +521,9 @@ module mem_env
     b_s = '0;
     window_off = 0;
     flip_hung = 1'b0;
+    park_until = 0;
+    busy_before = 1'b0;
+    done_before = 1'b0;
     grant_error_optional = 1'b0;
     flip_cmd_valid = 1'b0;
     flip_cmd_page = '0;
@@ -997,6 +1003,19 @@ module mem_env
       page_line  = {window_base, run_page};
       mshr_next  = (flip_active && mshr_hold != 0) ? mshr_hold - 1 : mshr_hold;
       evict_next = (flip_active && evict_hold != 0) ? evict_hold - 1 : evict_hold;
+
+      // an op picked just before a table slot reads the old bias and meets the flip check two
+      // cycles later, so the page must still be parked then
+      if (flip_phase == FLIP_RUN && ((flp_valid[0] && flp_grant[0] && flp_op[0].mask == 0) ||
+                                     (flp_valid[1] && flp_grant[1] && flp_op[1].mask == 0)))
+        park_until = cycle + 2;
+      if (cycle <= park_until && !flip_active && !flip_hung)
+        fail("flip_active low within two cycles of a bias table slot");
+
+      // status reads see busy until done is set
+      if (busy_before && !flip_busy && !done_before) fail("flip_busy fell before flip_done");
+      busy_before = flip_busy;
+      done_before = flip_done;
 
       // step order seen at the pipes
       for (int p = 0; p < BK_PIPES; p++) begin
