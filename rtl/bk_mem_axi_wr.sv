@@ -41,6 +41,9 @@ module bk_mem_axi_wr
   logic [1:0]            mask_first;
   logic [1:0]            mask_last;
   logic                  start;
+  logic                  aw_free;
+  logic                  w_free;
+  logic                  w_next;
   logic                  w_load;
   logic                  w_hole;
 
@@ -55,11 +58,14 @@ module bk_mem_axi_wr
     end
   end
 
-  // a message opens with its address, its beats follow from the next cycle
-  assign start = enable && !busy && mwb_valid && (!axi_aw_valid || axi_aw_ready);
+  // a message loads its address and first beat together, so messages follow back to back
+  assign aw_free = !axi_aw_valid || axi_aw_ready;
+  assign w_free = !axi_w_valid || axi_w_ready;
+  assign start = enable && !busy && mwb_valid && aw_free && w_free;
   assign w_hole = busy && !mask[current];
-  assign w_load = busy && (!axi_w_valid || axi_w_ready) && (w_hole || mwb_valid);
-  assign mwb_ready = w_load && !w_hole;
+  assign w_next = busy && w_free && (w_hole || mwb_valid);
+  assign w_load = start || w_next;
+  assign mwb_ready = start || (w_next && !w_hole);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,11 +77,11 @@ module bk_mem_axi_wr
       axi_w_valid <= 1'b0;
     end else begin
       if (start) begin
-        busy <= 1'b1;
-        current <= mask_first;
+        busy <= (mask_first != mask_last);
+        current <= mask_first + 2'd1;
         final_sector <= mask_last;
         mask <= mwb.mask;
-      end else if (w_load) begin
+      end else if (w_next) begin
         current <= current + 2'd1;
         if (current == final_sector) busy <= 1'b0;
       end
@@ -99,7 +105,7 @@ module bk_mem_axi_wr
     if (w_load) begin
       axi_w.data <= w_hole ? '0 : mwb.data;
       axi_w.strb <= w_hole ? '0 : '1;
-      axi_w.last <= (current == final_sector);
+      axi_w.last <= start ? (mask_first == mask_last) : (current == final_sector);
     end
   end
 
@@ -143,10 +149,13 @@ module bk_mem_axi_wr
       axi_w
   ));
   beat_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) mwb_valid && mwb_ready |-> mwb.sector == current);
+  assert property (@(posedge clk) disable iff (!rst_n) mwb_valid && mwb_ready |-> mwb.sector == (start ?
+                   mask_first : current));
   last_beat_closes :
-  assert property (@(posedge clk) disable iff (!rst_n) mwb_valid && mwb_ready |-> mwb.last == (current ==
-                   final_sector));
+  assert property (@(posedge clk) disable iff (!rst_n) mwb_valid && mwb_ready |-> mwb.last == (start ?
+                   mask_first == mask_last : current == final_sector));
+  hole_inside_message :
+  assert property (@(posedge clk) disable iff (!rst_n) w_hole |-> current != final_sector);
 `endif
 
 endmodule
