@@ -206,6 +206,28 @@ the first flit or beat leaves. The victim entry is freed when its last flit has 
 when snoops have taken all its sectors. The tracker entry is freed by the acknowledge or
 the B response, and until then it parks requests to its sectors.
 
+The victim entries, their lookup, the snoop takes, the capture requests and the allocation
+offers are kept in ``bk_evict_vb``. ``bk_evict_pick`` chooses the next fully captured entry
+a cycle ahead from registered state and freezes it into the host or the memory sender
+(``bk_evict_send``), taking turns when both have work. ``bk_evict`` packs the senders'
+sectors into host write-back flits and AXI write beats and drives the tracker
+(``bk_evict_track``), which also raises error 8 with the line's address on a failed B.
+
+Device memory
+-------------
+
+``bk_mem_axi_rd`` turns each sector request of the MSHR file into one AR, one per cycle,
+with the MSHR index as id. A queue of four bursts per id holds the first sector and the
+requested mask of every open burst, so the beats of each id are matched in order while
+different ids interleave freely. Beats of sectors that were not requested are dropped
+together with their response. An R beat is taken whenever the fill register is free, so
+the read side adds two cycles to the memory latency and takes one beat per cycle.
+
+``bk_mem_axi_wr`` loads the AW of a write-back together with its first W beat and inserts
+zero-strobe beats for the clean sectors between dirty ones. A write-back of one sector
+therefore leaves every cycle. B responses are matched against one open flag per tracker
+id, and a B or R beat for an id with nothing open is dropped as error 10.
+
 Bias and maintenance
 --------------------
 
@@ -218,7 +240,10 @@ through the tag pipes' flip check, waits for ``mshr_page_busy`` to fall, walks t
 lines with flip probes, waits for ``evict_page_busy`` to fall, and issues its no-data
 upgrades or releases under transaction ids 128 to 143. It counts granted sectors per line,
 because the host may split a grant, and counts release acknowledges before it writes the
-new bias bit.
+new bias bit. An operation picked in the cycle before a table write has read the old bias
+and reaches the flip check in T2 after the write, so the page stays parked for two cycles
+after the last write before the flip ends. FLIP_STATUS.busy also covers the cycle in which
+done is raised, so that a status read never finds the flip neither busy nor done.
 
 The range walker sends maintenance probes to every set through its pipe. A probe evicts the first
 line of the set that lies in the range and reports whether more remain. A line with an

@@ -824,7 +824,8 @@ normal non-secure data access.
    * - AR
      - ``id`` = MSHR index (0 to 127), ``addr`` = line address with the lowest requested
        sector, ``len`` = highest minus lowest requested sector. Beats of sectors not
-       requested inside that span are read and dropped.
+       requested inside that span are read and dropped, and a later burst of the same id
+       may request such a sector while the first is still open.
    * - R
      - One beat per sector of the burst. Bursts of different ids may be interleaved and
        may return out of order. Bursts of one id return in request order.
@@ -833,8 +834,9 @@ normal non-secure data access.
        sector, ``len`` = highest minus lowest dirty sector.
    * - W
      - One beat per sector of the burst, ``strb`` all ones for dirty sectors and all
-       zeros for the sectors between them, ``last`` on the final beat. W beats are sent
-       in AW order and may be sent before their AW is accepted.
+       zeros for the sectors between them, ``last`` on the final beat. A beat with a zero
+       strobe writes nothing, so that sector may be read while the burst is open. W beats
+       are sent in AW order and may be sent before their AW is accepted.
    * - B
      - Frees the tracker entry.
 
@@ -902,8 +904,9 @@ direction. The flip runs these steps on the page's 16 lines:
    each of the 16 lines.
 6. The bias bit is written, and the waiting requests continue under the new bias.
 
-FLIP_STATUS.busy is set from the command to the end of step 6, and then done is set and
-the flip counter is incremented.
+FLIP_STATUS.busy is set from the command to the end of step 6. It clears when done is
+set, so a read never finds the flip neither busy nor done, and the flip counter is then
+incremented.
 
 A flip command while another flip is busy, or while the window is disabled, is refused.
 FLIP_STATUS.refused is set and error 9 recorded, and nothing else happens. A flip to the
