@@ -193,6 +193,31 @@ wait-buffer entry and is never parked. Because the host sends no snoop before th
 acknowledge and the active entry keeps the line from eviction, it always hits, and the
 acknowledge follows it.
 
+Host agent
+----------
+
+``bk_host_req`` drives the request channel from three sources, the MSHR file's sector
+requests, the flip sequencer's no-data upgrades and releases, and the write-back flits of
+the eviction unit. They share a round-robin arbiter, and a write-back holds the channel
+from its first to its last flit, so messages are never interleaved.
+
+``bk_host_rsp`` checks every response flit against the shape that its first flit requires
+and drops a malformed message whole with error 4. A grant for an MSHR entry becomes one
+fill record per sector: sectors with data as their second half arrives, and sectors
+without data (every sector of an error grant among them) afterwards, one a cycle.
+Transaction ids 128 to 143 belong to the flip. Their grants and release acknowledges go to
+the flip sequencer, and the agent's own acknowledge of each flip grant is queued at the
+same time, so a flip grant is held on the channel while that queue is full. A flip grant
+for a line with nothing outstanding is error 1, one that names a sector not outstanding is
+error 2, and an error grant is error 6.
+
+``bk_host_snp`` takes each snoop into one of four slots and queues it for the tag pipe of
+its line. The pipe answers from the sector state it finds, and the data of snooped M
+sectors or of captured victim sectors is written into a per-bank buffer at the slot. A
+slot is answered once its result and all of its data have arrived, in round-robin order
+among finished slots and ahead of completion acknowledges. A snoop to a device-bias line
+raises error 5 with its response.
+
 Victims and write-backs
 -----------------------
 
