@@ -20,7 +20,7 @@ module bk_data_fill
     output logic [            1:0] read_bank,
     output logic [SET_W+WAY_W-1:0] read_row,
 
-    // merge input in f+9, bank write in f+12
+    // merge input in f+9, bank write in f+13
     output logic                             merge_valid,
     output logic        [               1:0] merge_bank,
     output bk_eng_op_e                       merge_op,
@@ -33,7 +33,7 @@ module bk_data_fill
     output logic [         1:0] free_port,
     output logic [BK_SDB_W-1:0] free_slot,
 
-    // return in f+13
+    // return in f+14
     output logic          ret_valid,
     output logic    [1:0] ret_port,
     output bk_ret_t       ret
@@ -46,6 +46,12 @@ module bk_data_fill
   localparam int unsigned RetOfs = BK_FILL_RET_OFS;
   localparam int unsigned RingDepth = 16;
   localparam int unsigned RingW = $clog2(RingDepth);
+
+  if (MergeOfs <= StoreOfs || RetOfs != WriteOfs + 1) begin : g_offset_check
+    $error(
+        "the fill merge must start after the store data is registered, and return after the write"
+    );
+  end
 
   typedef struct packed {
     logic [SET_W+WAY_W-1:0] row;

@@ -19,6 +19,15 @@ module bk_data_merge
 
   localparam int unsigned Lanes = BK_SECTOR_BITS / 32;
   localparam int unsigned Depth = BK_RMW_LAT - 1;
+  localparam int unsigned LaneStages = 4;
+
+  if (Depth != LaneStages) begin : g_depth_check
+    $error(
+        "the accumulate lane has %0d stages, which needs BK_RMW_LAT = %0d",
+        LaneStages,
+        LaneStages + 1
+    );
+  end
 
   logic [Depth-1:0] valid;
   logic [ROW_W-1:0] row          [Depth];

@@ -28,10 +28,11 @@ package bk_pkg;
   // fixed slot schedule, in cycles after the arbitration cycle or the fill booking cycle
   localparam int unsigned BK_BANK_OFS = 3;
   localparam int unsigned BK_RET_OFS = 4;
-  localparam int unsigned BK_RMW_LAT = 4;
+  localparam int unsigned BK_RMW_LAT = 5;
   localparam int unsigned BK_FILL_RD_OFS = 7;
-  localparam int unsigned BK_FILL_WR_OFS = 12;
-  localparam int unsigned BK_FILL_RET_OFS = 13;
+  // the fill pass registers the bank and store data before its merge, one cycle more than a pick's
+  localparam int unsigned BK_FILL_WR_OFS = BK_FILL_RD_OFS + BK_RMW_LAT + 1;
+  localparam int unsigned BK_FILL_RET_OFS = BK_FILL_WR_OFS + 1;
   localparam int unsigned BK_HORIZON = 16;
 
   localparam int unsigned BK_EVT_SOURCES = 7;

@@ -424,7 +424,7 @@ module tb_data;
       if (cmd.booked[s]) begin
         if (bank_busy[at(now+k)][s]) return 1'b0;
         if ((kind == KIND_READ || kind == KIND_RMW) && ret_busy[at(now+1+k)][cmd.port]) return 1'b0;
-        if (kind == KIND_RMW && (bank_busy[at(now+4+k)][s] || sdb_busy[at(now+k)][cmd.port])) return 1'b0;
+        if (kind == KIND_RMW && (bank_busy[at(now+BK_RMW_LAT+k)][s] || sdb_busy[at(now+k)][cmd.port])) return 1'b0;
         k++;
       end
     end
@@ -436,7 +436,7 @@ module tb_data;
         bank_busy[at(now+k)][s] = 1'b1;
         if (kind == KIND_READ || kind == KIND_RMW) ret_busy[at(now+1+k)][cmd.port] = 1'b1;
         if (kind == KIND_RMW) begin
-          bank_busy[at(now+4+k)][s] = 1'b1;
+          bank_busy[at(now+BK_RMW_LAT+k)][s] = 1'b1;
           sdb_busy[at(now+k)][cmd.port] = 1'b1;
           stores[s] = random_store(cmd.eng_op);
           drive_st_valid[at(now+1+k)][s] = 1'b1;
@@ -454,7 +454,7 @@ module tb_data;
           item.slot = (int'(cmd.sdb_slot) + k) % Slots;
           item.tag = (kind == KIND_CAPTURE) ? 8'(cmd.victim) : cmd.snp_id;
           item.store = stores[s];
-          item.write_cycle = now + 4 + k;
+          item.write_cycle = now + BK_RMW_LAT + k;
           add_read(item);
           if (kind == KIND_RMW) count_rmw++;
         end
