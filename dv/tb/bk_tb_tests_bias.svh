@@ -303,7 +303,7 @@
 
   // maintenance
 
-  task automatic maint_start(input int inst, input int first, input int last, input bit flush);
+  task automatic walk_start(input int inst, input int first, input int last, input bit flush);
     write_reg(inst, 12'h020, {line_of(first)[23:0], 8'd0});
     write_reg(inst, 12'h024, 32'(line_of(first)[BK_LINE_W-1:24]));
     write_reg(inst, 12'h028, {line_of(last)[23:0], 8'd0});
@@ -311,7 +311,7 @@
     write_reg(inst, 12'h030, flush ? 32'h1 : 32'h2);
   endtask
 
-  task automatic maint_wait(input int inst);
+  task automatic walk_wait(input int inst);
     logic [31:0] status;
     longint start;
     start = cycle;
@@ -665,8 +665,8 @@
         end
         begin
           wait_cycles(longint'($urandom_range(60)));
-          maint_start(0, window_line(page, 0) - 3, window_line(page, 15) + 5, 1);
-          maint_wait(0);
+          walk_start(0, window_line(page, 0) - 3, window_line(page, 15) + 5, 1);
+          walk_wait(0);
         end
       join
       flips++;
@@ -674,8 +674,8 @@
     stop_traffic();
     host_third_permille = 0;
     wait_idle(wd_bound);
-    maint_start(0, window_line(page, 0), window_line(page + 1, 15), 0);
-    maint_wait(0);
+    walk_start(0, window_line(page, 0), window_line(page + 1, 15), 0);
+    walk_wait(0);
     counter_rd(0, 10, flips_to);
     if (flips_to != flips_from + longint'(flips))
       tb_error($sformatf("flip counter moved by %0d over %0d flips", flips_to - flips_from, flips));
@@ -1024,8 +1024,8 @@
     set_traffic(0, BK_PORTS - 1, ENG_RANDOM, config_new);
     for (int k = 0; k < 8; k++) begin
       wait_cycles(run_cycles / 8);
-      maint_start(0, window_line(120, 0), window_line(123, 15), 1);
-      maint_wait(0);
+      walk_start(0, window_line(120, 0), window_line(123, 15), 1);
+      walk_wait(0);
     end
     stop_traffic();
     wait_idle(wd_bound);
@@ -1108,8 +1108,8 @@
     if (stores) begin
       $display("single-sector device-bias store misses: %0.3f sectors installed and %0.3f stores completed per cycle (reported, no target)",
                rate, real'(completed) / 20000.0);
-      maint_start(0, window_line(0, 0), window_line(pages - 1, 15), 1);
-      maint_wait(0);
+      walk_start(0, window_line(0, 0), window_line(pages - 1, 15), 1);
+      walk_wait(0);
     end else begin
       $display("single-sector device-bias misses at a %0d-cycle memory: %0.3f sectors per cycle (target 0.9)",
                mem_latency, rate);
@@ -1146,8 +1146,8 @@
         begin
           if (rand_pct(30)) begin
             wait_cycles(longint'($urandom_range(40)));
-            maint_start(0, window_line(page, 0), window_line(page, 15), 1);
-            maint_wait(0);
+            walk_start(0, window_line(page, 0), window_line(page, 15), 1);
+            walk_wait(0);
           end
         end
       join
