@@ -23,6 +23,8 @@ rtl/bk_mshr_alloc.sv
 rtl/bk_mshr_wait.sv
 rtl/bk_mshr_fill.sv
 rtl/bk_mshr_send.sv
+rtl/bk_mshr_replay.sv
+rtl/bk_mshr_entries.sv
 rtl/bk_mshr.sv
 rtl/bk_host_req.sv
 rtl/bk_host_rsp.sv
@@ -37,6 +39,8 @@ rtl/bk_evict_data.sv
 rtl/bk_evict_send.sv
 rtl/bk_evict_vsnp.sv
 rtl/bk_evict_track.sv
+rtl/bk_evict_vb.sv
+rtl/bk_evict_pick.sv
 rtl/bk_evict.sv
 rtl/bk_maint.sv
 rtl/bk_regs.sv

@@ -14,6 +14,7 @@ module bk_tb_tests
 
   localparam int BASE_LINE = 32'h4_0000;
   localparam int LINES = CFG.sets * CFG.ways;
+  localparam int DRAIN_WINDOW = 256;
 
   string test_name;
   longint run_cycles;
@@ -149,15 +150,21 @@ module bk_tb_tests
     longint checks;
     longint saturations;
     longint max_configs;
+    longint swept;
     stop_traffic();
     host_third_permille = 0;
     wait_idle(4 * wd_bound);
     count = bk_dpi_sector_count();
     for (int i = 0; i < count; i++) lines[bk_dpi_sector_addr(i)>>8] = 1;
-    foreach (lines[line])
+    // the host model scans its whole queue every cycle, so the sweep is fed a window at a time
+    swept = cycle;
+    foreach (lines[line]) begin
+      while (host_busy + third_q.size() >= DRAIN_WINDOW && cycle - swept <= 4 * wd_bound) @(posedge clk);
       third_q.push_back('{op: THIRD_SNOOP_INV, line: line[BK_LINE_W-1:0], mask: 4'hf, broadcast: 1'b1,
                         write: 1'b0});
+    end
     wait_idle(4 * wd_bound + 16 * longint'(lines.size()));
+    $display("final snoops: %0d lines in %0d cycles", lines.size(), cycle - swept);
     for (int i = 0; i < count; i++) begin
       longint addr;
       logic [511:0] value;
@@ -184,9 +191,10 @@ module bk_tb_tests
     for (int key = 0; key < ENGINES; key++) begin
       if (eng_accepted[key] == 0) continue;
       $display(
-          "engine %0d.%0d: %0d accepted, %0d completed, %0d beats, %0d errors, first beat %0d..%0d, age %0d",
+          "engine %0d.%0d: %0d accepted, %0d completed, %0d beats, %0d errors, first beat %0d..%0d, age %0d, store age %0d",
           key / BK_PORTS, key % BK_PORTS, eng_accepted[key], eng_completed[key], eng_beats[key],
-          eng_err_rsp[key], eng_lat_first_min[key], eng_lat_first_max[key], eng_max_age[key]);
+          eng_err_rsp[key], eng_lat_first_min[key], eng_lat_first_max[key], eng_max_age[key],
+          eng_max_store_age[key]);
     end
     for (int a = 0; a < AGENTS; a++)
     $display(
@@ -198,6 +206,7 @@ module bk_tb_tests
         host_bytes_in[a],
         host_bytes_out[a]
     );
+    latency_report();
   endfunction
 
   task automatic finish_test();
@@ -923,7 +932,9 @@ module bk_tb_tests
       tb_error("scatter-add moves more than 1.1 x 64 bytes per sector");
   endtask
 
+  `include "bk_tb_tests_bias.svh"
   `include "bk_tb_tests_regs.svh"
+  `include "bk_tb_tests_race.svh"
 
   // test selection
 
@@ -1036,6 +1047,18 @@ module bk_tb_tests
       "perf_snoop_idle": test_perf_snoop(0);
       "perf_snoop_load": test_perf_snoop(1);
       "perf_scatter": test_perf_scatter();
+      "flip_misses": test_flip_misses();
+      "flip_host_wb": test_flip_host_wb();
+      "flip_device_owner": test_flip_device_owner();
+      "flip_device_data": test_flip_device_data();
+      "flip_race": test_flip_race();
+      "flip_refused": test_flip_refused();
+      "bias_init": test_bias_init();
+      "axi_err": test_axi_err();
+      "perf_miss_dev": test_perf_miss_dev(0);
+      "perf_store_miss_dev": test_perf_miss_dev(1);
+      "rand_dev": test_rand_dev();
+      "contention": test_contention();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

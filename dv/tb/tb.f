@@ -1,5 +1,5 @@
--f rtl/bk_cache.f
 +incdir+dv/tb
+-f rtl/bk_cache.f
 dv/tb/bk_tb_pkg.sv
 dv/tb/bk_tb_chan_sva.sv
 dv/tb/bk_tb_engine.sv
