@@ -84,19 +84,72 @@
     endcase
   endfunction
 
+  // the window and page bias that the writes imply, kept for the memory model and the host request checks
+  logic [31:0] shadow_window_lo[AGENTS];
+  logic [31:0] shadow_window_hi[AGENTS];
+  int shadow_flip_page[AGENTS];
+  int shadow_flip_pending[AGENTS] = '{default: -1};
+
+  function automatic void shadow_reset();
+    for (int inst = 0; inst < AGENTS; inst++) begin
+      shadow_window_lo[inst] = '0;
+      shadow_window_hi[inst] = '0;
+      shadow_flip_page[inst] = 0;
+      shadow_flip_pending[inst] = -1;
+      window_on[inst] = 0;
+      page_bias[inst].delete();
+    end
+  endfunction
+
+  function automatic void shadow_write(input int inst, input logic [11:0] addr, input logic [31:0] value);
+    case ({addr[11:2], 2'b00})
+      REG_WINDOW_LO, REG_WINDOW_HI: begin
+        if ({addr[11:2], 2'b00} == REG_WINDOW_LO) shadow_window_lo[inst] = value;
+        else shadow_window_hi[inst] = value;
+        window_on[inst] = shadow_window_lo[inst][0];
+        window_base = {shadow_window_hi[inst][15:0], shadow_window_lo[inst][31:28]};
+      end
+      REG_FLIP_PAGE: shadow_flip_page[inst] = int'(value[15:0]);
+      REG_FLIP_CMD: begin
+        page_bias_e now;
+        if (!value[0] || !window_on[inst] || shadow_flip_pending[inst] >= 0) return;
+        now = page_bias[inst].exists(shadow_flip_page[inst]) ? page_bias[inst][shadow_flip_page[inst]] : PAGE_HOST;
+        if (value[1] && now == PAGE_HOST) page_bias[inst][shadow_flip_page[inst]] = PAGE_TO_DEVICE;
+        if (!value[1] && now == PAGE_DEVICE) page_bias[inst][shadow_flip_page[inst]] = PAGE_TO_HOST;
+        shadow_flip_pending[inst] = shadow_flip_page[inst];
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void shadow_read(input int inst, input logic [11:0] addr, input logic [31:0] value);
+    int page;
+    if ({addr[11:2], 2'b00} != REG_FLIP_STATUS || !value[1] || shadow_flip_pending[inst] < 0) return;
+    page = shadow_flip_pending[inst];
+    if (page_bias[inst].exists(page) && page_bias[inst][page] == PAGE_TO_DEVICE) page_bias[inst][page] = PAGE_DEVICE;
+    if (page_bias[inst].exists(page) && page_bias[inst][page] == PAGE_TO_HOST) page_bias[inst][page] = PAGE_HOST;
+    shadow_flip_pending[inst] = -1;
+  endfunction
+
   // register access
+
+  task automatic reg_read(input int inst, input logic [11:0] addr, output logic [31:0] value);
+    read_reg(inst, addr, value);
+    shadow_read(inst, addr, value);
+  endtask
 
   task automatic reg_write(input int inst, input logic [11:0] addr, input logic [31:0] value);
     logic [31:0] unused;
     bit error;
     apb(inst, 1, addr, value, unused, error);
+    if (!error) shadow_write(inst, addr, value);
     if (error) tb_error($sformatf("apb %0d: write of 0x%08h to 0x%03h completed with PSLVERR", inst, value, addr));
   endtask
 
   task automatic reg_expect(input int inst, input logic [11:0] addr, input logic [31:0] expected,
                             input logic [31:0] mask, input string what);
     logic [31:0] value;
-    read_reg(inst, addr, value);
+    reg_read(inst, addr, value);
     if ((value & mask) != (expected & mask))
       tb_error($sformatf("apb %0d: %s, 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", inst, what,
                          addr, value, expected, mask));
@@ -106,7 +159,7 @@
                           input string what, output logic [31:0] value);
     longint start;
     start = cycle;
-    read_reg(inst, addr, value);
+    reg_read(inst, addr, value);
     while ((value & mask) == 0) begin
       if (cycle - start > limit) begin
         tb_error($sformatf("apb %0d: %s not seen within %0d cycles (0x%03h reads 0x%08h)", inst, what, limit, addr,
@@ -114,7 +167,7 @@
         return;
       end
       wait_cycles(8);
-      read_reg(inst, addr, value);
+      reg_read(inst, addr, value);
     end
   endtask
 
@@ -130,8 +183,8 @@
   task automatic counter_read(input int inst, input int index, output longint value);
     logic [31:0] low;
     logic [31:0] high;
-    read_reg(inst, 12'(REG_CNT_BASE + 8 * index), low);
-    read_reg(inst, 12'(REG_CNT_BASE + 8 * index + 4), high);
+    reg_read(inst, 12'(REG_CNT_BASE + 8 * index), low);
+    reg_read(inst, 12'(REG_CNT_BASE + 8 * index + 4), high);
     value = longint'({high, low});
   endtask
 
@@ -142,7 +195,7 @@
     reg_write(inst, REG_MAINT_END_HI, 32'(last >> 24) & 32'hffff);
   endtask
 
-  task automatic window_on(input int inst);
+  task automatic open_window(input int inst);
     reg_write(inst, REG_WINDOW_HI, WINDOW_HI_VALUE);
     reg_write(inst, REG_WINDOW_LO, WINDOW_LO_VALUE);
   endtask
@@ -195,6 +248,7 @@
   longint seen_b_err[AGENTS];
   longint seen_flip_messages[AGENTS];
   longint other_errors[AGENTS];
+  longint tracked_reads[AGENTS];
   req_rec_t seen_req_log[$];
   line_rec_t seen_ar_log[AGENTS][$];
   line_rec_t seen_aw_log[AGENTS][$];
@@ -239,6 +293,7 @@
       seen_b_err[a] = 0;
       seen_flip_messages[a] = 0;
       other_errors[a] = 0;
+      tracked_reads[a] = 0;
       seen_ar_log[a].delete();
       seen_aw_log[a].delete();
       wb_open[a].delete();
@@ -690,7 +745,7 @@
     reg_write(inst, REG_IRQ_STATUS, IRQ_ERROR);
 
     // a flip to device bias; FLIP_PAGE may change while it runs
-    window_on(inst);
+    open_window(inst);
     reg_write(inst, REG_IRQ_ENABLE, IRQ_FLIP_DONE);
     since = cycle;
     reg_write(inst, REG_FLIP_PAGE, 32'(page));
@@ -758,7 +813,7 @@
       if (counter < 0 || counter > 32'hffff_ffff)
         tb_error($sformatf("apb %0d: counter %0d reads 0x%016h", inst, i, counter));
       reg_write(inst, 12'(REG_CNT_BASE + 8 * i), 32'hffff_ffff);
-      read_reg(inst, 12'(REG_CNT_BASE + 8 * i), value);
+      reg_read(inst, 12'(REG_CNT_BASE + 8 * i), value);
       if (longint'(value) < counter)
         tb_error($sformatf("apb %0d: counter %0d went back from %0d to %0d after a write", inst, i, counter, value));
     end
@@ -767,6 +822,7 @@
   task automatic test_registers();
     longint errors;
     clear_seen();
+    shadow_reset();
     for (int inst = 0; inst < AGENTS; inst++) check_access(inst);
     check_errors(0);
     counter_read(0, 11, errors);
@@ -836,7 +892,8 @@
     first = BASE_LINE + 256;
     last = page_line(MAINT_PAGE, 7);
     clear_seen();
-    window_on(0);
+    shadow_reset();
+    open_window(0);
     flip_page(0, MAINT_PAGE, 1, 4 * wd_bound);
 
     // dirty and clean lines inside the range, dirty lines below and above it
@@ -910,7 +967,7 @@
     host_third_permille = 10;
 
     // a command and range writes while busy are refused and ignored
-    read_reg(0, REG_MAINT_STATUS, value);
+    reg_read(0, REG_MAINT_STATUS, value);
     if (value != 32'h1) tb_error($sformatf("apb 0: MAINT_STATUS 0x%08h right after a command under traffic", value));
     reg_write(0, REG_MAINT_CMD, command);
     reg_write(0, REG_MAINT_END_LO, 32'h0);
@@ -982,7 +1039,7 @@
         high = low;
       end
       9: begin
-        low  = seen_wbpend[inst];
+        low  = seen_wbpend[inst] + tracked_reads[inst];
         high = low + seen_snoop_data[inst] + seen_read_sectors[inst] + seen_ar_high[inst];
       end
       10: begin
@@ -1015,16 +1072,29 @@
                          value, low, high));
   endtask
 
-  // a dirty line is pushed out of its set and read back while the victim buffer or tracker holds it
+  // a dirty line is pushed out of its set and read back once its write-back is on the way, so that the read
+  // finds the sector in the write-back tracker; every other round the host also snoops it there
+
+  function automatic bit write_back_open(input int inst, input longint line);
+    foreach (wb_open[inst][txn]) if (wb_open[inst][txn] == line) return 1;
+    return 0;
+  endfunction
+
   task automatic victim_rounds(input int inst, input int rounds);
     for (int round = 0; round < rounds; round++) begin
       int line;
+      longint start;
+      longint accepted;
       line = BASE_LINE + 20_000 + round;
       push(inst * BK_PORTS, request(BK_OP_WRITE, line, 0, 256));
       wait_idle(wd_bound);
       for (int k = 1; k <= CFG.ways; k++) push(inst * BK_PORTS, request(BK_OP_READ, line + k * CFG.sets, 0, 64));
+      start = cycle;
+      while (!write_back_open(inst, line) && cycle - start < wd_bound) @(posedge clk);
+      accepted = eng_accepted[inst * BK_PORTS + 1];
       push(inst * BK_PORTS + 1, request(BK_OP_READ, line, 64 * (round % 4), 64));
-      wait_cycles(longint'(10 * round));
+      while (eng_accepted[inst * BK_PORTS + 1] == accepted && cycle - start < wd_bound) @(posedge clk);
+      if (write_back_open(inst, line)) tracked_reads[inst]++;
       if (round % 2 == 1)
         third_q.push_back('{op: THIRD_SNOOP_SHARED, line: line_of(line), mask: 4'hf, broadcast: 1'b1, write: 1'b0});
       wait_idle(wd_bound);
@@ -1037,8 +1107,9 @@
     longint value;
     logic [31:0] status;
     clear_seen();
+    shadow_reset();
     flips = '{0, 0};
-    window_on(0);
+    open_window(0);
     flip_page(0, 11, 1, 4 * wd_bound);
     flip_page(0, 12, 1, 4 * wd_bound);
     flip_page(0, 12, 1, 4 * wd_bound);
@@ -1101,7 +1172,7 @@
                            seen_flip_messages[inst], flips[inst]));
       counter_read(inst, 11, value);
       reg_expect(inst, REG_ERR_COUNT, 32'(value), '1, "ERR_COUNT against the error counter");
-      read_reg(inst, REG_ERR_STATUS, status);
+      reg_read(inst, REG_ERR_STATUS, status);
       $display("agent %0d ERR_STATUS 0x%08h", inst, status);
     end
     if (seen_r_err_bursts[0] == 0 || seen_b_err[0] == 0)
@@ -1175,6 +1246,7 @@
     int inst;
     inst = 1;
     clear_seen();
+    shadow_reset();
 
     // the header must build cleanly as C11 on its own terms
     if (!$value$plusargs("root=%s", root)) tb_error("regs_header: no +root to find the register header");
@@ -1203,12 +1275,14 @@
           apb(inst, kind == ACT_WRITE, 12'(addr), value, read_value, read_error);
           data  = int'(read_value);
           error = int'(read_error);
+          if (!read_error && kind == ACT_WRITE) shadow_write(inst, 12'(addr), value);
+          if (!read_error && kind == ACT_READ) shadow_read(inst, 12'(addr), read_value);
         end
         ACT_WAIT: wait_cycles(longint'(value));
         ACT_STIM: header_stimulus(inst, addr, value);
         ACT_COUNTER: begin
           if (addr == 11) begin
-            read_reg(inst, REG_ERR_COUNT, read_value);
+            reg_read(inst, REG_ERR_COUNT, read_value);
             low_bound  = longint'(read_value);
             high_bound = low_bound;
           end else begin
@@ -1234,7 +1308,7 @@
 
   // registers away from their reset values, so that a reset has something to undo
   task automatic dirty_registers(input int inst);
-    window_on(inst);
+    open_window(inst);
     reg_write(inst, REG_IRQ_ENABLE, 32'hf);
     reg_write(inst, REG_FLIP_PAGE, 32'h1234);
     set_range(inst, BASE_LINE, BASE_LINE + 2 * LINES);
@@ -1249,6 +1323,7 @@
     @(negedge clk);
     rst_n = 1'b0;
     bk_dpi_resync();
+    shadow_reset();
     for (int key = 0; key < ENGINES; key++) begin
       first_ready_cycle[key] = -1;
       dir_q[key].delete();
@@ -1261,6 +1336,7 @@
     mem_err_pct = 0;
     repeat (cycles) @(negedge clk);
     clear_seen();
+    shadow_reset();
     for (int inst = 0; inst < AGENTS; inst++) begin
       apb_result[inst].delete();
       apb_q[inst].push_back('{write: 1'b0, addr: REG_ID, data: '0});
@@ -1312,7 +1388,7 @@
   // a page read after a reset goes to the host, because every page is in host bias again
   task automatic expect_host_bias(input int inst, input int page);
     longint since;
-    window_on(inst);
+    open_window(inst);
     since = cycle;
     push(inst * BK_PORTS, request(BK_OP_READ, page_line(page, 5), 0, 64));
     wait_idle(wd_bound);
@@ -1345,7 +1421,7 @@
       reg_write(0, REG_MAINT_CMD, round == 1 ? CMD_INVAL : CMD_FLUSH);
       reg_write(1, REG_MAINT_CMD, CMD_FLUSH);
       wait_cycles(longint'(20 + 150 * round + $urandom_range(50)));
-      read_reg(0, REG_MAINT_STATUS, value);
+      reg_read(0, REG_MAINT_STATUS, value);
       if (!value[0]) tb_error($sformatf("apb 0: maintenance not busy when the reset was due (round %0d)", round));
       reset_and_check(5 + round);
       busy_traffic(20);
@@ -1372,7 +1448,7 @@
       reg_write(0, REG_FLIP_PAGE, 32'(page));
       reg_write(0, REG_FLIP_CMD, round == 2 ? 32'h1 : 32'h3);
       wait_cycles(longint'(10 + 120 * round + $urandom_range(40)));
-      read_reg(0, REG_FLIP_STATUS, value);
+      reg_read(0, REG_FLIP_STATUS, value);
       if (!value[0]) tb_error($sformatf("apb 0: flip not busy when the reset was due (round %0d)", round));
       reset_and_check(5 + round);
       expect_host_bias(0, page);
@@ -1405,6 +1481,7 @@
       @(negedge clk);
       rst_n = 1'b0;
       bk_dpi_resync();
+      shadow_reset();
       repeat (4 + round) @(negedge clk);
       for (int inst = 0; inst < AGENTS; inst++) begin
         apb_result[inst].delete();
