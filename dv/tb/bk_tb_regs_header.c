@@ -141,8 +141,9 @@ static void expect_error(int code, uint64_t address, uint32_t count) {
 }
 
 static void set_range(uint64_t first_line, uint64_t last_line) {
-  uint64_t first = first_line << BK_MAINT_LO_ADDR_SHIFT;
-  uint64_t last = last_line << BK_MAINT_LO_ADDR_SHIFT;
+  uint64_t first = first_line << BK_LINE_SHIFT;
+  uint64_t last = last_line << BK_LINE_SHIFT;
+  check("line address field", BK_MAINT_LO_ADDR_SHIFT, BK_LINE_SHIFT);
   wr(BK_REG_MAINT_START_LO, (uint32_t)first & BK_MAINT_LO_ADDR_MASK);
   wr(BK_REG_MAINT_START_HI, ((uint32_t)(first >> 32) << BK_MAINT_HI_ADDR_SHIFT) & BK_MAINT_HI_ADDR_MASK);
   wr(BK_REG_MAINT_END_LO, (uint32_t)last & BK_MAINT_LO_ADDR_MASK);
@@ -177,7 +178,7 @@ static void flip(uint32_t page, int to_device) {
 static void test_program(void) {
   const uint64_t window = 0x250000000ull;
   const uint32_t page = 0x00a7;
-  const uint64_t page_line = (window + ((uint64_t)page << BK_PAGE_SHIFT)) >> 8;
+  const uint64_t page_line = (window + ((uint64_t)page << BK_PAGE_SHIFT)) >> BK_LINE_SHIFT;
   const uint32_t error_line = 0x51234567u;
   const uint32_t flush_line = 0x71000020u;
   uint32_t errors = 0;
@@ -189,6 +190,42 @@ static void test_program(void) {
   check("STATUS", rd(BK_REG_STATUS), BK_STATUS_INIT_DONE);
   yield(ACT_READ, BK_REG_CNT_LO(BK_CNT_COUNT), 0);
   check("PSLVERR of CNT_LO past the last counter", (uint64_t)result_error, 1);
+
+  /* single-bit fields sit at their shifts */
+  static const struct {
+    const char *name;
+    uint32_t bit;
+    int shift;
+    uint32_t spec_bit;
+  } bits[] = {
+      {"STATUS.init_done", BK_STATUS_INIT_DONE, BK_STATUS_INIT_DONE_SHIFT, 1u << 0},
+      {"STATUS.maint_busy", BK_STATUS_MAINT_BUSY, BK_STATUS_MAINT_BUSY_SHIFT, 1u << 1},
+      {"STATUS.flip_busy", BK_STATUS_FLIP_BUSY, BK_STATUS_FLIP_BUSY_SHIFT, 1u << 2},
+      {"WINDOW_LO.enable", BK_WINDOW_LO_ENABLE, BK_WINDOW_LO_ENABLE_SHIFT, 1u << 0},
+      {"MAINT_CMD.flush", BK_MAINT_CMD_FLUSH, BK_MAINT_CMD_FLUSH_SHIFT, 1u << 0},
+      {"MAINT_CMD.invalidate", BK_MAINT_CMD_INVAL, BK_MAINT_CMD_INVAL_SHIFT, 1u << 1},
+      {"MAINT_STATUS.busy", BK_MAINT_STATUS_BUSY, BK_MAINT_STATUS_BUSY_SHIFT, 1u << 0},
+      {"MAINT_STATUS.done", BK_MAINT_STATUS_DONE, BK_MAINT_STATUS_DONE_SHIFT, 1u << 1},
+      {"MAINT_STATUS.refused", BK_MAINT_STATUS_REFUSED, BK_MAINT_STATUS_REFUSED_SHIFT, 1u << 2},
+      {"FLIP_CMD.go", BK_FLIP_CMD_GO, BK_FLIP_CMD_GO_SHIFT, 1u << 0},
+      {"FLIP_CMD.direction", BK_FLIP_CMD_TO_DEVICE, BK_FLIP_CMD_TO_DEVICE_SHIFT, 1u << 1},
+      {"FLIP_STATUS.busy", BK_FLIP_STATUS_BUSY, BK_FLIP_STATUS_BUSY_SHIFT, 1u << 0},
+      {"FLIP_STATUS.done", BK_FLIP_STATUS_DONE, BK_FLIP_STATUS_DONE_SHIFT, 1u << 1},
+      {"FLIP_STATUS.refused", BK_FLIP_STATUS_REFUSED, BK_FLIP_STATUS_REFUSED_SHIFT, 1u << 2},
+      {"IRQ.error", BK_IRQ_ERROR, BK_IRQ_ERROR_SHIFT, 1u << 0},
+      {"IRQ.maintenance done", BK_IRQ_MAINT_DONE, BK_IRQ_MAINT_DONE_SHIFT, 1u << 1},
+      {"IRQ.flip done", BK_IRQ_FLIP_DONE, BK_IRQ_FLIP_DONE_SHIFT, 1u << 2},
+      {"IRQ.flip refused", BK_IRQ_FLIP_REFUSED, BK_IRQ_FLIP_REFUSED_SHIFT, 1u << 3},
+  };
+  for (unsigned i = 0; i < sizeof bits / sizeof bits[0]; i++) {
+    check(bits[i].name, bits[i].bit, 1u << bits[i].shift);
+    check(bits[i].name, bits[i].bit, bits[i].spec_bit);
+  }
+  check("IRQ mask", BK_IRQ_MASK, BK_IRQ_ERROR | BK_IRQ_MAINT_DONE | BK_IRQ_FLIP_DONE | BK_IRQ_FLIP_REFUSED);
+  check("ERR_COUNT limit", BK_ERR_COUNT_MAX, 0xffffffffu);
+  check("counter registers", BK_REG_CNT_HI(3) - BK_REG_CNT_LO(3), 4);
+  check("counter base", BK_REG_CNT_LO(0), BK_REG_CNT_BASE);
+  check("counter stride", BK_REG_CNT_LO(1) - BK_REG_CNT_LO(0), BK_REG_CNT_STRIDE);
 
   /* read-write fields take exactly their masks */
   static const struct {
@@ -204,8 +241,7 @@ static void test_program(void) {
       {"MAINT_END_LO", BK_REG_MAINT_END_LO, BK_MAINT_LO_ADDR_MASK, 0xffffff00u},
       {"MAINT_END_HI", BK_REG_MAINT_END_HI, BK_MAINT_HI_ADDR_MASK, 0x0000ffffu},
       {"FLIP_PAGE", BK_REG_FLIP_PAGE, BK_FLIP_PAGE_MASK, 0x0000ffffu},
-      {"IRQ_ENABLE", BK_REG_IRQ_ENABLE, BK_IRQ_ERROR | BK_IRQ_MAINT_DONE | BK_IRQ_FLIP_DONE | BK_IRQ_FLIP_REFUSED,
-       0x0000000fu},
+      {"IRQ_ENABLE", BK_REG_IRQ_ENABLE, BK_IRQ_MASK, 0x0000000fu},
   };
   for (unsigned i = 0; i < sizeof fields / sizeof fields[0]; i++) {
     wr(fields[i].offset, 0xffffffffu);
@@ -217,11 +253,11 @@ static void test_program(void) {
   /* errors with and without an address */
   wr(BK_REG_IRQ_ENABLE, BK_IRQ_ERROR);
   stim(STIM_GRANT_ERROR, error_line);
-  expect_error(BK_ERR_GRANT_STATUS, (uint64_t)error_line << 8, ++errors);
+  expect_error(BK_ERR_GRANT_STATUS, (uint64_t)error_line << BK_LINE_SHIFT, ++errors);
   stim(STIM_IDLE_GRANT, 100);
   expect_error(BK_ERR_GRANT_IDLE, 0, ++errors);
   stim(STIM_WRONG_SECTOR, error_line + 0x1000);
-  expect_error(BK_ERR_GRANT_SECTOR, (uint64_t)(error_line + 0x1000) << 8, ++errors);
+  expect_error(BK_ERR_GRANT_SECTOR, (uint64_t)(error_line + 0x1000) << BK_LINE_SHIFT, ++errors);
   stim(STIM_IDLE_WB_ACK, 77);
   expect_error(BK_ERR_WB_ACK, 0, ++errors);
   static const int codes[] = {BK_ERR_GRANT_IDLE, BK_ERR_GRANT_SECTOR, BK_ERR_WB_ACK, BK_ERR_FLIT_COUNT,
@@ -264,12 +300,12 @@ static void test_program(void) {
   stim(STIM_WRITE_LINE, (uint32_t)page_line + 2);
   stim(STIM_MEM_ERRORS, 100);
   stim(STIM_READ_SECTOR, (uint32_t)page_line + 3);
-  expect_error(BK_ERR_AXI_READ, (page_line + 3) << 8, errors + 1);
+  expect_error(BK_ERR_AXI_READ, (page_line + 3) << BK_LINE_SHIFT, errors + 1);
   errors = rd(BK_REG_ERR_COUNT);
   flush(page_line + 2, page_line + 2);
   yield(ACT_WAIT, 0, 300);
   stim(STIM_MEM_ERRORS, 0);
-  expect_error(BK_ERR_AXI_WRITE, (page_line + 2) << 8, ++errors);
+  expect_error(BK_ERR_AXI_WRITE, (page_line + 2) << BK_LINE_SHIFT, ++errors);
   wr(BK_REG_IRQ_ENABLE, 0);
   flip(page, 0);
   wr(BK_REG_WINDOW_LO, 0);

@@ -666,6 +666,7 @@
   // maintenance status, the range registers while busy, refusal and the maintenance interrupt
   task automatic check_maint_regs(input int inst);
     logic [31:0] value;
+    bit error;
     for (int i = 0; i < 64; i++) push(inst * BK_PORTS + i % 4, request(BK_OP_WRITE, BASE_LINE + 4000 + i, 0, 256));
     wait_idle(wd_bound);
 
@@ -693,6 +694,10 @@
     reg_write(inst, REG_MAINT_START_HI, 32'h0000_0042);
     reg_write(inst, REG_MAINT_END_LO, 32'h0000_0000);
     reg_write(inst, REG_MAINT_END_HI, 32'h0000_0000);
+    apb(inst, 1, REG_MAINT_CMD, CMD_FLUSH | CMD_INVAL, value, error);
+    if (!error) tb_error($sformatf("apb %0d: MAINT_CMD with both bits set while busy completed without PSLVERR", inst));
+    reg_write(inst, REG_MAINT_CMD, 32'h0);
+    reg_expect(inst, REG_MAINT_STATUS, 32'h1, '1, "MAINT_STATUS after commands without exactly one bit while busy");
     reg_write(inst, REG_MAINT_CMD, CMD_INVAL);
     reg_expect(inst, REG_MAINT_STATUS, 32'h5, '1, "MAINT_STATUS after a command while busy");
     reg_expect(inst, REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after a refused maintenance command");
@@ -754,6 +759,8 @@
     reg_expect(inst, REG_STATUS, 32'h5, '1, "STATUS right after a flip command");
     reg_write(inst, REG_FLIP_PAGE, 32'(other));
     reg_expect(inst, REG_FLIP_PAGE, 32'(other), '1, "FLIP_PAGE written during a flip");
+    reg_write(inst, REG_FLIP_CMD, 32'h2);
+    reg_expect(inst, REG_FLIP_STATUS, 32'h1, '1, "FLIP_STATUS after a flip command with go clear while busy");
     reg_write(inst, REG_FLIP_CMD, 32'h1);
     reg_expect(inst, REG_FLIP_STATUS, 32'h5, '1, "FLIP_STATUS after a flip command while busy");
     reg_expect(inst, REG_ERR_STATUS, 32'h200, '1, "ERR_STATUS after a flip command while busy");
