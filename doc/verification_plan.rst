@@ -131,12 +131,30 @@ Directed tests
    * - ``axi_err``
      - AXI read and write errors
    * - ``maint_flush``
-     - flush and invalidate of a range under traffic, lines with active MSHR entries,
-       done only after write-backs complete
-   * - ``regs``
-     - reset values, access types, PSLVERR, W1C, counter snapshots, interrupts
+     - flush of a range, quiet and under traffic into the range, with misses of the range
+       outstanding when the walk starts, a device-bias page, an empty range and a command while
+       busy. Every dirty sector of the range is written back once, nothing outside it, and done
+       follows the last acknowledge.
+   * - ``maint_inval``
+     - the same for invalidate, which drops the dirty sectors of the device-bias page without a
+       write-back
+   * - ``regs_top``
+     - reset values, access types, address decoding, PSLVERR, W1C, the range registers while
+       busy, first-error capture, ERR_COUNT, every interrupt cause, the copy of FLIP_PAGE
+   * - ``regs_header``
+     - a register test in C through the macros of ``sw/bk_cache_regs.h``, which is also built
+       as strict C11
+   * - ``counters``
+     - every counter against the traffic at the ports after a random mix with victims, snoops,
+       grant and AXI errors and flips
    * - ``reset_mid``
      - reset asserted in mid-traffic, then normal traffic
+   * - ``reset_walk``, ``reset_flip``
+     - reset in mid-walk and in mid-flip, then every register at its reset value, the first APB
+       transfer and engine request in the first cycle after initialization, and normal traffic
+   * - ``apb_first``
+     - APB transfers queued during reset: STATUS reads complete during initialization, the
+       others after it
    * - ``reset_first``
      - request presented in the first cycle after initialization, STATUS read during it
    * - ``rand_init``

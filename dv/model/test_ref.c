@@ -229,6 +229,23 @@ static void reset(void) {
   EXPECT(bk_ref_final(f, v1) == BK_REF_MISMATCH, "after reset the cached write is gone");
 }
 
+/* an invalidate may drop a device-bias write, so memory's older value becomes legal beside it */
+static void dropped(void) {
+  const uint64_t f = 0x4000;
+  uint8_t old_value[BK_SECTOR_BYTES], written[BK_SECTOR_BYTES], other[BK_SECTOR_BYTES];
+  write_value(old_value, 0x31);
+  write_value(written, 0x32);
+  write_value(other, 0x33);
+  bk_store_write(f, old_value, ~0ull);
+  int w = bk_ref_write_begin(0, f, BK_REF_WRITE, written, ~0ull);
+  bk_ref_write_end(w);
+  EXPECT(bk_ref_observe(f, old_value) == BK_REF_MISMATCH, "a completed write cannot be undone");
+  bk_ref_allow_store(f);
+  EXPECT(bk_ref_observe(f, other) == BK_REF_MISMATCH, "a dropped write allows only the value in memory");
+  EXPECT(bk_ref_observe(f, old_value) == BK_REF_OK, "a dropped write allows the value in memory");
+  EXPECT(bk_ref_observe(f, written) == BK_REF_MISMATCH, "once memory's value is seen the write stays lost");
+}
+
 int bk_ref_selftest(void) {
   bk_store_seed(1);
   bk_ref_init();
@@ -237,6 +254,7 @@ int bk_ref_selftest(void) {
   ordering();
   lazy_search();
   reset();
+  dropped();
   if (failures) {
     printf("%d failures\n", failures);
     return 1;

@@ -49,7 +49,7 @@
     return WINDOW_LINE + 16 * page + index;
   endfunction
 
-  // every mapped register with its write mask; write-one-to-clear registers are listed as read-only
+  // mapped registers and write masks, write-one-to-clear ones listed as read-only
   function automatic void register_list(ref reg_info_t list[$]);
     list.delete();
     list.push_back('{REG_ID, 32'h0, 1});
@@ -84,7 +84,7 @@
     endcase
   endfunction
 
-  // the window and page bias that the writes imply, kept for the memory model and the host request checks
+  // bias shadow for the memory model and the host request checks
   logic [31:0] shadow_window_lo[AGENTS];
   logic [31:0] shadow_window_hi[AGENTS];
   int shadow_flip_page[AGENTS];
@@ -211,7 +211,7 @@
     reg_expect(inst, REG_FLIP_STATUS, 32'h0, 32'h7, "FLIP_STATUS after clearing done");
   endtask
 
-  // traffic seen at the ports, counted per instance
+  // traffic seen at the ports
 
   typedef struct {
     int     agent;
@@ -263,7 +263,7 @@
   int r_beat[AGENTS][int];
   bit r_burst_err[AGENTS][int];
 
-  // the walk range under check, and the cycle and outcome of the interrupt that ended it
+  // walk under check
   bit maint_watch[AGENTS];
   longint maint_first[AGENTS];
   longint maint_last[AGENTS];
@@ -455,7 +455,7 @@
     /* verilator lint_on BLKSEQ */
   end
 
-  // the host requests of one agent for one line since a cycle
+  // port log queries
   function automatic int requests_for(input int a, input longint line, input longint since);
     int count;
     count = 0;
@@ -480,7 +480,6 @@
     return count;
   endfunction
 
-  // sectors of one line written back to the host since a cycle, per sector
   function automatic void writebacks_for(input int a, input longint line, input longint since,
                                          output int per_sector[4]);
     for (int s = 0; s < 4; s++) per_sector[s] = 0;
@@ -749,7 +748,7 @@
     irq_expect(inst, 0, "after clearing the flip refusal, with the error bit pending but disabled");
     reg_write(inst, REG_IRQ_STATUS, IRQ_ERROR);
 
-    // a flip to device bias; FLIP_PAGE may change while it runs
+    // flip to device bias
     open_window(inst);
     reg_write(inst, REG_IRQ_ENABLE, IRQ_FLIP_DONE);
     since = cycle;
@@ -787,7 +786,7 @@
       tb_error($sformatf("apb %0d: a read of page %0d, written to FLIP_PAGE during the flip, left host bias", inst,
                          other));
 
-    // a flip to the bias the page has is done and not counted; the flip back is
+    // flips without a change are not counted
     flip_page(inst, page, 1, 4 * wd_bound);
     counter_read(inst, 10, flips);
     if (flips != 1) tb_error($sformatf("apb %0d: flip counter reads %0d after a flip without a change", inst, flips));
@@ -810,7 +809,7 @@
                          errors_before));
   endtask
 
-  // the low half of a counter snapshots the high half, which reads zero below 2^32
+  // counter halves and write attempts
   task automatic check_counters_read(input int inst);
     logic [31:0] value;
     longint counter;
@@ -853,7 +852,7 @@
     reg_write(inst, REG_MAINT_CMD, command);
   endtask
 
-  // the interrupt ends the command; the monitor has checked the write-backs of the range at its rising edge
+  // wait for the maintenance interrupt
   task automatic maint_wait(input int inst, input longint limit, input logic [31:0] status);
     longint start;
     start = cycle;
@@ -915,7 +914,7 @@
     for (int i = 0; i < 16; i++) push(i % 4, request(BK_OP_WRITE, page_line(MAINT_PAGE, i), 0, 256));
     wait_idle(wd_bound);
 
-    // quiet walk: every dirty sector of the range written back exactly once, nothing outside it
+    // quiet walk
     since = cycle;
     maint_start(0, first, last, command);
     maint_wait(0, 20 * wd_bound, 32'h2);
@@ -943,14 +942,14 @@
       if (i < 8 && invalidate) for (int s = 0; s < 4; s++) bk_dpi_allow_store(sector_key(line_of(page_line(MAINT_PAGE, i)), s));
     end
 
-    // the walk left nothing of the range cached and everything outside it
+    // what stayed cached
     foreach (dirty[line]) expect_present(0, line, 0, 0, "in the range after the walk");
     for (int i = 0; i < 32; i += 3) expect_present(0, BASE_LINE + 100 + i, 0, 1, "below the range after the walk");
     for (int i = 0; i < 16; i++)
       expect_present(0, page_line(MAINT_PAGE, i), 1, i >= 8, i >= 8 ? "above the range after the walk" :
                      "in the range after the walk");
 
-    // a walk that starts while misses of the range are outstanding, under traffic into the range
+    // walk under traffic, with misses of the range outstanding
     host_rt = 400;
     for (int i = 0; i < 16; i++) push(i % 4, request(BK_OP_READ, BASE_LINE + 1024 + i, 64 * (i % 4), 64));
     wait_cycles(40);
@@ -973,7 +972,7 @@
     host_third_lines = 600;
     host_third_permille = 10;
 
-    // a command and range writes while busy are refused and ignored
+    // command and range writes while busy
     reg_read(0, REG_MAINT_STATUS, value);
     if (value != 32'h1) tb_error($sformatf("apb 0: MAINT_STATUS 0x%08h right after a command under traffic", value));
     reg_write(0, REG_MAINT_CMD, command);
@@ -986,7 +985,7 @@
     host_rt = 200;
     for (int i = 1; i < 16; i++) expect_present(0, BASE_LINE + 1024 + i, 0, 0, "missing when the walk started");
 
-    // an empty range
+    // empty range
     for (int i = 0; i < 8; i++) push(i % 4, request(BK_OP_WRITE, int'(first) + 3 + 7 * i, 0, 256));
     wait_idle(wd_bound);
     since = cycle;
@@ -1005,7 +1004,7 @@
 
   // counters against the traffic seen at the ports
 
-  // where the Counters table leaves room, the bounds span every reading of it
+  // where the Counters table leaves room, the bounds cover every reading of it
   function automatic void counter_bounds(input int inst, input int index, output longint low, output longint high);
     case (index)
       0: begin
@@ -1079,8 +1078,7 @@
                          value, low, high));
   endtask
 
-  // a dirty line is pushed out of its set and read back once its write-back is on the way, so that the read
-  // finds the sector in the write-back tracker; every other round the host also snoops it there
+  // the read-back waits for the write-back to be sent, so that it finds the sector in the tracker
 
   function automatic bit write_back_open(input int inst, input longint line);
     foreach (wb_open[inst][txn]) if (wb_open[inst][txn] == line) return 1;
@@ -1122,7 +1120,7 @@
     flip_page(0, 12, 1, 4 * wd_bound);
     flips[0] += 2;
 
-    // a refused flip, an AXI read error and an AXI write error, one each
+    // one refused flip and one AXI error of each kind
     reg_write(1, REG_FLIP_CMD, 32'h3);
     reg_expect(1, REG_FLIP_STATUS, 32'h4, '1, "FLIP_STATUS after a flip with the window disabled");
     other_errors[1]++;
@@ -1136,7 +1134,7 @@
     wait_cycles(200);
     mem_err_pct = 0;
 
-    // victims, then a random mix on both instances with grant errors, snoops and device-bias lines
+    // victims, then a random mix
     victim_rounds(0, 8);
     victim_rounds(1, 4);
     host_grant_err_pct = 2;
@@ -1255,7 +1253,7 @@
     clear_seen();
     shadow_reset();
 
-    // the header must build cleanly as C11 on its own terms
+    // strict C11 build of the header
     if (!$value$plusargs("root=%s", root)) tb_error("regs_header: no +root to find the register header");
     else if ($system($sformatf("gcc -Wall -Wextra -Werror -std=c11 -pedantic -c -o /dev/null %s/dv/tb/bk_tb_regs_header.c",
                                root)) != 0)
@@ -1313,7 +1311,7 @@
 
   // reset and initialization
 
-  // registers away from their reset values, so that a reset has something to undo
+  // registers away from their reset values
   task automatic dirty_registers(input int inst);
     open_window(inst);
     reg_write(inst, REG_IRQ_ENABLE, 32'hf);
@@ -1322,8 +1320,7 @@
     grant_error(inst, BASE_LINE + 30_000 + inst);
   endtask
 
-  // reset with an APB read of ID and a full-line read waiting on every instance, released at the first
-  // cycle after initialization
+  // reset with an ID read and engine requests waiting for the first cycle after initialization
   task automatic reset_and_check(input int cycles);
     longint released;
     apb_rsp_t result;
@@ -1375,7 +1372,7 @@
                            first_ready_cycle[key] - released));
     end
 
-    // every register back at its reset value; the two requests have moved only misses and fills
+    // every register at its reset value, the two requests aside
     for (int inst = 0; inst < AGENTS; inst++) begin
       check_reset_values(inst, 0, "after a reset");
       for (int index = 0; index < COUNTERS; index++) begin
@@ -1392,7 +1389,7 @@
     end
   endtask
 
-  // a page read after a reset goes to the host, because every page is in host bias again
+  // page read after a reset
   task automatic expect_host_bias(input int inst, input int page);
     longint since;
     open_window(inst);
@@ -1467,7 +1464,7 @@
     end
   endtask
 
-  // APB transfers queued during reset: STATUS reads complete during initialization, the rest wait for it
+  // APB transfers queued during reset
   task automatic test_apb_first();
     typedef struct {
       bit          write;
