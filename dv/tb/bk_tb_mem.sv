@@ -34,6 +34,7 @@ module bk_tb_mem
     longint     due;
     int         beat;
     logic [1:0] resp;
+    logic [3:0] dirty;
   } burst_t;
 
   burst_t reads[$];
@@ -50,6 +51,15 @@ module bk_tb_mem
     logic [3:0] mask;
     mask = '0;
     for (int s = 0; s < 4; s++) if (s >= int'(ax.addr[7:6]) && s <= int'(ax.addr[7:6]) + int'(ax.len)) mask[s] = 1;
+    return mask;
+  endfunction
+
+  // the first and last sector of a burst are always requested or dirty; the ones between may be skipped
+  function automatic logic [3:0] ends_of(input bk_axi_ax_t ax);
+    logic [3:0] mask;
+    mask = '0;
+    mask[ax.addr[7:6]] = 1'b1;
+    mask[2'(int'(ax.addr[7:6]) + int'(ax.len))] = 1'b1;
     return mask;
   endfunction
 
@@ -83,10 +93,11 @@ module bk_tb_mem
       tb_error($sformatf("memory %0d: %s of line 0x%010h in host-bias page 0x%04h", INST, channel, line, page));
   endfunction
 
+  // a sector is being written once an end of its burst names it or a beat with strobes has carried it
   function automatic bit write_open(input logic [BK_LINE_W-1:0] line, input logic [3:0] mask);
-    foreach (writes[i]) if (writes[i].ax.addr[BK_ADDR_W-1:8] == line && (sectors_of(writes[i].ax) & mask) != 0) return 1;
+    foreach (writes[i]) if (writes[i].ax.addr[BK_ADDR_W-1:8] == line && (writes[i].dirty & mask) != 0) return 1;
     foreach (responses[i])
-    if (responses[i].ax.addr[BK_ADDR_W-1:8] == line && (sectors_of(responses[i].ax) & mask) != 0) return 1;
+    if (responses[i].ax.addr[BK_ADDR_W-1:8] == line && (responses[i].dirty & mask) != 0) return 1;
     return 0;
   endfunction
 
@@ -97,18 +108,19 @@ module bk_tb_mem
     void'(burst_ok(ax, "read"));
     check_bias(ax, "read");
     foreach (reads[i])
-    if (reads[i].ax.addr[BK_ADDR_W-1:8] == line && (sectors_of(reads[i].ax) & sectors_of(ax)) != 0)
+    if (reads[i].ax.addr[BK_ADDR_W-1:8] == line &&
+        (ends_of(reads[i].ax) & ~((4'b1 << (int'(reads[i].ax.addr[7:6]) + reads[i].beat)) - 4'b1) & ends_of(ax)) != 0)
       tb_error($sformatf(
                "memory %0d: read id %0d of line 0x%010h sectors %b while read id %0d of sectors %b is open at beat %0d",
                INST, ax.id, line, sectors_of(ax), reads[i].ax.id, sectors_of(reads[i].ax), reads[i].beat));
-    if (write_open(line, sectors_of(ax)))
+    if (write_open(line, ends_of(ax)))
       tb_error($sformatf("memory %0d: read of line 0x%010h sectors %b while a write of them is open", INST, line,
                          sectors_of(ax)));
     // random errors only on one-beat bursts, so that every injected error is on a requested sector
     resp = (ax.len == 0 && rand_pct(mem_err_pct)) ? RESP_SLVERR : RESP_OKAY;
     if (tb_trace)
       $display("[%0d] memory %0d <- AR id %0d line %h sectors %b", cycle, INST, ax.id, line, sectors_of(ax));
-    reads.push_back('{ax: ax, due: cycle + longint'(mem_latency), beat: 0, resp: resp});
+    reads.push_back('{ax: ax, due: cycle + longint'(mem_latency), beat: 0, resp: resp, dirty: '0});
     mem_ar_trace[INST].push_back('{cycle: cycle, write: 0, id: ax.id, line: line, mask: sectors_of(ax),
                                  resp: resp});
   endfunction
@@ -136,7 +148,7 @@ module bk_tb_mem
     if (resp != RESP_OKAY) mem_errors_injected[INST]++;
     if (tb_trace)
       $display("[%0d] memory %0d <- AW id %0d line %h sectors %b", cycle, INST, ax.id, line, sectors_of(ax));
-    writes.push_back('{ax: ax, due: 0, beat: 0, resp: resp});
+    writes.push_back('{ax: ax, due: 0, beat: 0, resp: resp, dirty: ends_of(ax)});
     mem_aw_trace[INST].push_back('{cycle: cycle, write: 1, id: ax.id, line: line, mask: sectors_of(ax),
                                  resp: resp});
   endfunction
@@ -155,6 +167,7 @@ module bk_tb_mem
     if (beat.strb != '1 && (beat.strb != '0 || edge_beat))
       tb_error($sformatf("memory %0d: write beat of sector 0x%012h has strobe %h", INST, sector_addr, beat.strb));
     if (beat.strb == '1) mem_w_dirty[INST]++;
+    if (beat.strb != '0) writes[index].dirty[2'(int'(writes[index].ax.addr[7:6]) + writes[index].beat)] = 1'b1;
     if (beat.strb != '0) begin
       bk_dpi_store_write(sector_addr, beat.data, longint'(beat.strb));
       bk_dpi_store_read(sector_addr, value);
