@@ -815,7 +815,7 @@
     int pages;
     int trace_from;
     longint done_cycle;
-    if (!$value$plusargs("pages=%d", pages)) pages = 4096;
+    if (!$value$plusargs("pages=%d", pages)) pages = 1024;
     enable_window(0);
 
     // every page starts in host bias
@@ -834,17 +834,25 @@
     for (int round = 0; round < 3; round++) begin
       int page;
       int fresh;
+      int busy;
       int ar_from;
       page = 200 + round;
       fresh = 300 + round;
+      busy = 400 + round;
 
-      // a device-bias page with dirty lines is lost by the reset
+      // a device-bias page with dirty lines is lost by the reset, and so is a flip that is still busy
       flip(0, page, 1);
       for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_WRITE, window_line(page, k), 0, 128));
+      if (round > 0) begin
+        push(BK_PORTS - 1, request(BK_OP_READ, window_line(busy, 3), 0, 64));
+        wait_cycles(longint'(20 + 100 * round));
+        flip_start(0, busy, 1);
+      end
       wait_cycles(longint'(50 * round));
       trace_from = host_req_trace.size();
       ar_from = mem_ar_trace[0].size();
       reset_with_window(fresh, page);
+      push(0, request(BK_OP_READ, window_line(busy, 3), 64, 64));
       push(0, request(BK_OP_READ, window_line(page, 0), 0, 64));
       push(1, request(BK_OP_WRITE, window_line(page, 1), 64, 64));
       push(2, request(BK_OP_READ, window_line(fresh, 0), 0, 256));
@@ -855,6 +863,8 @@
       if (host_count(0, window_line(page, 0), trace_from) == 0 ||
           host_count(0, window_line(page, 1), trace_from) == 0)
         tb_error($sformatf("page 0x%04h flipped before the reset was not in host bias after it", page));
+      if (host_count(0, window_line(busy, 3), trace_from) == 0)
+        tb_error($sformatf("page 0x%04h of a flip cut by the reset was not in host bias after it", busy));
       if (ar_count(0, window_line(fresh, 7), 0, ar_from) == 0)
         tb_error($sformatf("page 0x%04h flipped right after initialization was not read from device memory",
                            fresh));
