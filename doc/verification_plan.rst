@@ -40,8 +40,11 @@ configuration, or ``BK_CFG_SMALL`` by plusarg for quick runs. Around them:
   against the protocol (flit counts, masks, expected messages) and keeps the device
   ownership and release rules.
 * The device memory model serves AXI4 with a 120-cycle latency, one beat per cycle,
-  out of order across ids, and read and write errors injected by plusarg. It shares the
-  backing store with the host model for the addresses of the device window.
+  out of order across ids, and read and write errors injected at random or on chosen
+  sectors and lines. It takes W beats ahead of their AW. It checks that every burst
+  lies in a page the test gave device bias, that no sector is read twice at a time or
+  read while a write of it is open, and the W strobes. It shares the backing store with
+  the host model for the addresses of the device window.
 * An APB driver per instance.
 * Interface monitors with concurrent assertions on every port: valid held and payload
   stable until ready, no X on valid, and no transfer accepted during reset or
@@ -117,7 +120,8 @@ Directed tests
    * - ``host_cases``
      - replays every counterexample of the host protocol model (``dv/tests/cases/host_*.case``)
    * - ``flip_misses``
-     - bias flip to device bias with misses outstanding to the page
+     - bias flips to device bias and back with misses outstanding to the page and engine
+       traffic to it during the flip
    * - ``flip_device_owner``
      - device-bias owner kept by the host, other agent answered with an error grant,
        release at the flip back
@@ -127,9 +131,20 @@ Directed tests
    * - ``flip_host_wb``
      - flip to host bias with device write-backs in flight, followed by a host snoop
    * - ``flip_refused``
-     - flip command while a flip is busy and while the window is disabled
+     - flip command while a flip is busy and while the window is disabled, and a flip to the
+       bias the page already has
+   * - ``flip_race``
+     - flips racing host snoops, a flush of a range containing the page and engine requests
+       to it
+   * - ``bias_init``
+     - every page in host bias after reset, a reset during a flip and with device-bias lines
+       dirty, and a flip issued right after initialization
    * - ``axi_err``
-     - AXI read and write errors
+     - AXI read and write errors on chosen sectors and at random under traffic, errors on
+       dropped beats, and R or B beats for idle ids
+   * - ``rand_dev``
+     - random traffic over a footprint half in device bias, with flips and flushes under
+       traffic
    * - ``maint_flush``
      - flush and invalidate of a range under traffic, lines with active MSHR entries,
        done only after write-backs complete
@@ -171,6 +186,8 @@ section.
      - host-bias misses with the 200-cycle round trip
    * - ``perf_miss_dev``
      - device-bias misses with the 120-cycle memory
+   * - ``perf_store_miss_dev``
+     - device-bias store-miss throughput (reported, no target)
    * - ``perf_scatter``
      - scatter-add link data per stored sector, per direction and total, host and
        device bias
