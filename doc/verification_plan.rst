@@ -118,7 +118,10 @@ Directed tests
    * - ``unexpected``
      - every unexpected host message is dropped, recorded and counted
    * - ``host_cases``
-     - replays every counterexample of the host protocol model (``dv/tests/cases/host_*.case``)
+     - replays the counterexamples of the host protocol model (``dv/tests/cases/host_*.case``)
+       that need no bias flip. The four flip cases are replayed by ``flip_device_owner``
+       (``host_flip_error_grant``, ``host_release_race``) and ``flip_device_data``
+       (``host_flip_memory``, ``host_release_after_axi``).
    * - ``flip_misses``
      - bias flips to device bias and back with misses outstanding to the page and engine
        traffic to it during the flip
