@@ -139,7 +139,7 @@
     reg_write(inst, REG_MAINT_END_HI, 32'(last >> 24) & 32'hffff);
   endtask
 
-  task automatic window_on(input int inst);
+  task automatic regs_window_on(input int inst);
     reg_write(inst, REG_WINDOW_HI, WINDOW_HI_VALUE);
     reg_write(inst, REG_WINDOW_LO, WINDOW_LO_VALUE);
   endtask
@@ -679,7 +679,7 @@
     reg_write(inst, REG_IRQ_STATUS, IRQ_ERROR);
 
     // a flip to device bias; FLIP_PAGE may change while it runs
-    window_on(inst);
+    regs_window_on(inst);
     reg_write(inst, REG_IRQ_ENABLE, IRQ_FLIP_DONE);
     since = cycle;
     reg_write(inst, REG_FLIP_PAGE, 32'(page));
@@ -825,7 +825,7 @@
     first = BASE_LINE + 256;
     last = page_line(MAINT_PAGE, 7);
     clear_seen();
-    window_on(0);
+    regs_window_on(0);
     flip_page(0, MAINT_PAGE, 1, 4 * wd_bound);
 
     // dirty and clean lines inside the range, dirty lines below and above it
@@ -974,7 +974,7 @@
     clear_seen();
     refused = 0;
     flips = '{0, 0};
-    window_on(0);
+    regs_window_on(0);
     flip_page(0, 11, 1, 4 * wd_bound);
     flip_page(0, 12, 1, 4 * wd_bound);
     flip_page(0, 12, 1, 4 * wd_bound);
