@@ -25,6 +25,18 @@ TOP_TESTS += regs_top
 regs_top_ARGS := +test=regs
 regs_top_SEED := 3
 
+TOP_TESTS += counters
+counters_ARGS := +test=counters +cycles=4000
+counters_SEED := 53
+
+TOP_TESTS += maint_flush
+maint_flush_ARGS := +test=maint_flush
+maint_flush_SEED := 51
+
+TOP_TESTS += maint_inval
+maint_inval_ARGS := +test=maint_inval
+maint_inval_SEED := 52
+
 # two instances and the third agent
 TOP_TESTS += share_xfer
 share_xfer_ARGS := +test=share_xfer +cycles=20000
@@ -113,6 +125,15 @@ TOP_TESTS += rand_init
 rand_init_ARGS := +test=rand_long +cycles=10000
 rand_init_SEED := 25
 rand_init_RANDOM_INIT := 1
+
+# whole-line writes and adds of both instances and the third agent on four lines
+TOP_TESTS += contention
+contention_ARGS := +test=contention +cycles=20000
+contention_SEED := 37
+
+TOP_TESTS += contention_slow_host
+contention_slow_host_ARGS := +test=contention +cycles=40000 +rt=600
+contention_slow_host_SEED := 38
 
 # long random mixes
 TOP_TESTS += rand_long

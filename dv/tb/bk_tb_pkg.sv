@@ -35,6 +35,7 @@ package bk_tb_pkg;
     input bit [511:0] data
   );
   import "DPI-C" function void bk_dpi_resync();
+  import "DPI-C" function void bk_dpi_allow_store(input longint sector_addr);
   import "DPI-C" function int bk_dpi_sector_count();
   import "DPI-C" function longint bk_dpi_sector_addr(input int index);
   import "DPI-C" function int bk_dpi_pending(input longint sector_addr);
@@ -122,6 +123,7 @@ package bk_tb_pkg;
   longint eng_err_rsp[ENGINES];
   int eng_outstanding[ENGINES];
   longint eng_max_age[ENGINES];
+  longint eng_max_store_age[ENGINES];
   longint eng_lat_first_min[ENGINES];
   longint eng_lat_first_max[ENGINES];
   longint eng_last_lat_first[ENGINES];
@@ -214,11 +216,13 @@ package bk_tb_pkg;
     logic [31:0] data;
     logic        error;
     logic        done;
+    longint      cycle;
   } apb_rsp_t;
 
   apb_cmd_t apb_q[AGENTS][$];
   apb_rsp_t apb_result[AGENTS][$];
   bit apb_busy[AGENTS];
+  logic [3:0] apb_strobe[AGENTS] = '{default: 4'hf};
 
   // device memory
   int mem_latency = 120;
@@ -294,6 +298,7 @@ package bk_tb_pkg;
       eng_beats[key] = 0;
       eng_err_rsp[key] = 0;
       eng_max_age[key] = 0;
+      eng_max_store_age[key] = 0;
       eng_lat_first_min[key] = 0;
       eng_lat_first_max[key] = 0;
       eng_last_lat_first[key] = 0;
