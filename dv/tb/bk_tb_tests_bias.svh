@@ -1,22 +1,22 @@
   // device window and bias
 
-  localparam int HOST_SPACE_LINE = BASE_LINE;
-  localparam int FLIP_LIMIT = 40000;
+  localparam int BIAS_HOST_LINE = BASE_LINE;
+  localparam int BIAS_LIMIT = 40000;
   // write-backs older than this are long acknowledged when a flip starts
-  localparam longint TRACE_SPAN = 20000;
+  localparam longint BIAS_TRACE_SPAN = 20000;
 
-  int trace_checked;
-  longint flip_cmd_cycle[AGENTS];
+  int bias_trace_checked;
+  longint bias_cmd_cycle[AGENTS];
 
-  function automatic int window_line(input int page, input int line_index);
+  function automatic int bias_line(input int page, input int line_index);
     return int'({window_base[27:20], 16'(page), 4'(line_index)});
   endfunction
 
-  function automatic int page_of(input logic [BK_LINE_W-1:0] line);
+  function automatic int bias_page_of(input logic [BK_LINE_W-1:0] line);
     return int'(line[19:4]);
   endfunction
 
-  function automatic bit in_window(input int inst, input logic [BK_LINE_W-1:0] line);
+  function automatic bit bias_in_window(input int inst, input logic [BK_LINE_W-1:0] line);
     return window_on[inst] && line[BK_LINE_W-1:20] == window_base;
   endfunction
 
@@ -27,21 +27,21 @@
 
   // a host request that only host bias allows must not name a line of a device-bias page
   always @(posedge clk) begin
-    while (trace_checked < host_req_trace.size()) begin
+    while (bias_trace_checked < host_req_trace.size()) begin
       host_trace_t entry;
-      entry = host_req_trace[trace_checked];
-      trace_checked++;
-      if (!in_window(entry.agent, entry.line)) continue;
+      entry = host_req_trace[bias_trace_checked];
+      bias_trace_checked++;
+      if (!bias_in_window(entry.agent, entry.line)) continue;
       case (entry.op)
         BK_HREQ_RD_SHARED, BK_HREQ_RD_OWN, BK_HREQ_UPGRADE: begin
           if (entry.op == BK_HREQ_UPGRADE && entry.nodata) begin
             if (entry.mask != 4'hf || entry.txn != BK_TXN_FLIP_BASE + 8'(entry.line[3:0]))
               tb_error($sformatf("agent %0d: no-data upgrade of line 0x%010h with txn %0d mask %b", entry.agent,
                                  entry.line, entry.txn, entry.mask));
-            if (bias_of(entry.agent, page_of(entry.line)) != PAGE_TO_DEVICE)
+            if (bias_of(entry.agent, bias_page_of(entry.line)) != PAGE_TO_DEVICE)
               tb_error($sformatf("agent %0d: no-data upgrade of line 0x%010h with no flip to device bias",
                                  entry.agent, entry.line));
-          end else if (bias_of(entry.agent, page_of(entry.line)) == PAGE_DEVICE) begin
+          end else if (bias_of(entry.agent, bias_page_of(entry.line)) == PAGE_DEVICE) begin
             tb_error($sformatf("agent %0d: request opcode %0d to the host for line 0x%010h of a device-bias page",
                                entry.agent, entry.op, entry.line));
           end
@@ -50,12 +50,12 @@
           if (entry.mask != 4'hf || entry.txn != BK_TXN_FLIP_BASE + 8'(entry.line[3:0]))
             tb_error($sformatf("agent %0d: release of line 0x%010h with txn %0d mask %b", entry.agent, entry.line,
                                entry.txn, entry.mask));
-          if (bias_of(entry.agent, page_of(entry.line)) == PAGE_HOST ||
-              bias_of(entry.agent, page_of(entry.line)) == PAGE_DEVICE)
+          if (bias_of(entry.agent, bias_page_of(entry.line)) == PAGE_HOST ||
+              bias_of(entry.agent, bias_page_of(entry.line)) == PAGE_DEVICE)
             tb_error($sformatf("agent %0d: release of line 0x%010h with no flip running", entry.agent, entry.line));
         end
         BK_HREQ_WRITEBACK: begin
-          if (bias_of(entry.agent, page_of(entry.line)) == PAGE_DEVICE)
+          if (bias_of(entry.agent, bias_page_of(entry.line)) == PAGE_DEVICE)
             tb_error($sformatf("agent %0d: write-back to the host of line 0x%010h of a device-bias page",
                                entry.agent, entry.line));
         end
@@ -67,34 +67,34 @@
   // registers
 
   // flips and walks run in parallel threads, which take turns on the register port
-  bit apb_taken[AGENTS];
+  bit bias_apb_taken[AGENTS];
 
-  task automatic apb_turn(input int inst, input bit write, input logic [11:0] addr, input logic [31:0] data_in,
+  task automatic bias_apb(input int inst, input bit write, input logic [11:0] addr, input logic [31:0] data_in,
                           output logic [31:0] data_out, output bit error);
-    while (apb_taken[inst]) @(posedge clk);
-    apb_taken[inst] = 1;
+    while (bias_apb_taken[inst]) @(posedge clk);
+    bias_apb_taken[inst] = 1;
     apb(inst, write, addr, data_in, data_out, error);
-    apb_taken[inst] = 0;
+    bias_apb_taken[inst] = 0;
   endtask
 
-  task automatic write_reg(input int inst, input logic [11:0] addr, input logic [31:0] data);
+  task automatic bias_write(input int inst, input logic [11:0] addr, input logic [31:0] data);
     logic [31:0] unused;
     bit error;
-    apb_turn(inst, 1, addr, data, unused, error);
+    bias_apb(inst, 1, addr, data, unused, error);
     if (error) tb_error($sformatf("apb %0d: write of 0x%08h to 0x%03h failed", inst, data, addr));
   endtask
 
-  task automatic reg_rd(input int inst, input logic [11:0] addr, output logic [31:0] data);
+  task automatic bias_read(input int inst, input logic [11:0] addr, output logic [31:0] data);
     bit error;
-    apb_turn(inst, 0, addr, '0, data, error);
+    bias_apb(inst, 0, addr, '0, data, error);
     if (error) tb_error($sformatf("apb %0d: read of 0x%03h failed", inst, addr));
   endtask
 
-  task automatic counter_rd(input int inst, input int index, output longint value);
+  task automatic bias_counter(input int inst, input int index, output longint value);
     logic [31:0] low;
     logic [31:0] high;
-    while (apb_taken[inst]) @(posedge clk);
-    apb_taken[inst] = 1;
+    while (bias_apb_taken[inst]) @(posedge clk);
+    bias_apb_taken[inst] = 1;
     begin
       bit error;
       apb(inst, 0, 12'(12'h100 + 8 * index), '0, low, error);
@@ -102,31 +102,31 @@
       apb(inst, 0, 12'(12'h104 + 8 * index), '0, high, error);
       if (error) tb_error($sformatf("apb %0d: read of counter %0d failed", inst, index));
     end
-    apb_taken[inst] = 0;
+    bias_apb_taken[inst] = 0;
     value = longint'({high, low});
   endtask
 
-  task automatic enable_window(input int inst);
-    write_reg(inst, 12'h014, 32'(window_base[BK_LINE_W-1:24]));
-    write_reg(inst, 12'h010, {window_base[23:20], 27'd0, 1'b1});
+  task automatic bias_enable_window(input int inst);
+    bias_write(inst, 12'h014, 32'(window_base[BK_LINE_W-1:24]));
+    bias_write(inst, 12'h010, {window_base[23:20], 27'd0, 1'b1});
     window_on[inst] = 1;
   endtask
 
-  task automatic disable_window(input int inst);
-    write_reg(inst, 12'h010, 32'd0);
+  task automatic bias_disable_window(input int inst);
+    bias_write(inst, 12'h010, 32'd0);
     window_on[inst] = 0;
   endtask
 
   // ERR_STATUS must hold exactly the expected codes and ERR_ADDR an address in [first, last]; both are cleared
-  task automatic expect_errors(input int inst, input logic [31:0] codes, input longint first, input longint last,
+  task automatic bias_expect_errors(input int inst, input logic [31:0] codes, input longint first, input longint last,
                                input string what);
     logic [31:0] status;
     logic [31:0] low;
     logic [31:0] high;
     longint address;
-    reg_rd(inst, 12'h050, status);
-    reg_rd(inst, 12'h054, low);
-    reg_rd(inst, 12'h058, high);
+    bias_read(inst, 12'h050, status);
+    bias_read(inst, 12'h054, low);
+    bias_read(inst, 12'h058, high);
     address = longint'({high[15:0], low});
     if (status != codes)
       tb_error($sformatf("apb %0d: ERR_STATUS 0x%03h after %s, expected 0x%03h", inst, status, what, codes));
@@ -134,84 +134,84 @@
       tb_error($sformatf("apb %0d: ERR_ADDR 0x%012h after %s, expected 0x%012h..0x%012h", inst, address, what,
                          first, last));
     if (status != 0) begin
-      write_reg(inst, 12'h050, status);
-      write_reg(inst, 12'h064, 32'h1);
+      bias_write(inst, 12'h050, status);
+      bias_write(inst, 12'h064, 32'h1);
     end
   endtask
 
-  task automatic error_count(input int inst, output longint count, output longint counted);
+  task automatic bias_error_count(input int inst, output longint count, output longint counted);
     logic [31:0] value;
-    reg_rd(inst, 12'h05c, value);
+    bias_read(inst, 12'h05c, value);
     count = longint'(value);
-    counter_rd(inst, 11, counted);
+    bias_counter(inst, 11, counted);
   endtask
 
   // flips
 
-  task automatic flip_start(input int inst, input int page, input bit to_device);
+  task automatic bias_flip_start(input int inst, input int page, input bit to_device);
     page_bias[inst][page] = to_device ? PAGE_TO_DEVICE : PAGE_TO_HOST;
-    write_reg(inst, 12'h040, 32'(page));
-    write_reg(inst, 12'h044, {30'd0, to_device, 1'b1});
-    flip_cmd_cycle[inst] = cycle;
+    bias_write(inst, 12'h040, 32'(page));
+    bias_write(inst, 12'h044, {30'd0, to_device, 1'b1});
+    bias_cmd_cycle[inst] = cycle;
   endtask
 
   // write-backs of the page that were sent and not yet answered when the last flip command was written
-  function automatic int writebacks_in_flight(input int inst, input int page);
+  function automatic int bias_wb_in_flight(input int inst, input int page);
     int count;
     count = 0;
-    for (int i = host_req_trace.size() - 1; i >= 0 && host_req_trace[i].cycle + TRACE_SPAN > flip_cmd_cycle[inst];
+    for (int i = host_req_trace.size() - 1; i >= 0 && host_req_trace[i].cycle + BIAS_TRACE_SPAN > bias_cmd_cycle[inst];
          i--)
     if (host_req_trace[i].agent == inst && host_req_trace[i].op == BK_HREQ_WRITEBACK &&
-        in_window(inst, host_req_trace[i].line) && page_of(host_req_trace[i].line) == page &&
-        host_req_trace[i].cycle <= flip_cmd_cycle[inst] &&
-        host_req_trace[i].cycle + longint'(host_rt) > flip_cmd_cycle[inst])
+        bias_in_window(inst, host_req_trace[i].line) && bias_page_of(host_req_trace[i].line) == page &&
+        host_req_trace[i].cycle <= bias_cmd_cycle[inst] &&
+        host_req_trace[i].cycle + longint'(host_rt) > bias_cmd_cycle[inst])
       count++;
-    for (int i = mem_aw_trace[inst].size() - 1; i >= 0 && mem_aw_trace[inst][i].cycle + TRACE_SPAN > flip_cmd_cycle[inst];
+    for (int i = mem_aw_trace[inst].size() - 1; i >= 0 && mem_aw_trace[inst][i].cycle + BIAS_TRACE_SPAN > bias_cmd_cycle[inst];
          i--) begin
       bit answered;
-      if (page_of(mem_aw_trace[inst][i].line) != page || mem_aw_trace[inst][i].cycle > flip_cmd_cycle[inst]) continue;
+      if (bias_page_of(mem_aw_trace[inst][i].line) != page || mem_aw_trace[inst][i].cycle > bias_cmd_cycle[inst]) continue;
       answered = 0;
       for (int k = 0; k < mem_b_trace[inst].size(); k++)
       if (mem_b_trace[inst][k].id == mem_aw_trace[inst][i].id && mem_b_trace[inst][k].cycle > mem_aw_trace[inst][i].cycle &&
-          mem_b_trace[inst][k].cycle <= flip_cmd_cycle[inst])
+          mem_b_trace[inst][k].cycle <= bias_cmd_cycle[inst])
         answered = 1;
       if (!answered) count++;
     end
     return count;
   endfunction
 
-  task automatic flip_wait(input int inst, input int page, input bit to_device, output longint done_cycle);
+  task automatic bias_flip_wait(input int inst, input int page, input bit to_device, output longint done_cycle);
     logic [31:0] status;
     longint start;
     start = cycle;
     forever begin
-      reg_rd(inst, 12'h048, status);
-      if (status[1] || cycle - start > FLIP_LIMIT) break;
+      bias_read(inst, 12'h048, status);
+      if (status[1] || cycle - start > BIAS_LIMIT) break;
       wait_cycles(4);
     end
     done_cycle = cycle;
     if (!status[1]) tb_error($sformatf("apb %0d: flip of page 0x%04h not done after %0d cycles", inst, page,
-                                       FLIP_LIMIT));
+                                       BIAS_LIMIT));
     if (status[0] || status[2])
       tb_error($sformatf("apb %0d: FLIP_STATUS 0x%01h with done set after a flip of page 0x%04h", inst, status,
                          page));
-    write_reg(inst, 12'h048, 32'h2);
-    reg_rd(inst, 12'h048, status);
+    bias_write(inst, 12'h048, 32'h2);
+    bias_read(inst, 12'h048, status);
     if (status[1]) tb_error($sformatf("apb %0d: FLIP_STATUS.done survives its write-one-to-clear", inst));
-    reg_rd(inst, 12'h008, status);
+    bias_read(inst, 12'h008, status);
     if (status[2]) tb_error($sformatf("apb %0d: STATUS.flip_busy set after the flip was done", inst));
     page_bias[inst][page] = to_device ? PAGE_DEVICE : PAGE_HOST;
   endtask
 
   // lines of the page named by flip messages of the agent since a trace position
-  function automatic logic [15:0] flip_lines(input int agent, input int page, input int from,
+  function automatic logic [15:0] bias_flip_lines(input int agent, input int page, input int from,
                                               input bk_hreq_op_e op);
     logic [15:0] lines;
     lines = '0;
     for (int i = from; i < host_req_trace.size(); i++) begin
       host_trace_t entry;
       entry = host_req_trace[i];
-      if (entry.agent != agent || entry.line[BK_LINE_W-1:20] != window_base || page_of(entry.line) != page) continue;
+      if (entry.agent != agent || entry.line[BK_LINE_W-1:20] != window_base || bias_page_of(entry.line) != page) continue;
       if (entry.op != op || (op == BK_HREQ_UPGRADE && !entry.nodata)) continue;
       if (lines[entry.line[3:0]])
         tb_error($sformatf("agent %0d: flip sends opcode %0d twice for line 0x%010h", agent, op, entry.line));
@@ -221,7 +221,7 @@
   endfunction
 
   // the flip runs to its end and changes the bias; its messages and ordering are checked
-  task automatic flip(input int inst, input int page, input bit to_device);
+  task automatic bias_flip(input int inst, input int page, input bit to_device);
     longint flips_from;
     longint flips_to;
     longint done_cycle;
@@ -229,33 +229,33 @@
     int aw_from;
     bit changed;
     changed = (bias_of(inst, page) == PAGE_DEVICE) != to_device;
-    counter_rd(inst, 10, flips_from);
+    bias_counter(inst, 10, flips_from);
     trace_from = host_req_trace.size();
     aw_from = mem_aw_trace[inst].size();
-    flip_start(inst, page, to_device);
-    flip_wait(inst, page, to_device, done_cycle);
-    counter_rd(inst, 10, flips_to);
+    bias_flip_start(inst, page, to_device);
+    bias_flip_wait(inst, page, to_device, done_cycle);
+    bias_counter(inst, 10, flips_to);
     if (flips_to != flips_from + (changed ? 1 : 0))
       tb_error($sformatf("apb %0d: flip counter went from %0d to %0d over a flip of page 0x%04h", inst, flips_from,
                          flips_to, page));
-    check_flip_messages(inst, page, to_device, changed, trace_from, aw_from);
+    bias_check_flip(inst, page, to_device, changed, trace_from, aw_from);
   endtask
 
-  function automatic void check_flip_messages(input int inst, input int page, input bit to_device,
+  function automatic void bias_check_flip(input int inst, input int page, input bit to_device,
                                               input bit changed, input int trace_from, input int aw_from);
     logic [15:0] upgrades;
     logic [15:0] releases;
     longint first_flip_message;
-    upgrades = flip_lines(inst, page, trace_from, BK_HREQ_UPGRADE);
-    releases = flip_lines(inst, page, trace_from, BK_HREQ_RELEASE);
+    upgrades = bias_flip_lines(inst, page, trace_from, BK_HREQ_UPGRADE);
+    releases = bias_flip_lines(inst, page, trace_from, BK_HREQ_RELEASE);
     if (upgrades != ((changed && to_device) ? 16'hffff : 16'h0) ||
         releases != ((changed && !to_device) ? 16'hffff : 16'h0))
       tb_error($sformatf("agent %0d: flip of page 0x%04h to %s sent no-data upgrades %h and releases %h", inst,
                          page, to_device ? "device" : "host", upgrades, releases));
     first_flip_message = -1;
     for (int i = trace_from; i < host_req_trace.size() && first_flip_message < 0; i++)
-    if (host_req_trace[i].agent == inst && in_window(inst, host_req_trace[i].line) &&
-        page_of(host_req_trace[i].line) == page &&
+    if (host_req_trace[i].agent == inst && bias_in_window(inst, host_req_trace[i].line) &&
+        bias_page_of(host_req_trace[i].line) == page &&
         ((host_req_trace[i].op == BK_HREQ_UPGRADE && host_req_trace[i].nodata) ||
          host_req_trace[i].op == BK_HREQ_RELEASE))
       first_flip_message = host_req_trace[i].cycle;
@@ -265,9 +265,9 @@
     for (int i = host_req_trace.size() - 1; i >= 0; i--) begin
       host_trace_t entry;
       entry = host_req_trace[i];
-      if (entry.cycle + TRACE_SPAN < first_flip_message) break;
+      if (entry.cycle + BIAS_TRACE_SPAN < first_flip_message) break;
       if (entry.agent != inst || entry.op != BK_HREQ_WRITEBACK || entry.cycle >= first_flip_message) continue;
-      if (!in_window(inst, entry.line) || page_of(entry.line) != page) continue;
+      if (!bias_in_window(inst, entry.line) || bias_page_of(entry.line) != page) continue;
       if (entry.cycle + longint'(host_rt) > first_flip_message)
         tb_error($sformatf(
                  "agent %0d: flip message for page 0x%04h in cycle %0d before the acknowledge of the write-back of line 0x%010h sent in cycle %0d",
@@ -279,8 +279,8 @@
       mem_trace_t aw_entry;
       longint response;
       aw_entry = mem_aw_trace[inst][i];
-      if (aw_entry.cycle + TRACE_SPAN < first_flip_message) break;
-      if (aw_entry.cycle >= first_flip_message || page_of(aw_entry.line) != page) continue;
+      if (aw_entry.cycle + BIAS_TRACE_SPAN < first_flip_message) break;
+      if (aw_entry.cycle >= first_flip_message || bias_page_of(aw_entry.line) != page) continue;
       response = -1;
       for (int k = mem_b_trace[inst].size() - 1; k >= 0 && mem_b_trace[inst][k].cycle > aw_entry.cycle; k--)
       if (mem_b_trace[inst][k].id == aw_entry.id) response = mem_b_trace[inst][k].cycle;
@@ -291,48 +291,48 @@
     end
   endfunction
 
-  task automatic restore_host_bias();
+  task automatic bias_restore();
     int pages[$];
     for (int inst = 0; inst < AGENTS; inst++) begin
       pages.delete();
       for (int page = 0; page < 65536; page++)
       if (page_bias[inst].exists(page) && page_bias[inst][page] != PAGE_HOST) pages.push_back(page);
-      foreach (pages[i]) flip(inst, pages[i], 0);
+      foreach (pages[i]) bias_flip(inst, pages[i], 0);
     end
   endtask
 
   // maintenance
 
-  task automatic walk_start(input int inst, input int first, input int last, input bit flush);
-    write_reg(inst, 12'h020, {line_of(first)[23:0], 8'd0});
-    write_reg(inst, 12'h024, 32'(line_of(first)[BK_LINE_W-1:24]));
-    write_reg(inst, 12'h028, {line_of(last)[23:0], 8'd0});
-    write_reg(inst, 12'h02c, 32'(line_of(last)[BK_LINE_W-1:24]));
-    write_reg(inst, 12'h030, flush ? 32'h1 : 32'h2);
+  task automatic bias_walk_start(input int inst, input int first, input int last, input bit flush);
+    bias_write(inst, 12'h020, {line_of(first)[23:0], 8'd0});
+    bias_write(inst, 12'h024, 32'(line_of(first)[BK_LINE_W-1:24]));
+    bias_write(inst, 12'h028, {line_of(last)[23:0], 8'd0});
+    bias_write(inst, 12'h02c, 32'(line_of(last)[BK_LINE_W-1:24]));
+    bias_write(inst, 12'h030, flush ? 32'h1 : 32'h2);
   endtask
 
-  task automatic walk_wait(input int inst);
+  task automatic bias_walk_wait(input int inst);
     logic [31:0] status;
     longint start;
     start = cycle;
     forever begin
-      reg_rd(inst, 12'h034, status);
-      if (status[1] || cycle - start > FLIP_LIMIT) break;
+      bias_read(inst, 12'h034, status);
+      if (status[1] || cycle - start > BIAS_LIMIT) break;
       wait_cycles(8);
     end
     if (!status[1] || status[2] || status[0])
       tb_error($sformatf("apb %0d: MAINT_STATUS 0x%01h at the end of a walk", inst, status));
-    write_reg(inst, 12'h034, 32'h6);
+    bias_write(inst, 12'h034, 32'h6);
   endtask
 
   // traffic
 
-  function automatic tb_req_t page_request(input int page, input int read_pct);
+  function automatic tb_req_t bias_page_request(input int page, input int read_pct);
     int line;
     int pick;
     int sector;
     int count;
-    line = window_line(page, $urandom_range(15));
+    line = bias_line(page, $urandom_range(15));
     pick = $urandom_range(99);
     sector = $urandom_range(3);
     count = 1 + $urandom_range(3 - sector);
@@ -341,20 +341,20 @@
     return request(line[1] ? BK_OP_ADD_INT32 : BK_OP_ADD_FP32, line, 64 * sector, 64 * count);
   endfunction
 
-  task automatic page_traffic(input int inst, input int page, input int count, input int gap);
+  task automatic bias_page_traffic(input int inst, input int page, input int count, input int gap);
     for (int i = 0; i < count; i++) begin
-      push(inst * BK_PORTS + i % BK_PORTS, page_request(page, 40));
+      push(inst * BK_PORTS + i % BK_PORTS, bias_page_request(page, 40));
       wait_cycles(longint'(gap));
     end
   endtask
 
   // reads of enough other lines of the set to push the line out
-  function automatic void evict(input int key, input int line, input int offset);
+  function automatic void bias_evict(input int key, input int line, input int offset);
     for (int k = 1; k <= CFG.ways + 4; k++)
-    push(key, request(BK_OP_READ, HOST_SPACE_LINE + (line % CFG.sets) + (k + offset) * CFG.sets, 0, 64));
+    push(key, request(BK_OP_READ, BIAS_HOST_LINE + (line % CFG.sets) + (k + offset) * CFG.sets, 0, 64));
   endfunction
 
-  function automatic int ar_count(input int inst, input int line, input int sector, input int from);
+  function automatic int bias_ar_count(input int inst, input int line, input int sector, input int from);
     int count;
     count = 0;
     for (int i = from; i < mem_ar_trace[inst].size(); i++)
@@ -362,7 +362,7 @@
     return count;
   endfunction
 
-  function automatic int host_count(input int agent, input int line, input int from);
+  function automatic int bias_host_count(input int agent, input int line, input int from);
     int count;
     count = 0;
     for (int i = from; i < host_req_trace.size(); i++)
@@ -375,45 +375,45 @@
   // misses outstanding when the flip starts, and traffic to the page while it runs
 
   task automatic test_flip_misses();
-    enable_window(0);
+    bias_enable_window(0);
     for (int round = 0; round < 4; round++) begin
       int page;
       int ar_from;
       longint done_cycle;
       page = 3 + 7 * round;
 
-      for (int k = 0; k < 16; k += 3) push(BK_PORTS + k % 4, request(BK_OP_READ, window_line(page, k), 0, 256));
-      for (int k = 1; k < 16; k += 4) push(k % 4, request(BK_OP_WRITE, window_line(page, k), 64 * (k % 4), 64));
+      for (int k = 0; k < 16; k += 3) push(BK_PORTS + k % 4, request(BK_OP_READ, bias_line(page, k), 0, 256));
+      for (int k = 1; k < 16; k += 4) push(k % 4, request(BK_OP_WRITE, bias_line(page, k), 64 * (k % 4), 64));
       wait_idle(wd_bound);
 
       // to device bias
-      for (int k = 0; k < 16; k++) push(k % 4, page_request(page, 50));
+      for (int k = 0; k < 16; k++) push(k % 4, bias_page_request(page, 50));
       wait_cycles(longint'(20 + 40 * round));
       fork
-        flip(0, page, 1);
-        page_traffic(0, page, 40, 6);
+        bias_flip(0, page, 1);
+        bias_page_traffic(0, page, 40, 6);
       join
       ar_from = mem_ar_trace[0].size();
-      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_READ, window_line(page, k), 0, 256));
-      page_traffic(0, page, 32, 3);
+      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_READ, bias_line(page, k), 0, 256));
+      bias_page_traffic(0, page, 32, 3);
       wait_idle(wd_bound);
       if (mem_ar_trace[0].size() == ar_from)
         tb_error($sformatf("no device memory read after page 0x%04h turned device bias", page));
 
       // back to host bias, with device misses outstanding
-      for (int k = 0; k < 16; k++) push(k % 4, page_request(page, 50));
+      for (int k = 0; k < 16; k++) push(k % 4, bias_page_request(page, 50));
       wait_cycles(longint'(10 + 30 * round));
       fork
-        flip(0, page, 0);
-        page_traffic(0, page, 40, 6);
+        bias_flip(0, page, 0);
+        bias_page_traffic(0, page, 40, 6);
       join
       wait_idle(wd_bound);
-      for (int k = 0; k < 16; k++) push(BK_PORTS + k % 4, request(BK_OP_READ, window_line(page, k), 0, 256));
-      page_traffic(0, page, 24, 2);
+      for (int k = 0; k < 16; k++) push(BK_PORTS + k % 4, request(BK_OP_READ, bias_line(page, k), 0, 256));
+      bias_page_traffic(0, page, 24, 2);
       wait_idle(wd_bound);
     end
-    expect_errors(0, 0, 0, 0, "flips with misses outstanding");
-    expect_errors(1, 0, 0, 0, "flips with misses outstanding");
+    bias_expect_errors(0, 0, 0, 0, "flips with misses outstanding");
+    bias_expect_errors(1, 0, 0, 0, "flips with misses outstanding");
   endtask
 
   // write-backs of the page in flight when the flip starts, in each direction, then a host snoop
@@ -423,47 +423,47 @@
     mem_b_latency = 400;
     host_in_flight = 0;
     device_in_flight = 0;
-    enable_window(0);
+    bias_enable_window(0);
     for (int round = 0; round < 4; round++) begin
       int page;
       page = 40 + round;
 
       // host write-backs in flight at the flip to device bias
-      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_WRITE, window_line(page, k), 0, 256));
+      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_WRITE, bias_line(page, k), 0, 256));
       wait_idle(wd_bound);
-      for (int k = 0; k < 16; k += 2) evict(k % 4, window_line(page, k), 0);
+      for (int k = 0; k < 16; k += 2) bias_evict(k % 4, bias_line(page, k), 0);
       wait_cycles(longint'(host_rt - 20 + 30 * round));
-      flip(0, page, 1);
-      host_in_flight += writebacks_in_flight(0, page);
+      bias_flip(0, page, 1);
+      host_in_flight += bias_wb_in_flight(0, page);
       wait_idle(wd_bound);
 
       // device write-backs in flight at the flip to host bias
-      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_WRITE, window_line(page, k), 0, 256));
+      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_WRITE, bias_line(page, k), 0, 256));
       wait_idle(wd_bound);
-      for (int k = 1; k < 16; k += 2) evict(k % 4, window_line(page, k), 32);
+      for (int k = 1; k < 16; k += 2) bias_evict(k % 4, bias_line(page, k), 32);
       wait_cycles(longint'(host_rt - 20 + 30 * round));
-      flip(0, page, 0);
-      device_in_flight += writebacks_in_flight(0, page);
+      bias_flip(0, page, 0);
+      device_in_flight += bias_wb_in_flight(0, page);
 
       // the host may snoop the page at once, and nothing of it is pending at the block
       for (int k = 0; k < 16; k++)
       third_q.push_back('{op: (k % 2 == 0) ? THIRD_SNOOP_INV : THIRD_SNOOP_SHARED, line: line_of(
-                        window_line(page, k)), mask: 4'hf, broadcast: 1'b1, write: 1'b0});
+                        bias_line(page, k)), mask: 4'hf, broadcast: 1'b1, write: 1'b0});
       wait_idle(wd_bound);
-      for (int k = 0; k < 16; k++) push(BK_PORTS + k % 4, request(BK_OP_READ, window_line(page, k), 0, 256));
+      for (int k = 0; k < 16; k++) push(BK_PORTS + k % 4, request(BK_OP_READ, bias_line(page, k), 0, 256));
       wait_idle(wd_bound);
     end
     $display("write-backs in flight at the flip commands: %0d to the host, %0d to device memory", host_in_flight,
              device_in_flight);
     if (host_in_flight == 0 || device_in_flight == 0) tb_error("no flip started with write-backs of its page in flight");
-    expect_errors(0, 0, 0, 0, "flips with write-backs in flight");
+    bias_expect_errors(0, 0, 0, 0, "flips with write-backs in flight");
     mem_b_latency = 120;
   endtask
 
   // the host keeps device-bias sectors for their owner and answers the other instance with an error grant
   task automatic test_flip_device_owner();
-    enable_window(0);
-    enable_window(1);
+    bias_enable_window(0);
+    bias_enable_window(1);
     eng_err_ok[BK_PORTS] = 1;
     for (int round = 0; round < 3; round++) begin
       int page;
@@ -475,12 +475,12 @@
       longint done_cycle;
       int trace_from;
       page = 60 + round;
-      line = window_line(page, 1 + round);
+      line = bias_line(page, 1 + round);
 
       // the other instance holds the sector when the owner flips
       push(BK_PORTS + 1, request(BK_OP_READ, line, 64, 64));
       wait_idle(wd_bound);
-      flip(0, page, 1);
+      bias_flip(0, page, 1);
       snoops_before = host_snoops[0];
       push(1, request(BK_OP_WRITE, line, 64, 64));
       wait_idle(wd_bound);
@@ -492,36 +492,36 @@
                            eng_err_rsp[BK_PORTS] - errors_before));
       if (host_snoops[0] != snoops_before)
         tb_error($sformatf("the owner of device-bias page 0x%04h was snooped", page));
-      expect_errors(1, 32'h1 << 6, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "error grant");
-      expect_errors(0, 0, 0, 0, "error grant to the other instance");
+      bias_expect_errors(1, 32'h1 << 6, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "error grant");
+      bias_expect_errors(0, 0, 0, 0, "error grant to the other instance");
 
       // a flip to device bias of the same page on the other instance is answered with error grants
-      counter_rd(1, 10, flips_before);
+      bias_counter(1, 10, flips_before);
       trace_from = host_req_trace.size();
-      flip_start(1, page, 1);
-      flip_wait(1, page, 1, done_cycle);
+      bias_flip_start(1, page, 1);
+      bias_flip_wait(1, page, 1, done_cycle);
       page_bias[1][page] = PAGE_HOST;
-      counter_rd(1, 10, flips_after);
+      bias_counter(1, 10, flips_after);
       if (flips_after != flips_before)
         tb_error($sformatf("instance 1 counted a flip of page 0x%04h that the host refused", page));
-      if (flip_lines(1, page, trace_from, BK_HREQ_RELEASE) != 0)
+      if (bias_flip_lines(1, page, trace_from, BK_HREQ_RELEASE) != 0)
         tb_error($sformatf("instance 1 released lines of page 0x%04h that were never granted", page));
-      expect_errors(1, 32'h1 << 6, {line_of(window_line(page, 0)), 8'h00}, {line_of(window_line(page, 15)), 8'hff},
+      bias_expect_errors(1, 32'h1 << 6, {line_of(bias_line(page, 0)), 8'h00}, {line_of(bias_line(page, 15)), 8'hff},
                     "flip answered with error grants");
-      push(BK_PORTS, request(BK_OP_READ, window_line(page, 0), 0, 64));
+      push(BK_PORTS, request(BK_OP_READ, bias_line(page, 0), 0, 64));
       wait_idle(wd_bound);
-      expect_errors(1, 32'h1 << 6, {line_of(window_line(page, 0)), 8'h00}, {line_of(window_line(page, 0)), 8'h00},
+      bias_expect_errors(1, 32'h1 << 6, {line_of(bias_line(page, 0)), 8'h00}, {line_of(bias_line(page, 0)), 8'h00},
                     "read of a page the refused flip left in host bias");
 
       // released at the flip back, so the other instance reads the owner's data
-      flip(0, page, 0);
+      bias_flip(0, page, 0);
       errors_before = eng_err_rsp[BK_PORTS];
       push(BK_PORTS, request(BK_OP_READ, line, 0, 256));
       push(BK_PORTS + 1, request(BK_OP_READ, line, 64, 64));
       wait_idle(wd_bound);
       if (eng_err_rsp[BK_PORTS] != errors_before)
         tb_error($sformatf("instance 1 read of line 0x%010h failed after the release", line));
-      expect_errors(1, 0, 0, 0, "reads after the release");
+      bias_expect_errors(1, 0, 0, 0, "reads after the release");
     end
 
     // release race: the host takes the release before another agent's flip
@@ -533,13 +533,13 @@
       longint flips_to;
       int trace_from;
       page = 70 + round;
-      flip(1, page, 1);
-      for (int k = 0; k < 16; k++) push(BK_PORTS + k % 4, request(BK_OP_WRITE, window_line(page, k), 64 * (k % 4), 64));
+      bias_flip(1, page, 1);
+      for (int k = 0; k < 16; k++) push(BK_PORTS + k % 4, request(BK_OP_WRITE, bias_line(page, k), 64 * (k % 4), 64));
       wait_idle(wd_bound);
       trace_from = host_req_trace.size();
-      flip_start(1, page, 0);
-      flip_wait(1, page, 0, done_cycle);
-      check_flip_messages(1, page, 0, 1, trace_from, 0);
+      bias_flip_start(1, page, 0);
+      bias_flip_wait(1, page, 0, done_cycle);
+      bias_check_flip(1, page, 0, 1, trace_from, 0);
       last_release = -1;
       for (int i = trace_from; i < host_req_trace.size(); i++)
       if (host_req_trace[i].agent == 1 && host_req_trace[i].op == BK_HREQ_RELEASE)
@@ -547,21 +547,21 @@
       if (last_release >= 0 && done_cycle < longint'(last_release) + longint'(host_rt))
         tb_error($sformatf("instance 1 flip done in cycle %0d before the acknowledge of its release of cycle %0d",
                            done_cycle, last_release));
-      counter_rd(0, 10, flips_from);
-      flip(0, page, 1);
-      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_READ, window_line(page, k), 0, 256));
+      bias_counter(0, 10, flips_from);
+      bias_flip(0, page, 1);
+      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_READ, bias_line(page, k), 0, 256));
       wait_idle(wd_bound);
-      expect_errors(0, 0, 0, 0, "flip after the other instance released the page");
-      flip(0, page, 0);
+      bias_expect_errors(0, 0, 0, 0, "flip after the other instance released the page");
+      bias_flip(0, page, 0);
     end
-    expect_errors(0, 0, 0, 0, "device-bias ownership");
-    expect_errors(1, 0, 0, 0, "device-bias ownership");
+    bias_expect_errors(0, 0, 0, 0, "device-bias ownership");
+    bias_expect_errors(1, 0, 0, 0, "device-bias ownership");
   endtask
 
   // the newest data reaches device memory before the no-data grant, and a release waits for its write responses
   task automatic test_flip_device_data();
     longint pending_before;
-    enable_window(0);
+    bias_enable_window(0);
     pending_before = host_wbpend_seen[1];
     // a slow request channel widens the time a write-back spends between the block and the host
     host_req_stall_pct = 50;
@@ -571,21 +571,21 @@
       longint done_cycle;
       int trace_from;
       page = 80 + round;
-      line = window_line(page, 0);
+      line = bias_line(page, 0);
 
       // the other instance's dirty copy is on its way as a write-back when the host snoops it
       push(BK_PORTS + 1, request(BK_OP_WRITE, line, 0, 256));
-      push(BK_PORTS + 2, request(BK_OP_WRITE, window_line(page, 15), 64, 64));
+      push(BK_PORTS + 2, request(BK_OP_WRITE, bias_line(page, 15), 64, 64));
       wait_idle(wd_bound);
       trace_from = host_req_trace.size();
-      flip_start(0, page, 1);
+      bias_flip_start(0, page, 1);
       wait_cycles(longint'(4 * round));
-      evict(BK_PORTS + round % 4, line, 0);
-      flip_wait(0, page, 1, done_cycle);
-      check_flip_messages(0, page, 1, 1, trace_from, 0);
-      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_READ, window_line(page, k), 0, 256));
+      bias_evict(BK_PORTS + round % 4, line, 0);
+      bias_flip_wait(0, page, 1, done_cycle);
+      bias_check_flip(0, page, 1, 1, trace_from, 0);
+      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_READ, bias_line(page, k), 0, 256));
       wait_idle(wd_bound);
-      flip(0, page, 0);
+      bias_flip(0, page, 0);
       wait_idle(wd_bound);
     end
     $display("the other instance answered %0d snooped sectors with write-back pending", host_wbpend_seen[1] -
@@ -603,20 +603,20 @@
       int aw_from;
       longint done_cycle;
       page = 130 + round;
-      line = window_line(page, 3 + round);
+      line = bias_line(page, 3 + round);
       defer_q.push_back('{agent: 1, line: line_of(line), cycles: 6000});
       push(BK_PORTS, request(BK_OP_READ, line, 64, 64));
       wait_cycles(20);
-      flip(0, page, 1);
+      bias_flip(0, page, 1);
       push(0, request(BK_OP_WRITE, line, 64, 64));
       push(1, request(BK_OP_ADD_INT32, line | 2, 0, 256));
       wait_port(0, wd_bound);
       wait_port(1, wd_bound);
       trace_from = host_req_trace.size();
       aw_from = mem_aw_trace[0].size();
-      flip_start(0, page, 0);
-      flip_wait(0, page, 0, done_cycle);
-      check_flip_messages(0, page, 0, 1, trace_from, aw_from);
+      bias_flip_start(0, page, 0);
+      bias_flip_wait(0, page, 0, done_cycle);
+      bias_check_flip(0, page, 0, 1, trace_from, aw_from);
       if (mem_aw_trace[0].size() == aw_from)
         tb_error($sformatf("flip of page 0x%04h to host bias wrote no dirty data to device memory", page));
       wait_idle(2 * wd_bound);
@@ -624,8 +624,8 @@
       wait_idle(wd_bound);
     end
     mem_b_latency = 120;
-    expect_errors(0, 0, 0, 0, "flips with dirty device data");
-    expect_errors(1, 0, 0, 0, "flips with dirty device data");
+    bias_expect_errors(0, 0, 0, 0, "flips with dirty device data");
+    bias_expect_errors(1, 0, 0, 0, "flips with dirty device data");
   endtask
 
   // flips racing host snoops, a maintenance walk over the page and engine traffic to it
@@ -636,18 +636,18 @@
     longint flips_from;
     longint flips_to;
     page = 100;
-    enable_window(0);
-    counter_rd(0, 10, flips_from);
+    bias_enable_window(0);
+    bias_counter(0, 10, flips_from);
     config_new = traffic();
-    config_new.base_line = window_line(page, 0);
+    config_new.base_line = bias_line(page, 0);
     config_new.lines = 32;
     config_new.hot_lines = 0;
     config_new.max_outstanding = 6;
     set_traffic(0, BK_PORTS - 1, ENG_RANDOM, config_new);
-    config_new.base_line = window_line(page + 1, 0);
+    config_new.base_line = bias_line(page + 1, 0);
     config_new.lines = 16;
     set_traffic(BK_PORTS, ENGINES - 1, ENG_RANDOM, config_new);
-    host_third_base_line = window_line(page, 0);
+    host_third_base_line = bias_line(page, 0);
     host_third_lines = 32;
     host_third_permille = 40;
     flips = 0;
@@ -657,16 +657,16 @@
       wait_cycles(longint'(200 + $urandom_range(600)));
       fork
         begin
-          flip_start(0, page, to_device);
+          bias_flip_start(0, page, to_device);
           begin
             longint done_cycle;
-            flip_wait(0, page, to_device, done_cycle);
+            bias_flip_wait(0, page, to_device, done_cycle);
           end
         end
         begin
           wait_cycles(longint'($urandom_range(60)));
-          walk_start(0, window_line(page, 0) - 3, window_line(page, 15) + 5, 1);
-          walk_wait(0);
+          bias_walk_start(0, bias_line(page, 0) - 3, bias_line(page, 15) + 5, 1);
+          bias_walk_wait(0);
         end
       join
       flips++;
@@ -674,13 +674,13 @@
     stop_traffic();
     host_third_permille = 0;
     wait_idle(wd_bound);
-    walk_start(0, window_line(page, 0), window_line(page + 1, 15), 0);
-    walk_wait(0);
-    counter_rd(0, 10, flips_to);
+    bias_walk_start(0, bias_line(page, 0), bias_line(page + 1, 15), 0);
+    bias_walk_wait(0);
+    bias_counter(0, 10, flips_to);
     if (flips_to != flips_from + longint'(flips))
       tb_error($sformatf("flip counter moved by %0d over %0d flips", flips_to - flips_from, flips));
-    expect_errors(0, 0, 0, 0, "flips racing snoops and maintenance");
-    expect_errors(1, 0, 0, 0, "flips racing snoops and maintenance");
+    bias_expect_errors(0, 0, 0, 0, "flips racing snoops and maintenance");
+    bias_expect_errors(1, 0, 0, 0, "flips racing snoops and maintenance");
     host_third_base_line = BASE_LINE;
     host_third_lines = CFG.sets / 2;
   endtask
@@ -696,82 +696,82 @@
     int trace_from;
     page = 110;
     other = 111;
-    enable_window(0);
-    write_reg(0, 12'h060, 32'hf);
-    counter_rd(0, 10, flips_from);
+    bias_enable_window(0);
+    bias_write(0, 12'h060, 32'hf);
+    bias_counter(0, 10, flips_from);
 
     // a second command while the first waits for a slow miss
     host_rt = 2000;
-    for (int k = 0; k < 4; k++) push(k, request(BK_OP_READ, window_line(page, k), 0, 64));
+    for (int k = 0; k < 4; k++) push(k, request(BK_OP_READ, bias_line(page, k), 0, 64));
     wait_cycles(50);
-    flip_start(0, page, 1);
+    bias_flip_start(0, page, 1);
     wait_cycles(40);
-    reg_rd(0, 12'h048, status);
+    bias_read(0, 12'h048, status);
     if (status[0] != 1 || status[1] != 0)
       tb_error($sformatf("apb 0: FLIP_STATUS 0x%01h while the flip waits for a miss", status));
-    reg_rd(0, 12'h008, status);
+    bias_read(0, 12'h008, status);
     if (!status[2]) tb_error("apb 0: STATUS.flip_busy clear while the flip waits for a miss");
-    write_reg(0, 12'h040, 32'(other));
-    write_reg(0, 12'h044, 32'h3);
-    reg_rd(0, 12'h048, status);
+    bias_write(0, 12'h040, 32'(other));
+    bias_write(0, 12'h044, 32'h3);
+    bias_read(0, 12'h048, status);
     if (status[2:0] != 3'b101)
       tb_error($sformatf("apb 0: FLIP_STATUS 0x%01h after a command while busy", status));
-    reg_rd(0, 12'h064, status);
+    bias_read(0, 12'h064, status);
     if (!status[3] || status[2]) tb_error($sformatf("apb 0: IRQ_STATUS 0x%01h after a refused flip", status));
     if (!irq_level[0]) tb_error("irq low after a refused flip with its interrupt enabled");
-    expect_errors(0, 32'h1 << 9, 0, 0, "flip command while busy");
-    write_reg(0, 12'h048, 32'h4);
-    write_reg(0, 12'h064, 32'hf);
-    reg_rd(0, 12'h048, status);
+    bias_expect_errors(0, 32'h1 << 9, 0, 0, "flip command while busy");
+    bias_write(0, 12'h048, 32'h4);
+    bias_write(0, 12'h064, 32'hf);
+    bias_read(0, 12'h048, status);
     if (status[2]) tb_error("apb 0: FLIP_STATUS.refused survives its write-one-to-clear");
-    flip_wait(0, page, 1, done_cycle);
+    bias_flip_wait(0, page, 1, done_cycle);
     host_rt = 200;
-    reg_rd(0, 12'h064, status);
+    bias_read(0, 12'h064, status);
     if (!status[2]) tb_error($sformatf("apb 0: IRQ_STATUS 0x%01h after a flip was done", status));
-    write_reg(0, 12'h064, 32'hf);
-    counter_rd(0, 10, flips_to);
+    bias_write(0, 12'h064, 32'hf);
+    bias_counter(0, 10, flips_to);
     if (flips_to != flips_from + 1) tb_error($sformatf("flip counter moved by %0d over one flip and one refusal",
                                                flips_to - flips_from));
 
     // the refused page kept host bias and the flipped one has device bias
     trace_from = host_req_trace.size();
-    push(0, request(BK_OP_READ, window_line(other, 2), 0, 64));
-    push(1, request(BK_OP_READ, window_line(page, 9), 0, 64));
+    push(0, request(BK_OP_READ, bias_line(other, 2), 0, 64));
+    push(1, request(BK_OP_READ, bias_line(page, 9), 0, 64));
     wait_idle(wd_bound);
-    if (host_count(0, window_line(other, 2), trace_from) != 1)
+    if (bias_host_count(0, bias_line(other, 2), trace_from) != 1)
       tb_error($sformatf("page 0x%04h of a refused flip did not keep host bias", other));
-    if (ar_count(0, window_line(page, 9), 0, 0) == 0)
+    if (bias_ar_count(0, bias_line(page, 9), 0, 0) == 0)
       tb_error($sformatf("page 0x%04h was not read from device memory after its flip", page));
 
     // a flip to the bias a page already has
-    counter_rd(0, 10, flips_from);
-    flip(0, page, 1);
-    flip(0, other, 0);
-    counter_rd(0, 10, flips_to);
+    bias_counter(0, 10, flips_from);
+    bias_flip(0, page, 1);
+    bias_flip(0, other, 0);
+    bias_counter(0, 10, flips_to);
     if (flips_to != flips_from) tb_error("flip counter moved over flips that changed no bias");
-    flip(0, page, 0);
+    bias_flip(0, page, 0);
 
     // with the window disabled
     for (int inst = 0; inst < AGENTS; inst++) begin
-      if (inst == 0) disable_window(0);
+      if (inst == 0) bias_disable_window(0);
       trace_from = host_req_trace.size();
-      write_reg(inst, 12'h040, 32'(page));
-      write_reg(inst, 12'h044, 32'h3);
-      reg_rd(inst, 12'h048, status);
+      bias_write(inst, 12'h040, 32'(page));
+      bias_write(inst, 12'h044, 32'h3);
+      bias_read(inst, 12'h048, status);
       if (status[2:0] != 3'b100)
         tb_error($sformatf("apb %0d: FLIP_STATUS 0x%01h after a command with the window disabled", inst, status));
-      expect_errors(inst, 32'h1 << 9, 0, 0, "flip command with the window disabled");
-      write_reg(inst, 12'h048, 32'h4);
+      bias_expect_errors(inst, 32'h1 << 9, 0, 0, "flip command with the window disabled");
+      bias_write(inst, 12'h048, 32'h4);
       wait_cycles(400);
       foreach (host_req_trace[i])
       if (i >= trace_from && host_req_trace[i].agent == inst)
         tb_error($sformatf("agent %0d sent a host request after a refused flip", inst));
     end
-    write_reg(0, 12'h060, 32'h0);
+    bias_write(0, 12'h060, 32'h0);
   endtask
 
   // reset clears the bias table; the first accesses after initialization run under host bias
-  task automatic reset_with_window(input int flip_page, input int early_page);
+  task automatic bias_reset(input int flip_page, input int early_page);
     @(negedge clk);
     rst_n = 1'b0;
     bk_dpi_resync();
@@ -784,9 +784,9 @@
       page_bias[inst].delete();
       window_on[inst] = 0;
     end
-    push(0, request(BK_OP_READ, window_line(early_page, 0), 0, 64));
-    push(1, request(BK_OP_WRITE, window_line(early_page, 1), 64, 64));
-    push(2, request(BK_OP_READ, window_line(flip_page, 0), 0, 256));
+    push(0, request(BK_OP_READ, bias_line(early_page, 0), 0, 64));
+    push(1, request(BK_OP_WRITE, bias_line(early_page, 1), 64, 64));
+    push(2, request(BK_OP_READ, bias_line(flip_page, 0), 0, 256));
     wait_cycles(10);
     @(negedge clk);
     rst_n = 1'b1;
@@ -816,14 +816,14 @@
     int trace_from;
     longint done_cycle;
     if (!$value$plusargs("pages=%d", pages)) pages = 1024;
-    enable_window(0);
+    bias_enable_window(0);
 
     // every page starts in host bias
     trace_from = host_req_trace.size();
     for (int i = 0; i < pages; i++) begin
       int page;
       page = (i == pages - 1) ? 65535 : i * (65536 / pages) + (i % 7);
-      push(i % 4, request(BK_OP_READ, window_line(page, i % 16), 64 * (i % 4), 64));
+      push(i % 4, request(BK_OP_READ, bias_line(page, i % 16), 64 * (i % 4), 64));
     end
     wait_idle(wd_bound + 4 * longint'(pages));
     if (mem_ar_trace[0].size() != 0) tb_error("device memory read before any flip");
@@ -841,36 +841,36 @@
       busy = 400 + round;
 
       // a device-bias page with dirty lines is lost by the reset, and so is a flip that is still busy
-      flip(0, page, 1);
-      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_WRITE, window_line(page, k), 0, 128));
+      bias_flip(0, page, 1);
+      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_WRITE, bias_line(page, k), 0, 128));
       if (round > 0) begin
-        push(BK_PORTS - 1, request(BK_OP_READ, window_line(busy, 3), 0, 64));
+        push(BK_PORTS - 1, request(BK_OP_READ, bias_line(busy, 3), 0, 64));
         wait_cycles(longint'(20 + 100 * round));
-        flip_start(0, busy, 1);
+        bias_flip_start(0, busy, 1);
       end
       wait_cycles(longint'(50 * round));
       trace_from = host_req_trace.size();
       ar_from = mem_ar_trace[0].size();
-      reset_with_window(fresh, page);
-      push(0, request(BK_OP_READ, window_line(busy, 3), 64, 64));
-      push(0, request(BK_OP_READ, window_line(page, 0), 0, 64));
-      push(1, request(BK_OP_WRITE, window_line(page, 1), 64, 64));
-      push(2, request(BK_OP_READ, window_line(fresh, 0), 0, 256));
-      push(3, request(BK_OP_WRITE, window_line(fresh, 5), 0, 64));
-      flip_wait(0, fresh, 1, done_cycle);
-      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_READ, window_line(fresh, k), 0, 256));
+      bias_reset(fresh, page);
+      push(0, request(BK_OP_READ, bias_line(busy, 3), 64, 64));
+      push(0, request(BK_OP_READ, bias_line(page, 0), 0, 64));
+      push(1, request(BK_OP_WRITE, bias_line(page, 1), 64, 64));
+      push(2, request(BK_OP_READ, bias_line(fresh, 0), 0, 256));
+      push(3, request(BK_OP_WRITE, bias_line(fresh, 5), 0, 64));
+      bias_flip_wait(0, fresh, 1, done_cycle);
+      for (int k = 0; k < 16; k++) push(k % 4, request(BK_OP_READ, bias_line(fresh, k), 0, 256));
       wait_idle(wd_bound);
-      if (host_count(0, window_line(page, 0), trace_from) == 0 ||
-          host_count(0, window_line(page, 1), trace_from) == 0)
+      if (bias_host_count(0, bias_line(page, 0), trace_from) == 0 ||
+          bias_host_count(0, bias_line(page, 1), trace_from) == 0)
         tb_error($sformatf("page 0x%04h flipped before the reset was not in host bias after it", page));
-      if (host_count(0, window_line(busy, 3), trace_from) == 0)
+      if (bias_host_count(0, bias_line(busy, 3), trace_from) == 0)
         tb_error($sformatf("page 0x%04h of a flip cut by the reset was not in host bias after it", busy));
-      if (ar_count(0, window_line(fresh, 7), 0, ar_from) == 0)
+      if (bias_ar_count(0, bias_line(fresh, 7), 0, ar_from) == 0)
         tb_error($sformatf("page 0x%04h flipped right after initialization was not read from device memory",
                            fresh));
-      flip(0, fresh, 0);
+      bias_flip(0, fresh, 0);
     end
-    expect_errors(0, 0, 0, 0, "bias table initialization");
+    bias_expect_errors(0, 0, 0, 0, "bias table initialization");
   endtask
 
   // read and write errors of device memory, and responses with no transaction outstanding
@@ -891,16 +891,16 @@
     int ar_from;
     logic [31:0] status;
     eng_cfg_t config_new;
-    enable_window(0);
-    write_reg(0, 12'h060, 32'h1);
-    for (int page = 120; page < 124; page++) flip(0, page, 1);
+    bias_enable_window(0);
+    bias_write(0, 12'h060, 32'h1);
+    for (int page = 120; page < 124; page++) bias_flip(0, page, 1);
     for (int port = 0; port < BK_PORTS; port++) eng_err_ok[port] = 1;
 
     // a failed sector fails its request, is recorded once and stays invalid
     for (int round = 0; round < 4; round++) begin
-      line = window_line(120, 1 + round);
-      error_count(0, count_before, counted_before);
-      counter_rd(0, 3, fills_before);
+      line = bias_line(120, 1 + round);
+      bias_error_count(0, count_before, counted_before);
+      bias_counter(0, 3, fills_before);
       okay_before = mem_r_okay[0];
       for (int port = 0; port < BK_PORTS; port++) errors_before[port] = eng_err_rsp[port];
       mem_fail_read[0].push_back(longint'({line_of(line), 2'(round), 6'd0}));
@@ -909,27 +909,27 @@
       if (eng_err_rsp[0] != errors_before[0] + 1)
         tb_error($sformatf("read error on sector %0d of line 0x%010h gave %0d error beats", round, line,
                            eng_err_rsp[0] - errors_before[0]));
-      expect_errors(0, 32'h1 << 7, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "read error");
-      error_count(0, count_after, counted_after);
+      bias_expect_errors(0, 32'h1 << 7, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "read error");
+      bias_error_count(0, count_after, counted_after);
       if (count_after != count_before + 1 || counted_after != counted_before + 1)
         tb_error($sformatf("one read error moved ERR_COUNT by %0d and the error counter by %0d",
                            count_after - count_before, counted_after - counted_before));
-      counter_rd(0, 3, fills_after);
+      bias_counter(0, 3, fills_after);
       if (fills_after != fills_before || mem_r_okay[0] != okay_before)
         tb_error($sformatf("memory fill counter moved by %0d over a failed beat", fills_after - fills_before));
       ar_from = mem_ar_trace[0].size();
       push(3, request(BK_OP_READ, line, 64 * round, 64));
       wait_idle(wd_bound);
-      if (ar_count(0, line, round, ar_from) != 1)
+      if (bias_ar_count(0, line, round, ar_from) != 1)
         tb_error($sformatf("sector %0d of line 0x%010h was not read again after its error", round, line));
       if (eng_err_rsp[3] != errors_before[3]) tb_error("read of a sector after its error failed again");
     end
 
     // requests behind a failed fill: the primary fails, the others fail or miss again, and one error is recorded
     for (int round = 0; round < 4; round++) begin
-      line = window_line(120, 8 + round);
-      error_count(0, count_before, counted_before);
-      counter_rd(0, 3, fills_before);
+      line = bias_line(120, 8 + round);
+      bias_error_count(0, count_before, counted_before);
+      bias_counter(0, 3, fills_before);
       okay_before = mem_r_okay[0];
       for (int port = 0; port < BK_PORTS; port++) errors_before[port] = eng_err_rsp[port];
       mem_fail_read[0].push_back(longint'({line_of(line), 2'(round), 6'd0}));
@@ -947,12 +947,12 @@
         tb_error($sformatf("requests waiting for failed sector %0d of line 0x%010h got %0d, %0d and %0d ERR beats, expected 1 each",
                            round, line, eng_err_rsp[1] - errors_before[1], eng_err_rsp[2] - errors_before[2],
                            eng_err_rsp[3] - errors_before[3]));
-      expect_errors(0, 32'h1 << 7, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "read error");
-      error_count(0, count_after, counted_after);
+      bias_expect_errors(0, 32'h1 << 7, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "read error");
+      bias_error_count(0, count_after, counted_after);
       if (count_after != count_before + 1 || counted_after != counted_before + 1)
         tb_error($sformatf("one read error moved ERR_COUNT by %0d and the error counter by %0d",
                            count_after - count_before, counted_after - counted_before));
-      counter_rd(0, 3, fills_after);
+      bias_counter(0, 3, fills_after);
       if (fills_after - fills_before != mem_r_okay[0] - okay_before)
         tb_error($sformatf("memory fill counter moved by %0d for %0d good beats", fills_after - fills_before,
                            mem_r_okay[0] - okay_before));
@@ -962,7 +962,7 @@
 
     // an error on a beat the block drops is ignored
     for (int round = 0; round < 2; round++) begin
-      line = window_line(121, 2 + round);
+      line = bias_line(121, 2 + round);
       push(0, request(BK_OP_WRITE, line, 64, 128));
       wait_idle(wd_bound);
       mem_fail_read[0].push_back(longint'({line_of(line), 2'(1 + round), 6'd0}));
@@ -975,31 +975,31 @@
       end
       if (eng_err_rsp[1] != errors_before[1])
         tb_error($sformatf("an error on a dropped beat of line 0x%010h failed the read", line));
-      expect_errors(0, 0, 0, 0, "error on a dropped beat");
+      bias_expect_errors(0, 0, 0, 0, "error on a dropped beat");
     end
 
     // a write error is recorded with the line
     for (int round = 0; round < 3; round++) begin
-      line = window_line(122, 4 + round);
-      error_count(0, count_before, counted_before);
-      counter_rd(0, 5, writes_before);
+      line = bias_line(122, 4 + round);
+      bias_error_count(0, count_before, counted_before);
+      bias_counter(0, 5, writes_before);
       dirty_before = mem_w_dirty[0];
       push(0, request(BK_OP_WRITE, line, 0, 64 * (round + 1)));
       wait_idle(wd_bound);
       mem_fail_write[0].push_back(longint'(line_of(line)));
-      evict(1, line, 0);
+      bias_evict(1, line, 0);
       wait_idle(wd_bound);
       wait_cycles(longint'(mem_b_latency + 100));
       if (mem_fail_write[0].size() != 0) begin
         tb_error($sformatf("line 0x%010h was not written back after its eviction", line));
         mem_fail_write[0].delete();
       end
-      expect_errors(0, 32'h1 << 8, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "write error");
-      error_count(0, count_after, counted_after);
+      bias_expect_errors(0, 32'h1 << 8, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "write error");
+      bias_error_count(0, count_after, counted_after);
       if (count_after != count_before + 1 || counted_after != counted_before + 1)
         tb_error($sformatf("one write error moved ERR_COUNT by %0d and the error counter by %0d",
                            count_after - count_before, counted_after - counted_before));
-      counter_rd(0, 5, writes_after);
+      bias_counter(0, 5, writes_after);
       if (writes_after - writes_before != mem_w_dirty[0] - dirty_before || mem_w_dirty[0] - dirty_before != round + 1)
         tb_error($sformatf("memory write-back counter moved by %0d for %0d dirty beats (%0d sectors written)",
                            writes_after - writes_before, mem_w_dirty[0] - dirty_before, round + 1));
@@ -1014,17 +1014,17 @@
       if (round == 0) mem_stray_r[0] = 1;
       else mem_stray_b[0] = 1;
       wait_cycles(50);
-      expect_errors(0, 32'h1 << 10, 0, 0, round == 0 ? "R beat with an idle id" : "B with an idle id");
-      for (int k = 0; k < 8; k++) push(k % 4, request(BK_OP_READ, window_line(123, k), 0, 256));
+      bias_expect_errors(0, 32'h1 << 10, 0, 0, round == 0 ? "R beat with an idle id" : "B with an idle id");
+      for (int k = 0; k < 8; k++) push(k % 4, request(BK_OP_READ, bias_line(123, k), 0, 256));
       wait_idle(wd_bound);
-      expect_errors(0, 0, 0, 0, "reads after a response with an idle id");
+      bias_expect_errors(0, 0, 0, 0, "reads after a response with an idle id");
     end
 
     // random errors under traffic, each one recorded and counted
-    error_count(0, count_before, counted_before);
+    bias_error_count(0, count_before, counted_before);
     injected_before = mem_errors_injected[0];
     config_new = traffic();
-    config_new.base_line = window_line(120, 0);
+    config_new.base_line = bias_line(120, 0);
     config_new.lines = 64;
     config_new.hot_lines = 0;
     config_new.full_line_pct = 0;
@@ -1034,28 +1034,28 @@
     set_traffic(0, BK_PORTS - 1, ENG_RANDOM, config_new);
     for (int k = 0; k < 8; k++) begin
       wait_cycles(run_cycles / 8);
-      walk_start(0, window_line(120, 0), window_line(123, 15), 1);
-      walk_wait(0);
+      bias_walk_start(0, bias_line(120, 0), bias_line(123, 15), 1);
+      bias_walk_wait(0);
     end
     stop_traffic();
     wait_idle(wd_bound);
     wait_cycles(longint'(mem_b_latency + 100));
     mem_err_pct = 0;
-    error_count(0, count_after, counted_after);
+    bias_error_count(0, count_after, counted_after);
     if (count_after - count_before != mem_errors_injected[0] - injected_before || counted_after != count_after)
       tb_error($sformatf("%0d injected errors moved ERR_COUNT by %0d, error counter %0d, ERR_COUNT %0d",
                          mem_errors_injected[0] - injected_before, count_after - count_before, counted_after,
                          count_after));
     $display("random device memory errors: %0d injected, %0d recorded", mem_errors_injected[0] - injected_before,
              count_after - count_before);
-    reg_rd(0, 12'h050, status);
+    bias_read(0, 12'h050, status);
     if (status & ~((32'h1 << 7) | (32'h1 << 8))) tb_error($sformatf("ERR_STATUS 0x%03h after AXI errors", status));
     if (mem_errors_injected[0] - injected_before == 0) tb_error("no random device memory error was injected");
-    write_reg(0, 12'h050, status);
-    write_reg(0, 12'h060, 32'h0);
-    write_reg(0, 12'h064, 32'hf);
+    bias_write(0, 12'h050, status);
+    bias_write(0, 12'h060, 32'h0);
+    bias_write(0, 12'h064, 32'hf);
     for (int port = 0; port < BK_PORTS; port++) eng_err_ok[port] = 0;
-    restore_host_bias();
+    bias_restore();
   endtask
 
   // device-bias misses with the 120-cycle memory, one new line a request
@@ -1072,11 +1072,11 @@
     longint idle;
     real rate;
     if (!$value$plusargs("pages=%d", pages)) pages = 1700;
-    enable_window(0);
+    bias_enable_window(0);
     host_rt = 4;
-    for (int page = 0; page < pages; page++) flip(0, page, 1);
+    for (int page = 0; page < pages; page++) bias_flip(0, page, 1);
     host_rt = 200;
-    for (int i = 0; i < 16 * pages; i++) lines.push_back(window_line(0, 0) + i);
+    for (int i = 0; i < 16 * pages; i++) lines.push_back(bias_line(0, 0) + i);
     lines.shuffle();
     for (int i = 0; i < lines.size(); i++) begin
       tb_req_t item;
@@ -1088,7 +1088,7 @@
       eng_cfg[port].rsp_stall_pct = 0;
       eng_cfg[port].max_outstanding = 64;
     end
-    counter_rd(0, 3, fills_before);
+    bias_counter(0, 3, fills_before);
     okay_before = mem_r_okay[0];
     wait_cycles(1000);
     sectors = -mem_r_okay[0];
@@ -1110,7 +1110,7 @@
       dir_q[port].delete();
     end
     wait_idle(wd_bound);
-    counter_rd(0, 3, fills_after);
+    bias_counter(0, 3, fills_after);
     if (fills_after - fills_before != mem_r_okay[0] - okay_before)
       tb_error($sformatf("memory fill counter moved by %0d for %0d beats", fills_after - fills_before,
                          mem_r_okay[0] - okay_before));
@@ -1118,8 +1118,8 @@
     if (stores) begin
       $display("single-sector device-bias store misses: %0.3f sectors installed and %0.3f stores completed per cycle (reported, no target)",
                rate, real'(completed) / 20000.0);
-      walk_start(0, window_line(0, 0), window_line(pages - 1, 15), 1);
-      walk_wait(0);
+      bias_walk_start(0, bias_line(0, 0), bias_line(pages - 1, 15), 1);
+      bias_walk_wait(0);
     end else begin
       $display("single-sector device-bias misses at a %0d-cycle memory: %0.3f sectors per cycle (target 0.9)",
                mem_latency, rate);
@@ -1131,19 +1131,19 @@
   task automatic test_rand_dev();
     eng_cfg_t config_new;
     longint limit;
-    enable_window(0);
-    for (int page = 0; page < 16; page++) flip(0, page, 1);
+    bias_enable_window(0);
+    for (int page = 0; page < 16; page++) bias_flip(0, page, 1);
     config_new = traffic();
-    config_new.base_line = window_line(0, 0);
+    config_new.base_line = bias_line(0, 0);
     config_new.lines = 32 * 16;
     config_new.hot_lines = 48;
     config_new.max_outstanding = 8;
     set_traffic(0, BK_PORTS - 1, ENG_RANDOM, config_new);
-    config_new.base_line = window_line(16, 0);
+    config_new.base_line = bias_line(16, 0);
     config_new.lines = 16 * 16;
     config_new.hot_lines = 24;
     set_traffic(BK_PORTS, ENGINES - 1, ENG_RANDOM, config_new);
-    host_third_base_line = window_line(0, 0);
+    host_third_base_line = bias_line(0, 0);
     host_third_lines = 32 * 16;
     host_third_permille = 10;
     limit = cycle + run_cycles;
@@ -1152,12 +1152,12 @@
       wait_cycles(longint'(1500 + $urandom_range(2000)));
       page = $urandom_range(15);
       fork
-        flip(0, page, bias_of(0, page) != PAGE_DEVICE);
+        bias_flip(0, page, bias_of(0, page) != PAGE_DEVICE);
         begin
           if (rand_pct(30)) begin
             wait_cycles(longint'($urandom_range(40)));
-            walk_start(0, window_line(page, 0), window_line(page, 15), 1);
-            walk_wait(0);
+            bias_walk_start(0, bias_line(page, 0), bias_line(page, 15), 1);
+            bias_walk_wait(0);
           end
         end
       join
@@ -1165,9 +1165,9 @@
     stop_traffic();
     host_third_permille = 0;
     wait_idle(wd_bound);
-    expect_errors(0, 0, 0, 0, "random device-bias traffic");
-    expect_errors(1, 0, 0, 0, "random device-bias traffic");
+    bias_expect_errors(0, 0, 0, 0, "random device-bias traffic");
+    bias_expect_errors(1, 0, 0, 0, "random device-bias traffic");
     host_third_base_line = BASE_LINE;
     host_third_lines = CFG.sets / 2;
-    restore_host_bias();
+    bias_restore();
   endtask
