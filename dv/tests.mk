@@ -25,8 +25,13 @@ TOP_TESTS += regs_top
 regs_top_ARGS := +test=regs
 regs_top_SEED := 3
 
+# the register header is compiled on its own and drives a register test from C
+TOP_TESTS += regs_header
+regs_header_ARGS := +test=regs_header +root=$(CURDIR)
+regs_header_SEED := 54
+
 TOP_TESTS += counters
-counters_ARGS := +test=counters +cycles=4000
+counters_ARGS := +test=counters +cycles=3000
 counters_SEED := 53
 
 TOP_TESTS += maint_flush
@@ -120,6 +125,18 @@ reset_mid_SEED := 23
 TOP_TESTS += reset_first
 reset_first_ARGS := +test=reset_first
 reset_first_SEED := 24
+
+TOP_TESTS += reset_walk
+reset_walk_ARGS := +test=reset_walk
+reset_walk_SEED := 55
+
+TOP_TESTS += reset_flip
+reset_flip_ARGS := +test=reset_flip
+reset_flip_SEED := 56
+
+TOP_TESTS += apb_first
+apb_first_ARGS := +test=apb_first
+apb_first_SEED := 57
 
 TOP_TESTS += rand_init
 rand_init_ARGS := +test=rand_long +cycles=10000

@@ -22,6 +22,9 @@
   localparam logic [11:0] REG_IRQ_STATUS = 12'h064;
   localparam logic [11:0] REG_CNT_BASE = 12'h100;
   localparam int COUNTERS = 12;
+  localparam string COUNTER_NAMES[COUNTERS] = '{"hits", "misses", "host fills", "memory fills", "host write-backs",
+                                                "memory write-backs", "upgrades", "snoops", "snoop data",
+                                                "victim hits", "flips", "errors"};
 
   localparam logic [31:0] IRQ_ERROR = 32'h1;
   localparam logic [31:0] IRQ_MAINT_DONE = 32'h2;
@@ -81,19 +84,72 @@
     endcase
   endfunction
 
+  // the window and page bias that the writes imply, kept for the memory model and the host request checks
+  logic [31:0] shadow_window_lo[AGENTS];
+  logic [31:0] shadow_window_hi[AGENTS];
+  int shadow_flip_page[AGENTS];
+  int shadow_flip_pending[AGENTS] = '{default: -1};
+
+  function automatic void shadow_reset();
+    for (int inst = 0; inst < AGENTS; inst++) begin
+      shadow_window_lo[inst] = '0;
+      shadow_window_hi[inst] = '0;
+      shadow_flip_page[inst] = 0;
+      shadow_flip_pending[inst] = -1;
+      window_on[inst] = 0;
+      page_bias[inst].delete();
+    end
+  endfunction
+
+  function automatic void shadow_write(input int inst, input logic [11:0] addr, input logic [31:0] value);
+    case ({addr[11:2], 2'b00})
+      REG_WINDOW_LO, REG_WINDOW_HI: begin
+        if ({addr[11:2], 2'b00} == REG_WINDOW_LO) shadow_window_lo[inst] = value;
+        else shadow_window_hi[inst] = value;
+        window_on[inst] = shadow_window_lo[inst][0];
+        window_base = {shadow_window_hi[inst][15:0], shadow_window_lo[inst][31:28]};
+      end
+      REG_FLIP_PAGE: shadow_flip_page[inst] = int'(value[15:0]);
+      REG_FLIP_CMD: begin
+        page_bias_e now;
+        if (!value[0] || !window_on[inst] || shadow_flip_pending[inst] >= 0) return;
+        now = page_bias[inst].exists(shadow_flip_page[inst]) ? page_bias[inst][shadow_flip_page[inst]] : PAGE_HOST;
+        if (value[1] && now == PAGE_HOST) page_bias[inst][shadow_flip_page[inst]] = PAGE_TO_DEVICE;
+        if (!value[1] && now == PAGE_DEVICE) page_bias[inst][shadow_flip_page[inst]] = PAGE_TO_HOST;
+        shadow_flip_pending[inst] = shadow_flip_page[inst];
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void shadow_read(input int inst, input logic [11:0] addr, input logic [31:0] value);
+    int page;
+    if ({addr[11:2], 2'b00} != REG_FLIP_STATUS || !value[1] || shadow_flip_pending[inst] < 0) return;
+    page = shadow_flip_pending[inst];
+    if (page_bias[inst].exists(page) && page_bias[inst][page] == PAGE_TO_DEVICE) page_bias[inst][page] = PAGE_DEVICE;
+    if (page_bias[inst].exists(page) && page_bias[inst][page] == PAGE_TO_HOST) page_bias[inst][page] = PAGE_HOST;
+    shadow_flip_pending[inst] = -1;
+  endfunction
+
   // register access
+
+  task automatic reg_read(input int inst, input logic [11:0] addr, output logic [31:0] value);
+    read_reg(inst, addr, value);
+    shadow_read(inst, addr, value);
+  endtask
 
   task automatic reg_write(input int inst, input logic [11:0] addr, input logic [31:0] value);
     logic [31:0] unused;
     bit error;
     apb(inst, 1, addr, value, unused, error);
+    if (!error) shadow_write(inst, addr, value);
     if (error) tb_error($sformatf("apb %0d: write of 0x%08h to 0x%03h completed with PSLVERR", inst, value, addr));
   endtask
 
   task automatic reg_expect(input int inst, input logic [11:0] addr, input logic [31:0] expected,
                             input logic [31:0] mask, input string what);
     logic [31:0] value;
-    read_reg(inst, addr, value);
+    reg_read(inst, addr, value);
     if ((value & mask) != (expected & mask))
       tb_error($sformatf("apb %0d: %s, 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", inst, what,
                          addr, value, expected, mask));
@@ -103,7 +159,7 @@
                           input string what, output logic [31:0] value);
     longint start;
     start = cycle;
-    read_reg(inst, addr, value);
+    reg_read(inst, addr, value);
     while ((value & mask) == 0) begin
       if (cycle - start > limit) begin
         tb_error($sformatf("apb %0d: %s not seen within %0d cycles (0x%03h reads 0x%08h)", inst, what, limit, addr,
@@ -111,7 +167,7 @@
         return;
       end
       wait_cycles(8);
-      read_reg(inst, addr, value);
+      reg_read(inst, addr, value);
     end
   endtask
 
@@ -127,8 +183,8 @@
   task automatic counter_read(input int inst, input int index, output longint value);
     logic [31:0] low;
     logic [31:0] high;
-    read_reg(inst, 12'(REG_CNT_BASE + 8 * index), low);
-    read_reg(inst, 12'(REG_CNT_BASE + 8 * index + 4), high);
+    reg_read(inst, 12'(REG_CNT_BASE + 8 * index), low);
+    reg_read(inst, 12'(REG_CNT_BASE + 8 * index + 4), high);
     value = longint'({high, low});
   endtask
 
@@ -139,7 +195,7 @@
     reg_write(inst, REG_MAINT_END_HI, 32'(last >> 24) & 32'hffff);
   endtask
 
-  task automatic regs_window_on(input int inst);
+  task automatic open_window(input int inst);
     reg_write(inst, REG_WINDOW_HI, WINDOW_HI_VALUE);
     reg_write(inst, REG_WINDOW_LO, WINDOW_LO_VALUE);
   endtask
@@ -190,6 +246,9 @@
   longint seen_r_err_beats[AGENTS];
   longint seen_w_dirty[AGENTS];
   longint seen_b_err[AGENTS];
+  longint seen_flip_messages[AGENTS];
+  longint other_errors[AGENTS];
+  longint tracked_reads[AGENTS];
   req_rec_t seen_req_log[$];
   line_rec_t seen_ar_log[AGENTS][$];
   line_rec_t seen_aw_log[AGENTS][$];
@@ -232,6 +291,9 @@
       seen_r_err_beats[a] = 0;
       seen_w_dirty[a] = 0;
       seen_b_err[a] = 0;
+      seen_flip_messages[a] = 0;
+      other_errors[a] = 0;
+      tracked_reads[a] = 0;
       seen_ar_log[a].delete();
       seen_aw_log[a].delete();
       wb_open[a].delete();
@@ -275,7 +337,11 @@
                                nodata: flit.nodata, at: cycle});
       case (flit.op)
         BK_HREQ_RD_SHARED, BK_HREQ_RD_OWN: seen_read_sectors[a] += longint'(bk_popcount4(flit.mask));
-        BK_HREQ_UPGRADE: if (!flit.nodata) seen_upgrade_sectors[a] += longint'(bk_popcount4(flit.mask));
+        BK_HREQ_UPGRADE: begin
+          if (!flit.nodata) seen_upgrade_sectors[a] += longint'(bk_popcount4(flit.mask));
+          else seen_flip_messages[a]++;
+        end
+        BK_HREQ_RELEASE: seen_flip_messages[a]++;
         BK_HREQ_WRITEBACK: begin
           seen_wb_sectors[a] += longint'(bk_popcount4(flit.mask));
           wb_open[a][int'(flit.txn)] = longint'(flit.line);
@@ -600,6 +666,7 @@
   // maintenance status, the range registers while busy, refusal and the maintenance interrupt
   task automatic check_maint_regs(input int inst);
     logic [31:0] value;
+    bit error;
     for (int i = 0; i < 64; i++) push(inst * BK_PORTS + i % 4, request(BK_OP_WRITE, BASE_LINE + 4000 + i, 0, 256));
     wait_idle(wd_bound);
 
@@ -627,6 +694,10 @@
     reg_write(inst, REG_MAINT_START_HI, 32'h0000_0042);
     reg_write(inst, REG_MAINT_END_LO, 32'h0000_0000);
     reg_write(inst, REG_MAINT_END_HI, 32'h0000_0000);
+    apb(inst, 1, REG_MAINT_CMD, CMD_FLUSH | CMD_INVAL, value, error);
+    if (!error) tb_error($sformatf("apb %0d: MAINT_CMD with both bits set while busy completed without PSLVERR", inst));
+    reg_write(inst, REG_MAINT_CMD, 32'h0);
+    reg_expect(inst, REG_MAINT_STATUS, 32'h1, '1, "MAINT_STATUS after commands without exactly one bit while busy");
     reg_write(inst, REG_MAINT_CMD, CMD_INVAL);
     reg_expect(inst, REG_MAINT_STATUS, 32'h5, '1, "MAINT_STATUS after a command while busy");
     reg_expect(inst, REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after a refused maintenance command");
@@ -679,7 +750,7 @@
     reg_write(inst, REG_IRQ_STATUS, IRQ_ERROR);
 
     // a flip to device bias; FLIP_PAGE may change while it runs
-    regs_window_on(inst);
+    open_window(inst);
     reg_write(inst, REG_IRQ_ENABLE, IRQ_FLIP_DONE);
     since = cycle;
     reg_write(inst, REG_FLIP_PAGE, 32'(page));
@@ -688,6 +759,8 @@
     reg_expect(inst, REG_STATUS, 32'h5, '1, "STATUS right after a flip command");
     reg_write(inst, REG_FLIP_PAGE, 32'(other));
     reg_expect(inst, REG_FLIP_PAGE, 32'(other), '1, "FLIP_PAGE written during a flip");
+    reg_write(inst, REG_FLIP_CMD, 32'h2);
+    reg_expect(inst, REG_FLIP_STATUS, 32'h1, '1, "FLIP_STATUS after a flip command with go clear while busy");
     reg_write(inst, REG_FLIP_CMD, 32'h1);
     reg_expect(inst, REG_FLIP_STATUS, 32'h5, '1, "FLIP_STATUS after a flip command while busy");
     reg_expect(inst, REG_ERR_STATUS, 32'h200, '1, "ERR_STATUS after a flip command while busy");
@@ -747,7 +820,7 @@
       if (counter < 0 || counter > 32'hffff_ffff)
         tb_error($sformatf("apb %0d: counter %0d reads 0x%016h", inst, i, counter));
       reg_write(inst, 12'(REG_CNT_BASE + 8 * i), 32'hffff_ffff);
-      read_reg(inst, 12'(REG_CNT_BASE + 8 * i), value);
+      reg_read(inst, 12'(REG_CNT_BASE + 8 * i), value);
       if (longint'(value) < counter)
         tb_error($sformatf("apb %0d: counter %0d went back from %0d to %0d after a write", inst, i, counter, value));
     end
@@ -756,6 +829,7 @@
   task automatic test_registers();
     longint errors;
     clear_seen();
+    shadow_reset();
     for (int inst = 0; inst < AGENTS; inst++) check_access(inst);
     check_errors(0);
     counter_read(0, 11, errors);
@@ -825,7 +899,8 @@
     first = BASE_LINE + 256;
     last = page_line(MAINT_PAGE, 7);
     clear_seen();
-    regs_window_on(0);
+    shadow_reset();
+    open_window(0);
     flip_page(0, MAINT_PAGE, 1, 4 * wd_bound);
 
     // dirty and clean lines inside the range, dirty lines below and above it
@@ -899,7 +974,7 @@
     host_third_permille = 10;
 
     // a command and range writes while busy are refused and ignored
-    read_reg(0, REG_MAINT_STATUS, value);
+    reg_read(0, REG_MAINT_STATUS, value);
     if (value != 32'h1) tb_error($sformatf("apb 0: MAINT_STATUS 0x%08h right after a command under traffic", value));
     reg_write(0, REG_MAINT_CMD, command);
     reg_write(0, REG_MAINT_END_LO, 32'h0);
@@ -930,6 +1005,61 @@
 
   // counters against the traffic seen at the ports
 
+  // where the Counters table leaves room, the bounds span every reading of it
+  function automatic void counter_bounds(input int inst, input int index, output longint low, output longint high);
+    case (index)
+      0: begin
+        high = seen_eng_sectors[inst];
+        low = high - seen_grant_sectors[inst] - seen_r_ok_high[inst] - 4 * seen_eng_err_beats[inst];
+        if (low < 0) low = 0;
+      end
+      1: begin
+        low  = seen_read_sectors[inst] + seen_ar_low[inst];
+        high = seen_read_sectors[inst] + seen_ar_high[inst];
+      end
+      2: begin
+        low  = seen_grant_sectors[inst];
+        high = low;
+      end
+      3: begin
+        low  = seen_r_ok_low[inst];
+        high = seen_r_ok_high[inst];
+      end
+      4: begin
+        low  = seen_wb_sectors[inst];
+        high = low;
+      end
+      5: begin
+        low  = seen_w_dirty[inst];
+        high = low;
+      end
+      6: begin
+        low  = seen_upgrade_sectors[inst];
+        high = low;
+      end
+      7: begin
+        low  = seen_snoops[inst];
+        high = low;
+      end
+      8: begin
+        low  = seen_snoop_data[inst];
+        high = low;
+      end
+      9: begin
+        low  = seen_wbpend[inst] + tracked_reads[inst];
+        high = low + seen_snoop_data[inst] + seen_read_sectors[inst] + seen_ar_high[inst];
+      end
+      10: begin
+        low  = seen_flip_messages[inst] / 16;
+        high = low;
+      end
+      default: begin
+        low  = seen_grant_errors[inst] + seen_r_err_bursts[inst] + seen_b_err[inst] + other_errors[inst];
+        high = seen_grant_errors[inst] + seen_r_err_beats[inst] + seen_b_err[inst] + other_errors[inst];
+      end
+    endcase
+  endfunction
+
   task automatic counter_exact(input int inst, input int index, input longint expected, input string name);
     longint value;
     counter_read(inst, index, value);
@@ -949,16 +1079,29 @@
                          value, low, high));
   endtask
 
-  // a dirty line is pushed out of its set and read back while the victim buffer or tracker holds it
+  // a dirty line is pushed out of its set and read back once its write-back is on the way, so that the read
+  // finds the sector in the write-back tracker; every other round the host also snoops it there
+
+  function automatic bit write_back_open(input int inst, input longint line);
+    foreach (wb_open[inst][txn]) if (wb_open[inst][txn] == line) return 1;
+    return 0;
+  endfunction
+
   task automatic victim_rounds(input int inst, input int rounds);
     for (int round = 0; round < rounds; round++) begin
       int line;
+      longint start;
+      longint accepted;
       line = BASE_LINE + 20_000 + round;
       push(inst * BK_PORTS, request(BK_OP_WRITE, line, 0, 256));
       wait_idle(wd_bound);
       for (int k = 1; k <= CFG.ways; k++) push(inst * BK_PORTS, request(BK_OP_READ, line + k * CFG.sets, 0, 64));
+      start = cycle;
+      while (!write_back_open(inst, line) && cycle - start < wd_bound) @(posedge clk);
+      accepted = eng_accepted[inst * BK_PORTS + 1];
       push(inst * BK_PORTS + 1, request(BK_OP_READ, line, 64 * (round % 4), 64));
-      wait_cycles(longint'(10 * round));
+      while (eng_accepted[inst * BK_PORTS + 1] == accepted && cycle - start < wd_bound) @(posedge clk);
+      if (write_back_open(inst, line)) tracked_reads[inst]++;
       if (round % 2 == 1)
         third_q.push_back('{op: THIRD_SNOOP_SHARED, line: line_of(line), mask: 4'hf, broadcast: 1'b1, write: 1'b0});
       wait_idle(wd_bound);
@@ -967,14 +1110,13 @@
 
   task automatic test_counters();
     eng_cfg_t config_new;
-    longint refused;
     longint flips[AGENTS];
     longint value;
     logic [31:0] status;
     clear_seen();
-    refused = 0;
+    shadow_reset();
     flips = '{0, 0};
-    regs_window_on(0);
+    open_window(0);
     flip_page(0, 11, 1, 4 * wd_bound);
     flip_page(0, 12, 1, 4 * wd_bound);
     flip_page(0, 12, 1, 4 * wd_bound);
@@ -983,7 +1125,7 @@
     // a refused flip, an AXI read error and an AXI write error, one each
     reg_write(1, REG_FLIP_CMD, 32'h3);
     reg_expect(1, REG_FLIP_STATUS, 32'h4, '1, "FLIP_STATUS after a flip with the window disabled");
-    refused++;
+    other_errors[1]++;
     push(1, request(BK_OP_WRITE, page_line(12, 0), 0, 256));
     wait_idle(wd_bound);
     mem_err_pct = 100;
@@ -1017,9 +1159,7 @@
     wait_cycles(500);
 
     for (int inst = 0; inst < AGENTS; inst++) begin
-      longint fills_low;
-      longint fills_high;
-      $display("agent %0d ports: %0d request sectors, %0d error beats, %0d error grants for %0d sectors, %0d AXI read bursts with errors",
+      $display("agent %0d ports: %0d request sectors, %0d ERR beats, %0d ERR grants for %0d sectors, %0d failed AXI read bursts",
                inst, seen_eng_sectors[inst], seen_eng_err_beats[inst], seen_grant_errors[inst],
                seen_grant_error_sectors[inst], seen_r_err_bursts[inst]);
       if (seen_grant_sectors[inst] != host_granted[inst] || seen_wb_sectors[inst] != host_wb_sectors[inst] ||
@@ -1027,30 +1167,371 @@
         tb_error($sformatf("agent %0d: port monitor and host model disagree (%0d/%0d granted, %0d/%0d written back, %0d/%0d snoops)",
                            inst, seen_grant_sectors[inst], host_granted[inst], seen_wb_sectors[inst],
                            host_wb_sectors[inst], seen_snoops[inst], host_snoops[inst]));
-      fills_low = seen_grant_sectors[inst] + seen_r_ok_low[inst];
-      fills_high = seen_grant_sectors[inst] + seen_r_ok_high[inst];
-      counter_within(inst, 0, seen_eng_sectors[inst] - fills_high - 4 * seen_eng_err_beats[inst],
-                     seen_eng_sectors[inst], "hits");
-      counter_within(inst, 1, seen_read_sectors[inst] + seen_ar_low[inst], seen_read_sectors[inst] + seen_ar_high[inst],
-                     "misses");
-      counter_exact(inst, 2, seen_grant_sectors[inst], "host fills");
-      counter_within(inst, 3, seen_r_ok_low[inst], seen_r_ok_high[inst], "memory fills");
-      counter_exact(inst, 4, seen_wb_sectors[inst], "host write-backs");
-      counter_exact(inst, 5, seen_w_dirty[inst], "memory write-backs");
-      counter_exact(inst, 6, seen_upgrade_sectors[inst], "upgrades");
-      counter_exact(inst, 7, seen_snoops[inst], "snoops");
-      counter_exact(inst, 8, seen_snoop_data[inst], "snoop data");
-      counter_within(inst, 9, seen_wbpend[inst] + 1, seen_wbpend[inst] + seen_snoop_data[inst] + seen_read_sectors[inst]
-                     + seen_ar_high[inst], "victim hits");
-      counter_exact(inst, 10, flips[inst], "flips");
-      counter_within(inst, 11, seen_grant_errors[inst] + seen_r_err_bursts[inst] + seen_b_err[inst] +
-                     (inst == 1 ? refused : 0), seen_grant_errors[inst] + seen_r_err_beats[inst] + seen_b_err[inst] +
-                     (inst == 1 ? refused : 0), "errors");
+      for (int index = 0; index < COUNTERS; index++) begin
+        longint low;
+        longint high;
+        counter_bounds(inst, index, low, high);
+        if (low == high) counter_exact(inst, index, low, COUNTER_NAMES[index]);
+        else counter_within(inst, index, low, high, COUNTER_NAMES[index]);
+      end
+      if (seen_flip_messages[inst] / 16 != flips[inst])
+        tb_error($sformatf("agent %0d: %0d flip messages at the host port after %0d flips", inst,
+                           seen_flip_messages[inst], flips[inst]));
       counter_read(inst, 11, value);
       reg_expect(inst, REG_ERR_COUNT, 32'(value), '1, "ERR_COUNT against the error counter");
-      read_reg(inst, REG_ERR_STATUS, status);
+      reg_read(inst, REG_ERR_STATUS, status);
       $display("agent %0d ERR_STATUS 0x%08h", inst, status);
     end
     if (seen_r_err_bursts[0] == 0 || seen_b_err[0] == 0)
       tb_error("counters: the injected AXI read and write errors were not seen at the ports");
+  endtask
+
+  // register header test, driven from C through the header's own macros
+
+  import "DPI-C" function int bk_hdr_start(input int inst);
+  import "DPI-C" function int bk_hdr_next(
+    input int data,
+    input int high,
+    input int error,
+    output int addr,
+    output int value
+  );
+  import "DPI-C" function int bk_hdr_failures();
+
+  localparam int ACT_END = 0;
+  localparam int ACT_READ = 1;
+  localparam int ACT_WRITE = 2;
+  localparam int ACT_WAIT = 3;
+  localparam int ACT_STIM = 4;
+  localparam int ACT_COUNTER = 5;
+  localparam int ACT_IRQ = 6;
+
+  task automatic header_stimulus(input int inst, input int code, input int argument);
+    int other;
+    other = 1 - inst;
+    case (code)
+      1: push(inst * BK_PORTS, request(BK_OP_WRITE, argument, 0, 256));
+      2: push(inst * BK_PORTS, request(BK_OP_READ, argument, 0, 64));
+      3: grant_error(inst, argument);
+      4: begin
+        idle_grant(inst, argument);
+        other_errors[inst]++;
+      end
+      5: begin
+        wrong_sector(inst, argument);
+        other_errors[inst]++;
+      end
+      6: mem_err_pct = argument;
+      7: third_q.push_back('{op: THIRD_SNOOP_SHARED, line: line_of(argument), mask: 4'hf, broadcast: 1'b1,
+                            write: 1'b0});
+      8: begin
+        push(other * BK_PORTS, request(BK_OP_READ, argument, 0, 256));
+        wait_idle(wd_bound);
+        push(inst * BK_PORTS, request(BK_OP_READ, argument, 0, 256));
+        wait_idle(wd_bound);
+        push(inst * BK_PORTS, request(BK_OP_WRITE, argument, 0, 64));
+      end
+      9: begin
+        inject_q[inst].push_back('{kind: INJECT_WB_ACK_IDLE, txn: 8'(argument)});
+        wait_cycles(300);
+        other_errors[inst]++;
+      end
+      default: tb_error($sformatf("register header test asks for stimulus %0d", code));
+    endcase
+    wait_idle(wd_bound);
+  endtask
+
+  task automatic test_regs_header();
+    string root;
+    int kind;
+    int addr;
+    int value;
+    int data;
+    int high;
+    int error;
+    int actions;
+    int inst;
+    inst = 1;
+    clear_seen();
+    shadow_reset();
+
+    // the header must build cleanly as C11 on its own terms
+    if (!$value$plusargs("root=%s", root)) tb_error("regs_header: no +root to find the register header");
+    else if ($system($sformatf("gcc -Wall -Wextra -Werror -std=c11 -pedantic -c -o /dev/null %s/dv/tb/bk_tb_regs_header.c",
+                               root)) != 0)
+      tb_error("regs_header: the register header does not compile with gcc -Wall -Werror -std=c11");
+
+    void'(bk_hdr_start(inst));
+    data = 0;
+    high = 0;
+    error = 0;
+    actions = 0;
+    forever begin
+      logic [31:0] read_value;
+      bit read_error;
+      longint low_bound;
+      longint high_bound;
+      kind = bk_hdr_next(data, high, error, addr, value);
+      if (kind == ACT_END) break;
+      actions++;
+      data = 0;
+      high = 0;
+      error = 0;
+      case (kind)
+        ACT_READ, ACT_WRITE: begin
+          apb(inst, kind == ACT_WRITE, 12'(addr), value, read_value, read_error);
+          data  = int'(read_value);
+          error = int'(read_error);
+          if (!read_error && kind == ACT_WRITE) shadow_write(inst, 12'(addr), value);
+          if (!read_error && kind == ACT_READ) shadow_read(inst, 12'(addr), read_value);
+        end
+        ACT_WAIT: wait_cycles(longint'(value));
+        ACT_STIM: header_stimulus(inst, addr, value);
+        ACT_COUNTER: begin
+          if (addr == 11) begin
+            reg_read(inst, REG_ERR_COUNT, read_value);
+            low_bound  = longint'(read_value);
+            high_bound = low_bound;
+          end else begin
+            counter_bounds(inst, addr, low_bound, high_bound);
+          end
+          data = int'(low_bound);
+          high = int'(high_bound);
+        end
+        ACT_IRQ: begin
+          wait_cycles(2);
+          data = int'(irq_level[inst]);
+        end
+        default: tb_error($sformatf("register header test asks for action %0d", kind));
+      endcase
+    end
+    $display("register header test: %0d actions, %0d failures", actions, bk_hdr_failures());
+    if (bk_hdr_failures() != 0)
+      tb_error($sformatf("register header test: %0d checks failed", bk_hdr_failures()));
+    if (actions < 200) tb_error($sformatf("register header test stopped after %0d actions", actions));
+  endtask
+
+  // reset and initialization
+
+  // registers away from their reset values, so that a reset has something to undo
+  task automatic dirty_registers(input int inst);
+    open_window(inst);
+    reg_write(inst, REG_IRQ_ENABLE, 32'hf);
+    reg_write(inst, REG_FLIP_PAGE, 32'h1234);
+    set_range(inst, BASE_LINE, BASE_LINE + 2 * LINES);
+    grant_error(inst, BASE_LINE + 30_000 + inst);
+  endtask
+
+  // reset with an APB read of ID and a full-line read waiting on every instance, released at the first
+  // cycle after initialization
+  task automatic reset_and_check(input int cycles);
+    longint released;
+    apb_rsp_t result;
+    @(negedge clk);
+    rst_n = 1'b0;
+    bk_dpi_resync();
+    shadow_reset();
+    for (int key = 0; key < ENGINES; key++) begin
+      first_ready_cycle[key] = -1;
+      dir_q[key].delete();
+    end
+    third_q.delete();
+    race_q.delete();
+    stop_traffic();
+    host_third_permille = 0;
+    host_grant_err_pct = 0;
+    mem_err_pct = 0;
+    repeat (cycles) @(negedge clk);
+    clear_seen();
+    shadow_reset();
+    for (int inst = 0; inst < AGENTS; inst++) begin
+      apb_result[inst].delete();
+      apb_q[inst].push_back('{write: 1'b0, addr: REG_ID, data: '0});
+    end
+    push(0, request(BK_OP_READ, BASE_LINE + 40_000, 0, 256));
+    push(BK_PORTS + 2, request(BK_OP_WRITE, BASE_LINE + 40_001, 0, 64));
+    rst_n = 1'b1;
+    released = cycle;
+    while (init_busy) @(posedge clk);
+    for (int inst = 0; inst < AGENTS; inst++) begin
+      while (apb_result[inst].size() == 0) @(posedge clk);
+      result = apb_result[inst].pop_front();
+      if (result.error || result.data != BK_ID_VALUE)
+        tb_error($sformatf("apb %0d: ID read across initialization returned 0x%08h, PSLVERR %0b", inst, result.data,
+                           result.error));
+      if (result.cycle - released < CFG.init_cycles || result.cycle - released > CFG.init_cycles + 4)
+        tb_error($sformatf("apb %0d: first transfer after reset completed %0d cycles after the release", inst,
+                           result.cycle - released));
+    end
+    wait_port(0, wd_bound);
+    wait_port(BK_PORTS + 2, wd_bound);
+    foreach (first_ready_cycle[key]) begin
+      if (key != 0 && key != BK_PORTS + 2) continue;
+      if (eng_first_accept[key] != first_ready_cycle[key])
+        tb_error($sformatf("engine %0d: first request after reset accepted in cycle %0d, ready first high in %0d",
+                           key, eng_first_accept[key], first_ready_cycle[key]));
+      if (first_ready_cycle[key] - released < CFG.init_cycles || first_ready_cycle[key] - released > CFG.init_cycles + 4)
+        tb_error($sformatf("engine %0d: ready first high %0d cycles after the release", key,
+                           first_ready_cycle[key] - released));
+    end
+
+    // every register back at its reset value; the two requests have moved only misses and fills
+    for (int inst = 0; inst < AGENTS; inst++) begin
+      check_reset_values(inst, 0, "after a reset");
+      for (int index = 0; index < COUNTERS; index++) begin
+        longint value;
+        longint low;
+        longint high;
+        counter_read(inst, index, value);
+        counter_bounds(inst, index, low, high);
+        if (index == 0) low = 0;
+        if (value < low || value > high)
+          tb_error($sformatf("apb %0d: counter %0d reads %0d after a reset and one request, expected %0d to %0d",
+                             inst, index, value, low, high));
+      end
+    end
+  endtask
+
+  // a page read after a reset goes to the host, because every page is in host bias again
+  task automatic expect_host_bias(input int inst, input int page);
+    longint since;
+    open_window(inst);
+    since = cycle;
+    push(inst * BK_PORTS, request(BK_OP_READ, page_line(page, 5), 0, 64));
+    wait_idle(wd_bound);
+    if (reads_for(inst, page_line(page, 5), since) != 0 || requests_for(inst, page_line(page, 5), since) != 1)
+      tb_error($sformatf("agent %0d: page %0d not in host bias after a reset", inst, page));
+    reg_write(inst, REG_WINDOW_LO, 32'h0);
+    reg_write(inst, REG_WINDOW_HI, 32'h0);
+  endtask
+
+  task automatic busy_traffic(input int page);
+    eng_cfg_t config_new;
+    config_new = traffic();
+    config_new.max_outstanding = 8;
+    set_traffic(0, ENGINES - 1, ENG_RANDOM, config_new);
+    config_new.base_line = page_line(page, 0);
+    config_new.lines = 16;
+    config_new.hot_lines = 0;
+    set_traffic(3, 3, ENG_RANDOM, config_new);
+    host_third_permille = 10;
+  endtask
+
+  task automatic test_reset_walk();
+    logic [31:0] value;
+    for (int round = 0; round < 3; round++) begin
+      for (int inst = 0; inst < AGENTS; inst++) dirty_registers(inst);
+      for (int i = 0; i < 64; i++) push(i % 4, request(BK_OP_WRITE, BASE_LINE + 7 * i, 0, 256));
+      wait_idle(wd_bound);
+      busy_traffic(20);
+      wait_cycles(500);
+      reg_write(0, REG_MAINT_CMD, round == 1 ? CMD_INVAL : CMD_FLUSH);
+      reg_write(1, REG_MAINT_CMD, CMD_FLUSH);
+      wait_cycles(longint'(20 + 150 * round + $urandom_range(50)));
+      reg_read(0, REG_MAINT_STATUS, value);
+      if (!value[0]) tb_error($sformatf("apb 0: maintenance not busy when the reset was due (round %0d)", round));
+      reset_and_check(5 + round);
+      busy_traffic(20);
+      run_random(3000);
+      stop_traffic();
+      host_third_permille = 0;
+      wait_idle(4 * wd_bound);
+    end
+  endtask
+
+  task automatic test_reset_flip();
+    logic [31:0] value;
+    for (int round = 0; round < 3; round++) begin
+      int page;
+      page = 20 + round;
+      for (int inst = 0; inst < AGENTS; inst++) dirty_registers(inst);
+      if (round == 2) begin
+        flip_page(0, page, 1, 4 * wd_bound);
+        for (int i = 0; i < 16; i++) push(i % 4, request(BK_OP_WRITE, page_line(page, i), 0, 256));
+        wait_idle(wd_bound);
+      end
+      busy_traffic(page);
+      wait_cycles(300);
+      reg_write(0, REG_FLIP_PAGE, 32'(page));
+      reg_write(0, REG_FLIP_CMD, round == 2 ? 32'h1 : 32'h3);
+      wait_cycles(longint'(10 + 120 * round + $urandom_range(40)));
+      reg_read(0, REG_FLIP_STATUS, value);
+      if (!value[0]) tb_error($sformatf("apb 0: flip not busy when the reset was due (round %0d)", round));
+      reset_and_check(5 + round);
+      expect_host_bias(0, page);
+      busy_traffic(page + 8);
+      run_random(3000);
+      stop_traffic();
+      host_third_permille = 0;
+      wait_idle(4 * wd_bound);
+    end
+  endtask
+
+  // APB transfers queued during reset: STATUS reads complete during initialization, the rest wait for it
+  task automatic test_apb_first();
+    typedef struct {
+      bit          write;
+      logic [11:0] addr;
+      logic [31:0] data;
+    } access_t;
+    access_t plan[$];
+    apb_rsp_t result;
+    longint released;
+    for (int round = 0; round < 4; round++) begin
+      plan.delete();
+      case (round)
+        0: plan = '{'{0, REG_STATUS, 0}, '{0, REG_STATUS, 0}, '{1, REG_IRQ_ENABLE, 32'h5}, '{0, REG_STATUS, 0}};
+        1: plan = '{'{1, REG_FLIP_PAGE, 32'h77}, '{0, REG_STATUS, 0}, '{0, REG_FLIP_PAGE, 0}};
+        2: plan = '{'{0, REG_STATUS, 0}, '{0, 12'h7f0, 0}, '{0, REG_STATUS, 0}};
+        default: plan = '{'{0, REG_ID, 0}, '{0, REG_STATUS, 0}};
+      endcase
+      @(negedge clk);
+      rst_n = 1'b0;
+      bk_dpi_resync();
+      shadow_reset();
+      repeat (4 + round) @(negedge clk);
+      for (int inst = 0; inst < AGENTS; inst++) begin
+        apb_result[inst].delete();
+        foreach (plan[i]) apb_q[inst].push_back('{write: plan[i].write, addr: plan[i].addr, data: plan[i].data});
+      end
+      if (round == 3) wait_cycles(100);
+      rst_n = 1'b1;
+      released = cycle;
+      for (int inst = 0; inst < AGENTS; inst++) begin
+        bit waited;
+        waited = 0;
+        foreach (plan[i]) begin
+          bit during_init;
+          while (apb_result[inst].size() == 0) @(posedge clk);
+          result = apb_result[inst].pop_front();
+          during_init = result.cycle - released < CFG.init_cycles;
+          if (!result.done) begin
+            tb_error($sformatf("apb %0d: transfer %0d after reset was cut off", inst, i));
+            continue;
+          end
+          if (plan[i].addr != REG_STATUS) waited = 1;
+          if (!waited && !during_init)
+            tb_error($sformatf("apb %0d: STATUS read %0d queued at reset completed %0d cycles after the release", inst,
+                               i, result.cycle - released));
+          if (waited && (result.cycle - released < CFG.init_cycles || result.cycle - released > CFG.init_cycles + 4 + 3 * i))
+            tb_error($sformatf("apb %0d: transfer %0d to 0x%03h queued at reset completed %0d cycles after the release",
+                               inst, i, plan[i].addr, result.cycle - released));
+          if (plan[i].addr == REG_STATUS && result.data != (during_init ? 32'h0 : 32'h1))
+            tb_error($sformatf("apb %0d: STATUS read %0d cycles after the release returned 0x%08h", inst,
+                               result.cycle - released, result.data));
+          if (plan[i].addr == 12'h7f0 && !result.error)
+            tb_error($sformatf("apb %0d: unmapped read queued at reset completed without PSLVERR", inst));
+          if (plan[i].addr != 12'h7f0 && result.error)
+            tb_error($sformatf("apb %0d: transfer to 0x%03h queued at reset completed with PSLVERR", inst,
+                               plan[i].addr));
+          if (plan[i].addr == REG_ID && result.data != BK_ID_VALUE)
+            tb_error($sformatf("apb %0d: ID read queued at reset returned 0x%08h", inst, result.data));
+          if (plan[i].addr == REG_FLIP_PAGE && !plan[i].write && result.data != 32'h77)
+            tb_error($sformatf("apb %0d: FLIP_PAGE write queued at reset reads back 0x%08h", inst, result.data));
+        end
+      end
+      if (round == 0) for (int inst = 0; inst < AGENTS; inst++)
+        reg_expect(inst, REG_IRQ_ENABLE, 32'h5, '1, "IRQ_ENABLE written during initialization");
+    end
+    test_smoke();
   endtask
