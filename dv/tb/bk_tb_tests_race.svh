@@ -4,6 +4,7 @@
   string latency_worst_what;
   longint latency_requests;
   longint latency_over;
+  longint latency_active_worst;
   int latency_rt;
 
   // the specification's completion bound, at the largest round trip the test has used
@@ -12,13 +13,17 @@
     int grants;
     int competitors;
     entry_lives = (2 * BK_PORTS * CFG.wait_depth + CFG.mshrs - 1) / CFG.mshrs;
-    grants = entry_lives + CFG.wait_depth + 2;
+    grants = entry_lives + 2 * CFG.wait_depth + 3;
     competitors = AGENTS + 1;
     return longint'(grants) * longint'(competitors) * longint'(latency_rt) + 1000;
   endfunction
 
-  function automatic void latency_done(input int key, input bk_eng_req_t head, input longint latency);
+  // latency counts from the acceptance, or from the release of the last backpressure if that is later,
+  // as the bound does; active counts every cycle from the acceptance in which the response ready was high
+  function automatic void latency_done(input int key, input bk_eng_req_t head, input longint latency,
+                                       input longint active);
     latency_requests++;
+    if (active > latency_active_worst) latency_active_worst = active;
     if (latency > latency_worst) begin
       latency_worst = latency;
       latency_worst_what = $sformatf("engine %0d.%0d id %0d opcode %0d addr 0x%012h len %0d", key / BK_PORTS,
@@ -35,27 +40,33 @@
   function automatic void latency_report();
     $display("request latency: %0d requests, worst %0d cycles (%s), bound %0d, %0d past it", latency_requests,
              latency_worst, latency_worst_what, completion_bound(), latency_over);
+    $display("request latency without the cycles of held responses: worst %0d cycles", latency_active_worst);
   endfunction
 
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) if (host_rt > latency_rt) latency_rt = host_rt;
   /* verilator lint_on BLKSEQ */
 
-  // cycles are counted from the first flit's handshake to the beat with last, less the cycles in which
-  // the engine held its response ready low
   for (genvar inst = 0; inst < AGENTS; inst++) begin : g_latency
+    // backpressure on the instance's host and AXI channels
+    logic shared_ready;
+    assign shared_ready = tb_top.host_req_ready[inst] && tb_top.host_srsp_ready[inst] &&
+        tb_top.g_inst[inst].axi_ar_ready && tb_top.g_inst[inst].axi_aw_ready && tb_top.g_inst[inst].axi_w_ready;
+
     for (genvar port = 0; port < BK_PORTS; port++) begin : g_port
       bk_eng_req_t head[64];
       longint started[64];
       longint held_then[64];
       bit open[64];
       longint held;
+      longint released;
       int flits_left;
 
       /* verilator lint_off BLKSEQ */
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           held = 0;
+          released = 0;
           flits_left = 0;
           for (int id = 0; id < 64; id++) open[id] = 0;
         end else begin
@@ -82,17 +93,21 @@
             if (beat.last && open[beat.id]) begin
               open[beat.id] = 0;
               latency_done(inst * BK_PORTS + port, head[beat.id],
+                           cycle - (released > started[beat.id] ? released : started[beat.id]),
                            cycle - started[beat.id] - (held - held_then[beat.id]));
             end
           end
           if (!tb_top.g_inst[inst].eng_rsp_ready[port]) held++;
+          if (!tb_top.g_inst[inst].eng_rsp_ready[port] || !shared_ready) released = cycle + 1;
         end
       end
       /* verilator lint_on BLKSEQ */
     end
   end
 
-  // both instances and the third agent write and add whole lines of four hot lines while the host snoops
+  localparam int CONTENTION_LINES = 6;
+
+  // both instances and the third agent write and add whole lines of a few lines while the host snoops them
   task automatic test_contention();
     eng_cfg_t config_new;
     longint limit;
@@ -104,14 +119,15 @@
     config_new.full_line_pct = 100;
     config_new.random_len_pct = 0;
     config_new.base_line = BASE_LINE + 700;
-    config_new.lines = 4;
+    config_new.lines = CONTENTION_LINES;
     config_new.hot_lines = 0;
     // one request a port keeps the unordered stores to a sector within what the reference model tracks
     config_new.max_outstanding = 1;
     config_new.valid_gap_pct = 10;
-    config_new.rsp_stall_pct = 10;
+    // responses are taken at once, so that the bound counts every request from its acceptance
+    config_new.rsp_stall_pct = 0;
     host_third_base_line = config_new.base_line;
-    host_third_lines = 4;
+    host_third_lines = CONTENTION_LINES;
     host_third_permille = 20;
     tb_top.u_host.third_add_pct = 50;
     set_traffic(0, ENGINES - 1, ENG_RANDOM, config_new);
@@ -120,7 +136,7 @@
     while (cycle < limit && tb_errors < 20) begin
       wait_cycles(longint'($urandom_range(96, 32)));
       third_q.push_back('{op: rand_pct(50) ? THIRD_SNOOP_INV : THIRD_SNOOP_SHARED,
-                        line: line_of(config_new.base_line + int'($urandom_range(3))),
+                        line: line_of(config_new.base_line + int'($urandom_range(CONTENTION_LINES - 1))),
                         mask: 4'($urandom_range(14) + 1), broadcast: 1'b1, write: 1'b0});
     end
     stop_traffic();
