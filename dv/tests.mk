@@ -51,6 +51,10 @@ TOP_TESTS += host_cases
 host_cases_ARGS := +test=host_cases
 host_cases_SEED := 27
 
+TOP_TESTS += pipe_cases
+pipe_cases_ARGS := +test=pipe_cases
+pipe_cases_SEED := 28
+
 TOP_TESTS += mshr_full
 mshr_full_ARGS := +test=mshr_full +cycles=20000
 mshr_full_SEED := 8

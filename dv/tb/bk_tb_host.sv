@@ -86,6 +86,17 @@ module bk_tb_host
   // set by a test: share of third-agent writes that are adds instead
   int third_add_pct;
 
+  // snoop responses, acknowledges and the earliest cycle of each grant, for tests that sort their rounds
+  int srsp_log_agent[$];
+  logic [BK_LINE_W-1:0] srsp_log_line[$];
+  logic [3:0] srsp_log_kept[$];
+  logic [3:0] srsp_log_data[$];
+  logic [3:0] srsp_log_wbpend[$];
+  logic [BK_LINE_W-1:0] compack_log_line[$];
+  longint compack_log_cycle[$];
+  logic [BK_LINE_W-1:0] grant_log_line[$];
+  longint grant_log_cycle[$];
+
   dir_t directory[longint];
   tx_t tx[int];
   int tx_next;
@@ -395,6 +406,8 @@ module bk_tb_host
       check_single_writer(key_of(t.line, s));
     end
     host_grants[t.agent]++;
+    grant_log_line.push_back(t.line);
+    grant_log_cycle.push_back(message.not_before);
     if (!t.nodata) host_granted[t.agent] += longint'(bk_popcount4(t.mask));
     host_bytes_in[t.agent] += 64 * longint'(bk_popcount4(message.datamask));
     if (bk_popcount4(t.mask) > 1 && rand_pct(host_split_pct)) begin
@@ -711,6 +724,8 @@ module bk_tb_host
     foreach (tx[id]) begin
       if (tx[id].agent != agent || tx[id].phase != PHASE_ACK || tx[id].txn != BK_TXN_W'(flit.id)) continue;
       if ((tx[id].ack_wait & flit.mask) == 0) continue;
+      compack_log_line.push_back(tx[id].line);
+      compack_log_cycle.push_back(cycle);
       covered |= tx[id].ack_wait & flit.mask;
       tx[id].ack_wait &= ~flit.mask;
       if (tx[id].ack_wait == 0) done.push_back(id);
@@ -783,6 +798,11 @@ module bk_tb_host
       directory[key] = d;
       check_single_writer(key);
     end
+    srsp_log_agent.push_back(agent);
+    srsp_log_line.push_back(record.line);
+    srsp_log_kept.push_back(head.kept_s);
+    srsp_log_data.push_back(head.datamask);
+    srsp_log_wbpend.push_back(head.wbpend);
     snoop_out[agent][head.id].busy = 0;
     if (tx.exists(record.tx)) tx[record.tx].snoops_out--;
     schedule_dirty = 1;

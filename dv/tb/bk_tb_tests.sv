@@ -1077,6 +1077,7 @@ module bk_tb_tests
       "perf_snoop_load": test_perf_snoop(1);
       "perf_scatter": test_perf_scatter();
       "contention": test_contention();
+      "pipe_cases": test_pipe_cases();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
