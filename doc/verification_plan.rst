@@ -57,10 +57,14 @@ Every run checks three invariants:
 2. Every dirty sector value is written back exactly once or is still held. At the end
    of a test the host model snoops every sector an agent may hold and compares the data
    with the model. A second write-back of one value is an error.
-3. Every accepted engine request completes within 60,000 cycles once backpressure has
-   been released. The bound covers the serial worst case of 128 MSHR entries each taking
-   two host round trips, because the third agent may take a sector back once before its
-   waiting request replays.
+3. Every accepted engine request completes within the completion bound of the
+   specification. A monitor on every engine port counts each request from the handshake of
+   its first flit, or from the last release of backpressure if that is later, to the beat
+   with ``last``, and fails the test past the bound taken at the largest host round trip the
+   test has used. Every test prints the worst figure, and also the worst count of the cycles
+   in which the engine's response ready was high. The engine drivers keep a watchdog of
+   (2 x ``mshrs`` + 44) host round trips besides, which names a request that never
+   completes.
 
 Tests
 -----
@@ -116,6 +120,13 @@ Directed tests
      - every unexpected host message is dropped, recorded and counted
    * - ``host_cases``
      - replays every counterexample of the host protocol model (``dv/tests/cases/host_*.case``)
+   * - ``pipe_cases``
+     - replays every counterexample of the tag pipeline model (``dv/tests/cases/pipe_*.case``),
+       each swept over the cycles of its collision, and prints each case with its outcome
+   * - ``contention``
+     - both instances and the third agent write and add whole lines of four lines while the host
+       snoops them, at a 200-cycle and (``contention_slow_host``) a 600-cycle round trip,
+       worst request latency against the completion bound
    * - ``flip_misses``
      - bias flip to device bias with misses outstanding to the page
    * - ``flip_device_owner``
