@@ -304,8 +304,9 @@ module bk_tb_host
       addend[lane*32+:32] = integer_lanes ? $signed($urandom_range(2000)) - 1000 :
           bk_dpi_fp32_of_int($signed($urandom_range(200)) - 100);
       if (strobe[lane*4])
-        value[lane*32+:32] = integer_lanes ? value[lane*32+:32] + addend[lane*32+:32] :
-            bk_dpi_fp32_add(value[lane*32+:32], addend[lane*32+:32]);
+        value[lane*32+:32] = integer_lanes ? value[lane*32+:32] + addend[lane*32+:32] : bk_dpi_fp32_add(
+            value[lane*32+:32], addend[lane*32+:32]
+        );
     end
     bk_dpi_store_write(addr_of(key), value, '1);
     handle = bk_dpi_write_begin(THIRD_SOURCE, addr_of(key), integer_lanes ? KIND_INT32 : KIND_FP32, addend,

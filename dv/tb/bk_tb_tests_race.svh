@@ -26,20 +26,34 @@
     if (active > latency_active_worst) latency_active_worst = active;
     if (latency > latency_worst) begin
       latency_worst = latency;
-      latency_worst_what = $sformatf("engine %0d.%0d id %0d opcode %0d addr 0x%012h len %0d", key / BK_PORTS,
-                                     key % BK_PORTS, head.id, head.opcode, head.addr, head.len);
+      latency_worst_what = $sformatf(
+          "engine %0d.%0d id %0d opcode %0d addr 0x%012h len %0d",
+          key / BK_PORTS,
+          key % BK_PORTS,
+          head.id,
+          head.opcode,
+          head.addr,
+          head.len
+      );
     end
     if (latency > completion_bound()) begin
       latency_over++;
-      tb_error($sformatf("engine %0d.%0d id %0d: addr 0x%012h len %0d completed after %0d cycles, bound %0d",
-                         key / BK_PORTS, key % BK_PORTS, head.id, head.addr, head.len, latency,
-                         completion_bound()));
+      tb_error($sformatf(
+               "engine %0d.%0d id %0d: addr 0x%012h len %0d completed after %0d cycles, bound %0d",
+               key / BK_PORTS,
+               key % BK_PORTS,
+               head.id,
+               head.addr,
+               head.len,
+               latency,
+               completion_bound()
+               ));
     end
   endfunction
 
   function automatic void latency_report();
-    $display("request latency: %0d requests, worst %0d cycles (%s), bound %0d, %0d past it", latency_requests,
-             latency_worst, latency_worst_what, completion_bound(), latency_over);
+    $display("request latency: %0d requests, worst %0d cycles (%s), bound %0d, %0d past it",
+             latency_requests, latency_worst, latency_worst_what, completion_bound(), latency_over);
     $display("request latency without the cycles of held responses: worst %0d cycles", latency_active_worst);
   endfunction
 
@@ -49,9 +63,12 @@
 
   for (genvar inst = 0; inst < AGENTS; inst++) begin : g_latency
     // backpressure on the instance's host and AXI channels
+    logic host_ready;
+    logic axi_ready;
     logic shared_ready;
-    assign shared_ready = tb_top.host_req_ready[inst] && tb_top.host_srsp_ready[inst] &&
-        tb_top.g_inst[inst].axi_ar_ready && tb_top.g_inst[inst].axi_aw_ready && tb_top.g_inst[inst].axi_w_ready;
+    assign host_ready = tb_top.host_req_ready[inst] && tb_top.host_srsp_ready[inst];
+    assign axi_ready = tb_top.g_inst[inst].axi_ar_ready && tb_top.g_inst[inst].axi_aw_ready;
+    assign shared_ready = host_ready && axi_ready && tb_top.g_inst[inst].axi_w_ready;
 
     for (genvar port = 0; port < BK_PORTS; port++) begin : g_port
       bk_eng_req_t head[64];
@@ -110,7 +127,7 @@
   // both instances and the third agent write and add whole lines of a few lines while the host snoops them
   task automatic test_contention();
     eng_cfg_t config_new;
-    longint limit;
+    longint   limit;
     config_new = traffic();
     config_new.read_pct = 30;
     config_new.write_pct = 30;
@@ -205,8 +222,12 @@
     while (!engines_idle() || host_busy != 0 || third_q.size() != 0) begin
       @(posedge clk);
       if (cycle - start > completion_bound()) begin
-        tb_error($sformatf("pipe case %s round %0d: requests still open after %0d cycles", name, case_rounds,
-                           completion_bound()));
+        tb_error($sformatf(
+                 "pipe case %s round %0d: requests still open after %0d cycles",
+                 name,
+                 case_rounds,
+                 completion_bound()
+                 ));
         for (int key = 0; key < ENGINES; key++)
         if (eng_outstanding[key] != 0) $display("  engine %0d: %0d outstanding", key, eng_outstanding[key]);
         return;
@@ -219,8 +240,8 @@
     logic [31:0] status;
     read_reg(0, 12'h050, status);
     if (status != 0) tb_error($sformatf("pipe case %s: ERR_STATUS 0x%08h", name, status));
-    $display("pipe case %s: %0d rounds, %0s", name, case_rounds,
-             tb_errors == case_errors ? "ok" : $sformatf("%0d errors", tb_errors - case_errors));
+    $display("pipe case %s: %0d rounds, %0s", name, case_rounds, tb_errors == case_errors ? "ok" : $sformatf
+             ("%0d errors", tb_errors - case_errors));
   endtask
 
   // the ways of the line's set other than its own are taken by misses that the host leaves unordered for
@@ -332,13 +353,16 @@
       released = cycle;
       round_done("pipe_deferred_primary");
       granted_early = 0;
-      for (int i = first_grant; i < tb_top.u_host.grant_log_line.size(); i++)
-      if (tb_top.u_host.grant_log_line[i] == line_of(line) && tb_top.u_host.grant_log_cycle[i] + 24 < released)
-        granted_early = 1;
-      for (int i = first; i < tb_top.u_host.compack_log_line.size(); i++)
-      if (tb_top.u_host.compack_log_line[i] == line_of(line) && tb_top.u_host.compack_log_cycle[i] > released &&
-          granted_early)
-        deferred++;
+      for (int i = first_grant; i < tb_top.u_host.grant_log_line.size(); i++) begin
+        bit mine;
+        mine = tb_top.u_host.grant_log_line[i] == line_of(line);
+        if (mine && tb_top.u_host.grant_log_cycle[i] + 24 < released) granted_early = 1;
+      end
+      for (int i = first; i < tb_top.u_host.compack_log_line.size(); i++) begin
+        bit mine;
+        mine = tb_top.u_host.compack_log_line[i] == line_of(line);
+        if (mine && granted_early && tb_top.u_host.compack_log_cycle[i] > released) deferred++;
+      end
     end
     $display("pipe case pipe_deferred_primary: %0d rounds acknowledged the fill after the release", deferred);
     if (deferred == 0) tb_error("pipe case pipe_deferred_primary: no fill was deferred");
@@ -371,8 +395,9 @@
         push(CASE_PORT, request(BK_OP_READ, line, 64 * (i % 4), 64));
       end
       wait_cycles(600);
-      $display("pipe case pipe_wait_reserve round %0d: %0d of %0d requests taken while the MSHR file was full",
-               round, eng_accepted[CASE_PORT] - accepted, count);
+      $display(
+          "pipe case pipe_wait_reserve round %0d: %0d of %0d requests taken while the MSHR file was full",
+          round, eng_accepted[CASE_PORT] - accepted, count);
       round_done("pipe_wait_reserve");
     end
     case_end("pipe_wait_reserve");
@@ -403,8 +428,8 @@
   // snoop of A arrives swept across the eviction, capture and write-back start. The capture cycle and
   // the data source of the snoop answer are not seen, only where the answer says the sector was.
   task automatic victim_round(input string name, input bit second_store, input int b_sector,
-                              input int snoop_offset, input bit snoop_shared,
-                              input bit read_back, output int found, output bit uncounted);
+                              input int snoop_offset, input bit snoop_shared, input bit read_back,
+                              output int found, output bit uncounted);
     int line;
     int other;
     int first;
@@ -423,7 +448,7 @@
     if (snoop_offset < 0) begin
       third_q.push_back('{op: snoop_shared ? THIRD_SNOOP_SHARED : THIRD_SNOOP_INV, line: line_of(line),
                         mask: 4'b0001, broadcast: 1'b1, write: 1'b0});
-      wait_cycles(longint'(-snoop_offset));
+      wait_cycles(longint'(snoop_offset) * -1);
       push(CASE_PORT, sectors_req(b_sector == 0 ? BK_OP_READ : BK_OP_WRITE, other, 4'(1 << b_sector)));
     end else begin
       push(CASE_PORT, sectors_req(b_sector == 0 ? BK_OP_READ : BK_OP_WRITE, other, 4'(1 << b_sector)));
@@ -459,17 +484,21 @@
       seen[found]++;
       if (missed) uncounted[found]++;
     end
-    $display("pipe case %s: snoop found the sector in the way %0d, victim buffer %0d, tracker %0d, gone %0d, %s %0d",
-             name, seen[FOUND_WAY], seen[FOUND_VICTIM], seen[FOUND_TRACKER], seen[FOUND_NONE], "no response",
-             seen[FOUND_UNSURE]);
+    $display(
+        "pipe case %s: sector found in the way %0d, victim buffer %0d, tracker %0d, gone %0d, unknown %0d",
+        name, seen[FOUND_WAY], seen[FOUND_VICTIM], seen[FOUND_TRACKER], seen[FOUND_NONE], seen[FOUND_UNSURE]);
     if (seen[FOUND_VICTIM] == 0)
       tb_error($sformatf("pipe case %s: no snoop met the sector in the victim buffer", name));
     if (need_tracker && seen[FOUND_TRACKER] == 0)
       tb_error($sformatf("pipe case %s: no snoop met the sector in the tracker", name));
     if (every_entry) victim_every_entry(name);
     if (uncounted[FOUND_VICTIM] + uncounted[FOUND_TRACKER] != 0)
-      tb_error($sformatf("pipe case %s: victim hit counter stayed for %0d snoops in the victim buffer, %0d in %s",
-                         name, uncounted[FOUND_VICTIM], uncounted[FOUND_TRACKER], "the tracker"));
+      tb_error($sformatf(
+               "pipe case %s: victim hit counter stayed for %0d snoops in the buffer, %0d in the tracker",
+               name,
+               uncounted[FOUND_VICTIM],
+               uncounted[FOUND_TRACKER]
+               ));
     case_end(name);
   endtask
 
@@ -531,6 +560,7 @@
     if (only == "" || only == "pipe_wait_reserve") case_wait_reserve();
     if (only == "" || only == "pipe_dr3_snoop_uncaptured")
       victim_case("pipe_dr3_snoop_uncaptured", 1, 0, 24, 0, 0, 0);
-    if (only == "" || only == "pipe_dr4_victim_taken") victim_case("pipe_dr4_victim_taken", 0, 1, 24, 1, 0, 1);
+    if (only == "" || only == "pipe_dr4_victim_taken")
+      victim_case("pipe_dr4_victim_taken", 0, 1, 24, 1, 0, 1);
     if (only == "" || only == "pipe_snoop_send") victim_case("pipe_snoop_send", 0, 0, 32, 0, 1, 0);
   endtask
