@@ -233,7 +233,7 @@ module bk_tb_engine
           beat_in.data[63:0]
       );
     eng_beats[KEY]++;
-    error_allowed = (host_grant_err_pct > 0) || (mem_err_pct > 0);
+    error_allowed = (host_grant_err_pct > 0) || (mem_err_pct > 0) || eng_err_ok[KEY];
     if (!e.busy || !e.accepted) begin
       tb_error($sformatf("engine %0d.%0d: response for id %0d with nothing outstanding", INST, PORT, id));
       return;
@@ -381,6 +381,8 @@ module bk_tb_engine
       if (!entry[id].busy || !entry[id].accepted) continue;
       if (ready_now) entry[id].age++;
       if (entry[id].age > eng_max_age[KEY]) eng_max_age[KEY] = entry[id].age;
+      if (entry[id].request.opcode != BK_OP_READ && entry[id].age > eng_max_store_age[KEY])
+        eng_max_store_age[KEY] = entry[id].age;
       if (entry[id].age > wd_bound && !entry[id].overdue) begin
         entry[id].overdue = 1;
         tb_error($sformatf(

@@ -554,6 +554,8 @@ module bk_tb_host
     host_req_log_mask.push_back(head.mask);
     host_req_log_op.push_back(head.op);
     host_req_log_agent.push_back(agent);
+    host_req_trace.push_back('{cycle: cycle, agent: agent, op: head.op, txn: head.txn, line: head.line,
+                             mask: head.mask, nodata: head.nodata});
     case (head.op)
       BK_HREQ_WRITEBACK: begin
         process_writeback(agent, flits);
@@ -795,6 +797,7 @@ module bk_tb_host
         host_bytes_out[agent] += 64;
       end
       if (head.wbpend[s] && d.hold[agent] == HOLD_X) d.wb_wait[agent] = 1;
+      if (head.wbpend[s]) host_wbpend_seen[agent]++;
       d.hold[agent]  = head.kept_s[s] ? HOLD_S : HOLD_I;
       directory[key] = d;
       check_single_writer(key);
