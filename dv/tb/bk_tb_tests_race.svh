@@ -179,7 +179,7 @@
   longint case_rounds;
 
   // directed traffic without flit gaps or response stalls, so that a sweep moves a collision by one cycle
-  function automatic void quiet_port(input int key);
+  function automatic void case_quiet_port(input int key);
     eng_mode[key] = ENG_DIRECTED;
     eng_cfg[key] = traffic();
     eng_cfg[key].max_outstanding = 64;
@@ -188,18 +188,18 @@
   endfunction
 
   // a fresh line for every round, so that no round inherits the state of another
-  function automatic int next_line();
+  function automatic int case_next_line();
     case_line++;
     return CASE_BASE + case_line;
   endfunction
 
   // other lines of the set come from a region of their own
-  function automatic int fresh_in_set(input int line);
+  function automatic int case_set_line(input int line);
     case_other++;
     return ((CASE_BASE + 32'h10_0000) / CFG.sets + case_other) * CFG.sets + line % CFG.sets;
   endfunction
 
-  function automatic tb_req_t sectors_req(input bk_eng_op_e op, input int line, input logic [3:0] mask);
+  function automatic tb_req_t case_request(input bk_eng_op_e op, input int line, input logic [3:0] mask);
     int first;
     int last;
     first = 0;
@@ -215,7 +215,7 @@
     case_rounds = 0;
   endfunction
 
-  task automatic round_done(input string name);
+  task automatic case_round_done(input string name);
     longint start;
     start = cycle;
     case_rounds++;
@@ -246,10 +246,10 @@
 
   // the ways of the line's set other than its own are taken by misses that the host leaves unordered for
   // a while, so that the next miss in the set must evict the line
-  function automatic void pin_set(input int line, input int hold_cycles);
+  function automatic void case_pin_set(input int line, input int hold_cycles);
     for (int k = 1; k < CFG.ways; k++) begin
       int other;
-      other = fresh_in_set(line);
+      other = case_set_line(line);
       defer_q.push_back('{agent: 0, line: line_of(other), cycles: hold_cycles});
       push(1 + k % 3, request(BK_OP_READ, other, 0, 64));
     end
@@ -262,12 +262,12 @@
     case_begin("pipe_dr1_fill_overtake");
     for (int offset = 0; offset <= host_rt + 60; offset++) begin
       int line;
-      line = next_line();
-      push(CASE_PORT, sectors_req(BK_OP_READ, line, 4'b0001));
-      push(CASE_PORT, sectors_req(BK_OP_WRITE, line, 4'b0011));
+      line = case_next_line();
+      push(CASE_PORT, case_request(BK_OP_READ, line, 4'b0001));
+      push(CASE_PORT, case_request(BK_OP_WRITE, line, 4'b0011));
       wait_cycles(longint'(offset));
-      push(CASE_PORT, sectors_req(BK_OP_READ, line, 4'b0001));
-      round_done("pipe_dr1_fill_overtake");
+      push(CASE_PORT, case_request(BK_OP_READ, line, 4'b0001));
+      case_round_done("pipe_dr1_fill_overtake");
     end
     case_end("pipe_dr1_fill_overtake");
   endtask
@@ -279,13 +279,13 @@
     case_begin("pipe_park_forward");
     for (int offset = 0; offset <= host_rt + 60; offset++) begin
       int line;
-      line = next_line();
-      push(CASE_PORT, sectors_req(BK_OP_WRITE, line, 4'b0001));
+      line = case_next_line();
+      push(CASE_PORT, case_request(BK_OP_WRITE, line, 4'b0001));
       wait_cycles(longint'(offset));
-      push(CASE_PORT, sectors_req(BK_OP_READ, line, 4'b0001));
-      push(CASE_PORT, sectors_req(BK_OP_WRITE, line, 4'b0011));
-      push(CASE_PORT, sectors_req(BK_OP_READ, line, 4'b0011));
-      round_done("pipe_park_forward");
+      push(CASE_PORT, case_request(BK_OP_READ, line, 4'b0001));
+      push(CASE_PORT, case_request(BK_OP_WRITE, line, 4'b0011));
+      push(CASE_PORT, case_request(BK_OP_READ, line, 4'b0011));
+      case_round_done("pipe_park_forward");
     end
     case_end("pipe_park_forward");
   endtask
@@ -296,13 +296,13 @@
     case_begin("pipe_park_window");
     for (int offset = 0; offset <= host_rt + 60; offset++) begin
       int line;
-      line = next_line();
-      push(CASE_PORT, sectors_req(BK_OP_WRITE, line, 4'b0001));
+      line = case_next_line();
+      push(CASE_PORT, case_request(BK_OP_WRITE, line, 4'b0001));
       wait_cycles(longint'(offset));
-      push(CASE_PORT, sectors_req(BK_OP_WRITE, line, 4'b0001));
-      round_done("pipe_park_window");
-      push(CASE_PORT, sectors_req(BK_OP_READ, line, 4'b0001));
-      round_done("pipe_park_window");
+      push(CASE_PORT, case_request(BK_OP_WRITE, line, 4'b0001));
+      case_round_done("pipe_park_window");
+      push(CASE_PORT, case_request(BK_OP_READ, line, 4'b0001));
+      case_round_done("pipe_park_window");
     end
     case_end("pipe_park_window");
   endtask
@@ -314,11 +314,11 @@
     case_begin("pipe_release_race");
     for (int offset = 0; offset <= host_rt + 60; offset++) begin
       int line;
-      line = next_line();
-      push(CASE_PORT, sectors_req(BK_OP_READ, line, 4'b0001));
+      line = case_next_line();
+      push(CASE_PORT, case_request(BK_OP_READ, line, 4'b0001));
       wait_cycles(longint'(offset));
-      push(CASE_PORT, sectors_req(BK_OP_READ, line, 4'b0010));
-      round_done("pipe_release_race");
+      push(CASE_PORT, case_request(BK_OP_READ, line, 4'b0010));
+      case_round_done("pipe_release_race");
     end
     case_end("pipe_release_race");
   endtask
@@ -331,9 +331,9 @@
     int warm_line;
     int deferred;
     case_begin("pipe_deferred_primary");
-    warm_line = next_line();
+    warm_line = case_next_line();
     push(CASE_PORT, request(BK_OP_READ, warm_line, 0, 256));
-    round_done("pipe_deferred_primary");
+    case_round_done("pipe_deferred_primary");
     deferred = 0;
     for (int offset = 0; offset <= host_rt + 60; offset++) begin
       int line;
@@ -341,17 +341,17 @@
       int first_grant;
       longint released;
       bit granted_early;
-      line = next_line();
+      line = case_next_line();
       first = tb_top.u_host.compack_log_line.size();
       first_grant = tb_top.u_host.grant_log_line.size();
       rsp_hold[CASE_PORT] = 1;
-      push(CASE_PORT, sectors_req(BK_OP_WRITE, line, 4'b0001));
-      push(CASE_PORT, sectors_req(BK_OP_READ, line, 4'b0001));
+      push(CASE_PORT, case_request(BK_OP_WRITE, line, 4'b0001));
+      push(CASE_PORT, case_request(BK_OP_READ, line, 4'b0001));
       for (int k = 0; k < 3; k++) push(CASE_PORT, request(BK_OP_READ, warm_line, 0, 256));
       wait_cycles(longint'(offset));
       rsp_hold[CASE_PORT] = 0;
       released = cycle;
-      round_done("pipe_deferred_primary");
+      case_round_done("pipe_deferred_primary");
       granted_early = 0;
       for (int i = first_grant; i < tb_top.u_host.grant_log_line.size(); i++) begin
         bit mine;
@@ -380,7 +380,7 @@
       int count;
       for (int i = 0; i < CFG.mshrs + 8; i++) begin
         int line;
-        line = next_line();
+        line = case_next_line();
         defer_q.push_back('{agent: 0, line: line_of(line), cycles: 1500});
         push(1 + i % 3, request(BK_OP_READ, line, 0, 64));
       end
@@ -390,15 +390,15 @@
       // lines of one set parity go to one pipe
       for (int i = 0; i < count; i++) begin
         int line;
-        line = next_line();
-        if (line % 2 != 0) line = next_line();
+        line = case_next_line();
+        if (line % 2 != 0) line = case_next_line();
         push(CASE_PORT, request(BK_OP_READ, line, 64 * (i % 4), 64));
       end
       wait_cycles(600);
       $display(
           "pipe case pipe_wait_reserve round %0d: %0d of %0d requests taken while the MSHR file was full",
           round, eng_accepted[CASE_PORT] - accepted, count);
-      round_done("pipe_wait_reserve");
+      case_round_done("pipe_wait_reserve");
     end
     case_end("pipe_wait_reserve");
   endtask
@@ -412,7 +412,8 @@
   // where the first snoop response for sector 0 of the line after index first says the sector was:
   // kept in S or with data from a snoop-shared tells the way from the victim buffer, and for a
   // snoop-invalidate with data the victim hit counter decides
-  function automatic int snoop_found(input int line, input int first, input bit shared, input bit counted);
+  function automatic int case_snoop_found(input int line, input int first, input bit shared,
+                                          input bit counted);
     for (int i = first; i < tb_top.u_host.srsp_log_line.size(); i++) begin
       if (tb_top.u_host.srsp_log_agent[i] != 0 || tb_top.u_host.srsp_log_line[i] != line_of(line)) continue;
       if (tb_top.u_host.srsp_log_wbpend[i][0]) return FOUND_TRACKER;
@@ -427,20 +428,20 @@
   // victim cases: store to sector 0 of A in a pinned set, then a miss of B in the set evicts A while a
   // snoop of A arrives swept across the eviction, capture and write-back start. The capture cycle and
   // the data source of the snoop answer are not seen, only where the answer says the sector was.
-  task automatic victim_round(input string name, input bit second_store, input int b_sector,
-                              input int snoop_offset, input bit snoop_shared, input bit read_back,
-                              output int found, output bit uncounted);
+  task automatic case_victim_round(input string name, input bit second_store, input int b_sector,
+                                   input int snoop_offset, input bit snoop_shared, input bit read_back,
+                                   output int found, output bit uncounted);
     int line;
     int other;
     int first;
     longint counted_before;
     longint counted_after;
-    line  = next_line();
-    other = fresh_in_set(line);
-    pin_set(line, 4 * host_rt + 200);
+    line  = case_next_line();
+    other = case_set_line(line);
+    case_pin_set(line, 4 * host_rt + 200);
     wait_cycles(40);
-    push(CASE_PORT, sectors_req(BK_OP_WRITE, line, 4'b0001));
-    if (second_store) push(CASE_PORT, sectors_req(BK_OP_WRITE, line, 4'b0001));
+    push(CASE_PORT, case_request(BK_OP_WRITE, line, 4'b0001));
+    if (second_store) push(CASE_PORT, case_request(BK_OP_WRITE, line, 4'b0001));
     wait_port(CASE_PORT, completion_bound());
     read_counter(0, 9, counted_before);
     first = tb_top.u_host.srsp_log_line.size();
@@ -449,29 +450,29 @@
       third_q.push_back('{op: snoop_shared ? THIRD_SNOOP_SHARED : THIRD_SNOOP_INV, line: line_of(line),
                         mask: 4'b0001, broadcast: 1'b1, write: 1'b0});
       wait_cycles(longint'(snoop_offset) * -1);
-      push(CASE_PORT, sectors_req(b_sector == 0 ? BK_OP_READ : BK_OP_WRITE, other, 4'(1 << b_sector)));
+      push(CASE_PORT, case_request(b_sector == 0 ? BK_OP_READ : BK_OP_WRITE, other, 4'(1 << b_sector)));
     end else begin
-      push(CASE_PORT, sectors_req(b_sector == 0 ? BK_OP_READ : BK_OP_WRITE, other, 4'(1 << b_sector)));
+      push(CASE_PORT, case_request(b_sector == 0 ? BK_OP_READ : BK_OP_WRITE, other, 4'(1 << b_sector)));
       wait_cycles(longint'(snoop_offset));
       third_q.push_back('{op: snoop_shared ? THIRD_SNOOP_SHARED : THIRD_SNOOP_INV, line: line_of(line),
                         mask: 4'b0001, broadcast: 1'b1, write: 1'b0});
     end
-    if (read_back) push(CASE_PORT, sectors_req(BK_OP_READ, line, 4'b0001));
-    round_done(name);
+    if (read_back) push(CASE_PORT, case_request(BK_OP_READ, line, 4'b0001));
+    case_round_done(name);
     read_counter(0, 9, counted_after);
-    found = snoop_found(line, first, snoop_shared, counted_after != counted_before);
+    found = case_snoop_found(line, first, snoop_shared, counted_after != counted_before);
     uncounted = !read_back && (found == FOUND_VICTIM || found == FOUND_TRACKER) &&
         counted_after == counted_before;
-    push(2, sectors_req(BK_OP_READ, line, 4'b0001));
-    round_done(name);
+    push(2, case_request(BK_OP_READ, line, 4'b0001));
+    case_round_done(name);
   endtask
 
   // each round is sorted by where the snoop found sector 0 of A: still in the way, in the victim buffer
   // (taken from the write-back), in the tracker, or gone after its write-back; the sweep must reach the
   // victim buffer, and for the write-back race also the tracker
-  task automatic victim_case(input string name, input bit second_store, input int b_sector,
-                             input int snoop_span, input bit read_back, input bit need_tracker,
-                             input bit every_entry);
+  task automatic case_victims(input string name, input bit second_store, input int b_sector,
+                              input int snoop_span, input bit read_back, input bit need_tracker,
+                              input bit every_entry);
     int seen[5];
     int uncounted[5];
     seen = '{default: 0};
@@ -480,7 +481,7 @@
     for (int offset = -snoop_span; offset <= snoop_span; offset++) begin
       int found;
       bit missed;
-      victim_round(name, second_store, b_sector, offset, offset % 2 == 0, read_back, found, missed);
+      case_victim_round(name, second_store, b_sector, offset, offset % 2 == 0, read_back, found, missed);
       seen[found]++;
       if (missed) uncounted[found]++;
     end
@@ -491,7 +492,7 @@
       tb_error($sformatf("pipe case %s: no snoop met the sector in the victim buffer", name));
     if (need_tracker && seen[FOUND_TRACKER] == 0)
       tb_error($sformatf("pipe case %s: no snoop met the sector in the tracker", name));
-    if (every_entry) victim_every_entry(name);
+    if (every_entry) case_victims_at_once(name);
     if (uncounted[FOUND_VICTIM] + uncounted[FOUND_TRACKER] != 0)
       tb_error($sformatf(
                "pipe case %s: victim hit counter stayed for %0d snoops in the buffer, %0d in the tracker",
@@ -505,7 +506,7 @@
   // the host request channel is held while one set after another evicts its dirty line, so that several
   // victim entries hold a single dirty sector when the snoops arrive; the block moves some of them to the
   // tracker all the same, so how many entries are reached is printed and not required
-  task automatic victim_every_entry(input string name);
+  task automatic case_victims_at_once(input string name);
     int lines[];
     int others[];
     int first;
@@ -514,40 +515,43 @@
     lines  = new[CFG.victims];
     others = new[CFG.victims];
     foreach (lines[j]) begin
-      lines[j]  = next_line();
-      others[j] = fresh_in_set(lines[j]);
-      pin_set(lines[j], 1200);
+      lines[j]  = case_next_line();
+      others[j] = case_set_line(lines[j]);
+      case_pin_set(lines[j], 1200);
     end
     wait_cycles(40);
-    foreach (lines[j]) push(CASE_PORT, sectors_req(BK_OP_WRITE, lines[j], 4'b0001));
+    foreach (lines[j]) push(CASE_PORT, case_request(BK_OP_WRITE, lines[j], 4'b0001));
     wait_port(CASE_PORT, completion_bound());
     first = tb_top.u_host.srsp_log_line.size();
+    snoop_lat_max[0] = 0;
     host_req_stall_pct = 100;
-    foreach (lines[j]) push(CASE_PORT, sectors_req(BK_OP_WRITE, others[j], 4'b0010));
+    foreach (lines[j]) push(CASE_PORT, case_request(BK_OP_WRITE, others[j], 4'b0010));
     wait_cycles(100);
     foreach (lines[j])
       third_q.push_back('{op: THIRD_SNOOP_SHARED, line: line_of(lines[j]), mask: 4'b0001, broadcast: 1'b1,
                         write: 1'b0});
     wait_cycles(200);
     host_req_stall_pct = 0;
-    foreach (lines[j]) push(CASE_PORT, sectors_req(BK_OP_READ, lines[j], 4'b0001));
-    round_done(name);
+    foreach (lines[j]) push(CASE_PORT, case_request(BK_OP_READ, lines[j], 4'b0001));
+    case_round_done(name);
     taken = 0;
     found = "";
     foreach (lines[j]) begin
       int where;
-      where = snoop_found(lines[j], first, 1, 0);
+      where = case_snoop_found(lines[j], first, 1, 0);
       found = {found, $sformatf(" %0d", where)};
       if (where == FOUND_VICTIM) taken++;
     end
-    $display("pipe case %s: %0d victim entries emptied by snoops at once (found:%s)", name, taken, found);
+    $display(
+        "pipe case %s: %0d victim entries emptied at once (found:%s), snoops answered in %0d cycles",
+        name, taken, found, snoop_lat_max[0]);
   endtask
 
   // +case=NAME replays one case alone
   task automatic test_pipe_cases();
     string only;
     if (!$value$plusargs("case=%s", only)) only = "";
-    for (int key = 0; key < BK_PORTS; key++) quiet_port(key);
+    for (int key = 0; key < BK_PORTS; key++) case_quiet_port(key);
     host_rt = 40;
     host_split_pct = 0;
     case_line = 0;
@@ -559,8 +563,8 @@
     if (only == "" || only == "pipe_deferred_primary") case_deferred_primary();
     if (only == "" || only == "pipe_wait_reserve") case_wait_reserve();
     if (only == "" || only == "pipe_dr3_snoop_uncaptured")
-      victim_case("pipe_dr3_snoop_uncaptured", 1, 0, 24, 0, 0, 0);
+      case_victims("pipe_dr3_snoop_uncaptured", 1, 0, 24, 0, 0, 0);
     if (only == "" || only == "pipe_dr4_victim_taken")
-      victim_case("pipe_dr4_victim_taken", 0, 1, 24, 1, 0, 1);
-    if (only == "" || only == "pipe_snoop_send") victim_case("pipe_snoop_send", 0, 0, 32, 0, 1, 0);
+      case_victims("pipe_dr4_victim_taken", 0, 1, 24, 1, 0, 1);
+    if (only == "" || only == "pipe_snoop_send") case_victims("pipe_snoop_send", 0, 0, 32, 0, 1, 0);
   endtask
