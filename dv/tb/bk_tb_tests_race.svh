@@ -511,9 +511,13 @@
     int others[];
     int first;
     int taken;
+    int sets;
     string found;
-    lines  = new[CFG.victims];
-    others = new[CFG.victims];
+    // the pins of every set must find MSHR entries at once, or a late pin evicts the stored line early
+    sets = (CFG.mshrs - 8) / CFG.ways;
+    if (sets > CFG.victims) sets = CFG.victims;
+    lines  = new[sets];
+    others = new[sets];
     foreach (lines[j]) begin
       lines[j]  = case_next_line();
       others[j] = case_set_line(lines[j]);
