@@ -21,6 +21,8 @@ const
   RULE_SNOOP_ARRAY: true;
   RULE_VICTIM_EMPTY_FREE: true;
   RULE_SNOOP_SEND_HOLD: true;
+  -- a waiting request serves the sectors that nothing blocks and parks with the rest
+  SPLIT_SERVICE: true;
 
   -- choices of the environment in one cycle
   EV_NONE: 0;
@@ -61,6 +63,7 @@ type
     mask: Mask;
     expect: Data;
     left: Mask;
+    served: Mask;
   end;
 
   Way: record
@@ -120,6 +123,7 @@ type
     inv: boolean;
     mask: Mask;
     park: boolean;
+    split: boolean;
     reason: Reason;
     hit: Mask;
     req: array [Sector] of ReqKind;
@@ -379,6 +383,15 @@ end;
 
 -- T2 decision of a request
 
+function open_mask(q: Seq): Mask;
+var m: Mask;
+begin
+  for s: Sector do
+    m[s] := ops[q].mask[s] & !ops[q].served[s];
+  end;
+  return m;
+end;
+
 procedure decide_req(var p: PipeOp; vb: Victim; tr: Tracker; wb: WaitBuffer; avail: boolean);
 var l: LineId;
     m: Mask;
@@ -386,11 +399,14 @@ var l: LineId;
     need: boolean;
     order: boolean;
     pend: boolean;
+    held: boolean;
     dirty: boolean;
+    blocked: Mask;
 begin
   l := ops[p.seq].line;
-  m := ops[p.seq].mask;
+  m := open_mask(p.seq);
   p.park := false;
+  p.split := false;
   p.alloc := false;
   p.new_way := false;
   for s: Sector do
@@ -407,7 +423,7 @@ begin
       end;
     end;
     if RULE_ORDER_FORWARD & t3.valid & t3.kind = K_REQ & t3.park & t3.seq < p.seq &
-       ops[t3.seq].line = l & overlap(ops[t3.seq].mask, m) then
+       ops[t3.seq].line = l & overlap(open_mask(t3.seq), m) then
       order := true;
     end;
   end;
@@ -419,16 +435,27 @@ begin
 
   present := way.tag_valid & way.tag = l;
   pend := present & overlap(way.pend, m);
-  if pend then
-    p.park := true;
-    p.reason := W_SECTOR;
-    return;
+  held := (vb.valid & vb.line = l & overlap(vb.held, m)) | (tr.valid & tr.line = l & overlap(tr.mask, m));
+  for s: Sector do
+    blocked[s] := m[s] & ((present & way.pend[s]) | (vb.valid & vb.line = l & vb.held[s]) |
+                          (tr.valid & tr.line = l & tr.mask[s]));
   end;
-
-  if (vb.valid & vb.line = l & overlap(vb.held, m)) |
-     (tr.valid & tr.line = l & overlap(tr.mask, m)) then
+  if pend | held then
     p.park := true;
-    p.reason := W_VICTIM;
+    p.reason := pend ? W_SECTOR : W_VICTIM;
+    if SPLIT_SERVICE & present then
+      for s: Sector do
+        if m[s] & !blocked[s] then
+          if way.st[s] = ST_M | way.st[s] = ST_E | (way.st[s] = ST_S & !ops[p.seq].write) then
+            p.hit[s] := true;
+            p.split := true;
+          elsif entry.valid then
+            p.req[s] := way.st[s] = ST_S ? RQ_UPGRADE : (ops[p.seq].write ? RQ_OWN : RQ_SHARED);
+            p.split := true;
+          end;
+        end;
+      end;
+    end;
     return;
   end;
 
@@ -456,6 +483,15 @@ begin
   if !(avail & (p.replay | !mshr_waiter(wb))) then
     p.park := true;
     p.reason := W_MSHR;
+    p.split := SPLIT_SERVICE & present & exists s: Sector do p.hit[s] end;
+    if !p.split then
+      for s: Sector do
+        p.hit[s] := false;
+      end;
+    end;
+    for s: Sector do
+      p.req[s] := RQ_NONE;
+    end;
     return;
   end;
 
@@ -516,6 +552,7 @@ procedure insert_park(var p: PipeOp; var fresh: array [WaitIdx] of boolean);
 var i: WaitCount;
 begin
   if p.replay then
+    wbuf[p.widx].mask := open_mask(p.seq);
     wbuf[p.widx].reason := p.reason;
     wbuf[p.widx].ready := RULE_FLIGHT_WAKE & wbuf[p.widx].woke;
     wbuf[p.widx].flight := false;
@@ -535,7 +572,7 @@ begin
   wbuf[i].valid := true;
   wbuf[i].seq := p.seq;
   wbuf[i].line := ops[p.seq].line;
-  wbuf[i].mask := ops[p.seq].mask;
+  wbuf[i].mask := open_mask(p.seq);
   wbuf[i].reason := p.reason;
   wbuf[i].ready := false;
   wbuf[i].flight := false;
@@ -607,6 +644,31 @@ begin
     undefine wbuf[p.widx];
     wbuf[p.widx].valid := false;
     ev.order := true;
+  end;
+end;
+
+procedure run_split(var p: PipeOp);
+begin
+  for s: Sector do
+    if p.hit[s] then
+      if way.st[s] = ST_I | way.pend[s] then
+        error "hit sector changed between T2 and T3";
+      end;
+      ops[p.seq].served[s] := true;
+      perform(p.seq, s);
+    end;
+  end;
+  for s: Sector do
+    if p.req[s] != RQ_NONE then
+      if !entry.valid then
+        error "miss adds sectors to a released mshr entry";
+      end;
+      entry.kind[s] := p.req[s];
+      entry.has_target[s] := true;
+      entry.target[s] := p.seq;
+      way.pend[s] := true;
+      ops[p.seq].served[s] := true;
+    end;
   end;
 end;
 
@@ -743,7 +805,7 @@ begin
   end;
 
   if entry_idle() then
-    if !(RULE_RELEASE_HOLD & t3.valid & t3.kind = K_REQ & !t3.park & !t3.alloc &
+    if !(RULE_RELEASE_HOLD & t3.valid & t3.kind = K_REQ & !t3.alloc &
          exists k: Sector do t3.req[k] != RQ_NONE end) then
       release_entry();
     end;
@@ -939,6 +1001,9 @@ begin
     switch t3.kind
     case K_REQ:
       if t3.park then
+        if t3.split then
+          run_split(t3);
+        end;
         insert_park(t3, fresh);
       else
         run_req(t3);
@@ -962,8 +1027,10 @@ begin
       decide_req(t2, vb0, tr0, wb0, avail0);
       if t2.park then
         for s: Sector do
-          t2.hit[s] := false;
-          t2.req[s] := RQ_NONE;
+          if !t2.split then
+            t2.hit[s] := false;
+            t2.req[s] := RQ_NONE;
+          end;
           t2.evict[s] := false;
         end;
         t2.alloc := false;
@@ -1014,6 +1081,7 @@ begin
     for s: Sector do
       ops[q].mask[s] := (x % 3 = s) | (x % 3 = 2);
       ops[q].left[s] := ops[q].mask[s];
+      ops[q].served[s] := false;
       if ops[q].mask[s] & !ops[q].write then
         ops[q].expect[s] := last_write[l][s];
       end;
