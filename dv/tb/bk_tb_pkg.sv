@@ -35,6 +35,7 @@ package bk_tb_pkg;
     input bit [511:0] data
   );
   import "DPI-C" function void bk_dpi_resync();
+  import "DPI-C" function void bk_dpi_allow_store(input longint sector_addr);
   import "DPI-C" function int bk_dpi_sector_count();
   import "DPI-C" function longint bk_dpi_sector_addr(input int index);
   import "DPI-C" function int bk_dpi_pending(input longint sector_addr);
@@ -192,6 +193,7 @@ package bk_tb_pkg;
   longint host_wb_sectors[AGENTS];
   longint host_writebacks[AGENTS];
   longint host_snoops[AGENTS];
+  longint host_wbpend_seen[AGENTS];
   longint snoop_lat_max[AGENTS];
   longint snoop_lat_sum[AGENTS];
   longint snoop_lat_count[AGENTS];
@@ -214,15 +216,67 @@ package bk_tb_pkg;
     logic [31:0] data;
     logic        error;
     logic        done;
+    longint      cycle;
   } apb_rsp_t;
 
   apb_cmd_t apb_q[AGENTS][$];
   apb_rsp_t apb_result[AGENTS][$];
   bit apb_busy[AGENTS];
+  logic [3:0] apb_strobe[AGENTS] = '{default: 4'hf};
 
   // device memory
   int mem_latency = 120;
   int mem_err_pct = 0;
+  int mem_b_latency = 120;
+
+  typedef struct {
+    longint               cycle;
+    int                   agent;
+    bk_hreq_op_e          op;
+    logic [BK_TXN_W-1:0]  txn;
+    logic [BK_LINE_W-1:0] line;
+    logic [3:0]           mask;
+    bit                   nodata;
+  } host_trace_t;
+
+  typedef struct {
+    longint               cycle;
+    bit                   write;
+    logic [6:0]           id;
+    logic [BK_LINE_W-1:0] line;
+    logic [3:0]           mask;
+    logic [1:0]           resp;
+  } mem_trace_t;
+
+  // address and response traces, and the faults the device memory is told to inject
+  host_trace_t host_req_trace[$];
+  mem_trace_t mem_ar_trace[AGENTS][$];
+  mem_trace_t mem_aw_trace[AGENTS][$];
+  mem_trace_t mem_b_trace[AGENTS][$];
+  longint mem_fail_read[AGENTS][$];
+  longint mem_fail_write[AGENTS][$];
+  int mem_stray_r[AGENTS];
+  int mem_stray_b[AGENTS];
+  longint mem_r_okay[AGENTS];
+  longint mem_r_error[AGENTS];
+  longint mem_w_dirty[AGENTS];
+  longint mem_errors_injected[AGENTS];
+  longint mem_reads_open_sum[AGENTS];
+  longint mem_r_stall[AGENTS];
+  longint mem_r_idle[AGENTS];
+
+  // bias of every window page the tests touched, as far as the tests know
+  typedef enum int {
+    PAGE_HOST,
+    PAGE_TO_DEVICE,
+    PAGE_DEVICE,
+    PAGE_TO_HOST
+  } page_bias_e;
+
+  page_bias_e page_bias[AGENTS][int];
+  logic [BK_LINE_W-1:20] window_base = 20'd1;
+  bit window_on[AGENTS];
+  bit eng_err_ok[ENGINES];
 
   // cycles an accepted request may wait with its response channel open
   longint wd_bound = 20000;
