@@ -368,7 +368,7 @@ module bk_tag_decide
             event_misses = read_sectors & split_misses;
             event_upgrades = upgrade_sectors & split_misses;
             if (wait_reason == BK_WAIT_VICTIM) begin
-              event_victim_hits = held & open_sectors;
+              event_victim_hits = (held | tracked) & open_sectors;
             end
           end else if (must_wait) begin
             park_valid = 1'b1;

@@ -446,6 +446,7 @@ module tag_pipe_env
     logic [BK_SECTORS-1:0] split_hits;
     logic [BK_SECTORS-1:0] split_misses;
     logic split;
+    logic line_held;
 
     out = empty_expect();
     out.line = op.line;
@@ -497,17 +498,18 @@ module tag_pipe_env
         if (!present && victim >= 0) dirty = state_mask(set, victim, BK_M);
         need_entry = !present && dirty != '0;
 
+        // the walker's held line and the other active lines of the range in its set, also for a probe in T3
+        line_held = (hold_valid && (op.line == hold_line || (active_in_range && same_set(op.line, hold_line)))) ||
+            (expected.probe_hold && (op.line == expected.probe_hold_line ||
+                                     (active_in_range && same_set(op.line, expected.probe_hold_line))));
+
         do_wait = 1'b1;
         reason = BK_WAIT_SECTOR;
         if (order_blocked(model_waits, op, op.replay ? int'(op.wait_idx) : -1)) reason = BK_WAIT_ORDER;
         else if (present && (model_pending[set][way] & open) != '0) reason = BK_WAIT_SECTOR;
         else if (((look.held | look.tracked) & open) != '0) reason = BK_WAIT_VICTIM;
         else if (flip_active && op.line[BK_LINE_W-1:4] == flip_page) reason = BK_WAIT_FLIP;
-        // the walker's held line and the other active lines of the range in its set, also for a probe in T3
-        else if ((hold_valid && (op.line == hold_line || (active_in_range && same_set(op.line, hold_line)))) ||
-                 (expected.probe_hold && (op.line == expected.probe_hold_line ||
-                                          (active_in_range && same_set(op.line, expected.probe_hold_line)))))
-        begin
+        else if (line_held) begin
           reason = BK_WAIT_FLIP;
           count_hold_park++;
           if (op.line != hold_line && op.line != expected.probe_hold_line) count_hold_set++;
@@ -524,7 +526,8 @@ module tag_pipe_env
         split_hits = hit & ~blocked;
         split_misses = (present && model_active[set][way]) ? ((fetch | upgrade) & ~blocked) : '0;
         split = do_wait && present && !order_blocked(model_waits, op, op.replay ? int'(op.wait_idx) : -1) &&
-            !(flip_active && op.line[BK_LINE_W-1:4] == flip_page) && (split_hits | split_misses) != '0;
+            !(flip_active && op.line[BK_LINE_W-1:4] == flip_page) && !line_held &&
+            (split_hits | split_misses) != '0;
 
         out.park.op = op;
         if (cycle < DIRECTED_END) directed_outcome[op.eng_id] = do_wait ? int'(reason) : SERVED;
@@ -631,6 +634,8 @@ module tag_pipe_env
           for (int s = 0; s < BK_SECTORS; s++) begin
             if (fetch[s] || upgrade[s]) begin
               mshr_pending[set][way][s] = 1'b1;
+              // the entry keeps the line, so a release that was due is withdrawn
+              release_due[set][way] = 1'b0;
               mshr_ready[set][way][s]   = cycle + 2 + (chance(15) ? below(400) : below(40));
               if (upgrade[s] || is_store) mshr_fill[set][way][s] = BK_M;
               else if (model_device[set][way]) mshr_fill[set][way][s] = BK_E;
