@@ -361,9 +361,8 @@ module bk_mshr
       !(ack_busy && ack_index == release_pick) && !merge_hit[entry_pipe[release_pick]][release_pick] &&
       !(pass_valid && pass_pipe == entry_pipe[release_pick]);
 
-  // A device entry whose last sector fills in this pass, with no primary deferred and nothing to
-  // acknowledge, releases its line in the install of that pass. A separate release would wait for a
-  // pipe without fills, which holds entries back while misses stream.
+  // a device entry whose last sector fills with nothing owed releases in the install of that pass,
+  // because a separate release waits for a cycle without fills and holds entries back while misses stream
   logic pass_release;
 
   assign pass_release = pass_valid && !pass_host && !pass_deferred && entry_valid[pass_index] &&
