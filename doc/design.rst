@@ -242,11 +242,12 @@ Device memory
 -------------
 
 ``bk_mem_axi_rd`` turns each sector request of the MSHR file into one AR, one per cycle,
-with the MSHR index as id. A queue of four bursts per id holds the first sector and the
+with the MSHR index as id. The AR is formed from the MSHR file's request register without a
+register of its own. A queue of four bursts per id holds the first sector and the
 requested mask of every open burst, so the beats of each id are matched in order while
 different ids interleave freely. Beats of sectors that were not requested are dropped
 together with their response. An R beat is taken whenever the fill register is free, so
-the read side adds two cycles to the memory latency and takes one beat per cycle.
+the read side adds one cycle to the memory latency and takes one beat per cycle.
 
 ``bk_mem_axi_wr`` loads the AW of a write-back together with its first W beat and inserts
 zero-strobe beats for the clean sectors between dirty ones. A write-back of one sector

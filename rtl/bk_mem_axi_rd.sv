@@ -64,28 +64,19 @@ module bk_mem_axi_rd
     end
   end
 
+  // the MSHR file's request register drives AR directly, to keep a cycle off every miss. Only
+  // this id's own push can take the room away, so AR stays valid until its handshake.
   assign ar_id = ID_W'(mrd.txn);
-  assign ar_load = enable && mrd_valid && (!axi_ar_valid || axi_ar_ready)
-                   && (queue_count[ar_id] != 3'(BURSTS));
+  assign axi_ar_valid = enable && mrd_valid && (queue_count[ar_id] != 3'(BURSTS));
+  assign ar_load = axi_ar_valid && axi_ar_ready;
   assign mrd_ready = ar_load;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axi_ar_valid <= 1'b0;
-    end else begin
-      if (ar_load) axi_ar_valid <= 1'b1;
-      else if (axi_ar_ready) axi_ar_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
-      axi_ar.id <= BK_AXI_ID_W'(mrd.txn);
-      axi_ar.addr <= {mrd.line, first_sector, 6'd0};
-      axi_ar.len <= 8'(last_sector - first_sector);
-      axi_ar.size <= BK_AXI_SIZE_64B;
-      axi_ar.burst <= BK_AXI_BURST_INCR;
-    end
+  always_comb begin
+    axi_ar.id = BK_AXI_ID_W'(mrd.txn);
+    axi_ar.addr = {mrd.line, first_sector, 6'd0};
+    axi_ar.len = 8'(last_sector - first_sector);
+    axi_ar.size = BK_AXI_SIZE_64B;
+    axi_ar.burst = BK_AXI_BURST_INCR;
   end
 
   // read data, beats of unrequested sectors inside a burst are dropped
