@@ -19,6 +19,13 @@ module bk_maint
     input  logic          [BK_PIPES-1:0] mnt_grant,
     input  logic          [BK_PIPES-1:0] probe_res_valid,
     input  bk_probe_res_t                probe_res       [BK_PIPES],
+    input  logic          [BK_PIPES-1:0] probe_hold,
+    input  logic          [BK_LINE_W-1:0] probe_hold_line [BK_PIPES],
+
+    // line of the range whose new requests wait, per pipe
+    output logic [BK_PIPES-1:0]  hold_valid,
+    output logic [BK_LINE_W-1:0] hold_line  [BK_PIPES],
+    output logic                 hold_wait,
 
     // victim and tracker entries in use
     input logic [ENTRIES-1:0] evict_entries
@@ -28,6 +35,7 @@ module bk_maint
   localparam int unsigned PIPE_SETS = CFG.sets / BK_PIPES;
   localparam int unsigned INDEX_W = bk_clog2(PIPE_SETS);
   localparam int unsigned RETRY_CYCLES = 8;
+  localparam logic [ENTRIES-1:0] TRACKER_ENTRIES = {{CFG.trackers{1'b1}}, {CFG.victims{1'b0}}};
 
   typedef enum logic [1:0] {
     MAINT_IDLE,
@@ -42,39 +50,35 @@ module bk_maint
   logic   [BK_PIPES-1:0]  finished;
   logic   [3:0]           backoff     [BK_PIPES];
   logic   [ENTRIES-1:0]   waiting;
+  logic   [ENTRIES-1:0]   waiting_next;
+  logic   [ENTRIES-1:0]   entries_q;
+  logic   [ENTRIES-1:0]   handed_over;
   logic   [BK_PIPES-1:0]  answered;
+  logic   [BK_PIPES-1:0]  hold_drop;
+  logic                   hold_dropped;
+  logic   [BK_PIPES-1:0][SET_W-1:0] set;
 
   assign busy = (state != MAINT_IDLE);
 
   for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_pipe
-    logic [SET_W-1:0] set;
-
     if (SET_W > 1) begin : g_set
-      assign set = {index[pipe], 1'(pipe)};
+      assign set[pipe] = {index[pipe], 1'(pipe)};
     end else begin : g_one_set
-      assign set = 1'(pipe);
+      assign set[pipe] = 1'(pipe);
     end
 
     assign answered[pipe] = outstanding[pipe] && probe_res_valid[pipe]
-                            && (probe_res[pipe].op == op) && (probe_res[pipe].set == BK_SET_W'(set));
+                            && (probe_res[pipe].op == op) && (probe_res[pipe].set == BK_SET_W'(set[pipe]));
 
     always_comb begin
       mnt_op[pipe] = '0;
       mnt_op[pipe].kind = BK_KIND_MAINT;
       mnt_op[pipe].maint_op = op;
-      mnt_op[pipe].line = BK_LINE_W'(set);
+      mnt_op[pipe].line = BK_LINE_W'(set[pipe]);
     end
 
     assign mnt_valid[pipe] = (state == MAINT_WALK) && !finished[pipe] && !outstanding[pipe]
                              && (backoff[pipe] == '0);
-
-`ifndef SYNTHESIS
-    probe_held :
-    assert property (@(posedge clk) disable iff (!rst_n) mnt_valid[pipe] && !mnt_grant[pipe] |=> mnt_valid[pipe]
-                     && $stable(
-        set
-    ));
-`endif
 
     // one probe a set until it reports nothing left in range
     always_ff @(posedge clk or negedge rst_n) begin
@@ -103,7 +107,40 @@ module bk_maint
         end
       end
     end
+
+    // a probe refused for want of a victim entry keeps the hold, because the held line may be the
+    // dirty line that waits for the entry. the hold ends when a probe finds nothing busy.
+    assign hold_drop[pipe] = hold_valid[pipe] && answered[pipe]
+                             && (probe_hold[pipe] ? (probe_hold_line[pipe] != hold_line[pipe]) : !probe_res[pipe].busy);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_valid[pipe] <= 1'b0;
+        hold_line[pipe] <= '0;
+      end else if (answered[pipe]) begin
+        if (probe_hold[pipe]) begin
+          hold_valid[pipe] <= 1'b1;
+          hold_line[pipe] <= probe_hold_line[pipe];
+        end else if (!probe_res[pipe].busy) begin
+          hold_valid[pipe] <= 1'b0;
+        end
+      end
+    end
   end
+
+  // the wait level drops for one cycle on every release, or a hold in the other pipe would keep the
+  // released line's requests parked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_dropped <= 1'b0;
+    else hold_dropped <= |hold_drop;
+  end
+
+  assign hold_wait = (hold_valid != '0) && !hold_dropped;
+
+  // a victim entry hands its line to a tracker entry before it is freed, so while a waited victim
+  // entry is in use every newly taken tracker entry is waited for as well
+  assign handed_over = (waiting & ~TRACKER_ENTRIES) != '0 ? (evict_entries & ~entries_q & TRACKER_ENTRIES) : '0;
+  assign waiting_next = (waiting & evict_entries) | handed_over;
 
   // done once every victim and tracker entry in use at the end of the walk has been freed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,9 +148,11 @@ module bk_maint
       state <= MAINT_IDLE;
       op <= BK_MAINT_FLUSH;
       waiting <= '0;
+      entries_q <= '0;
       done <= 1'b0;
     end else begin
       done <= 1'b0;
+      entries_q <= evict_entries;
       case (state)
         MAINT_IDLE: begin
           if (cmd_valid) begin
@@ -130,8 +169,8 @@ module bk_maint
         end
 
         MAINT_DRAIN: begin
-          waiting <= waiting & evict_entries;
-          if ((waiting & evict_entries) == '0) begin
+          waiting <= waiting_next;
+          if (waiting_next == '0) begin
             state <= MAINT_IDLE;
             done <= 1'b1;
           end
@@ -147,6 +186,18 @@ module bk_maint
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !busy);
   flush_or_invalidate :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> op == BK_MAINT_FLUSH || op == BK_MAINT_INVAL);
+  no_hold_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) state != MAINT_WALK |-> hold_valid == '0);
+
+  for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_check
+    probe_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mnt_valid[pipe] && !mnt_grant[pipe] |=> mnt_valid[pipe] && $stable(set[pipe]));
+    hold_in_own_pipe :
+    assert property (@(posedge clk) disable iff (!rst_n) hold_valid[pipe] |-> hold_line[pipe][0] == 1'(pipe));
+    hold_only_on_answer :
+    assert property (@(posedge clk) disable iff (!rst_n) probe_hold[pipe] |-> probe_res_valid[pipe]);
+  end
 `endif
 
 endmodule

@@ -28,10 +28,11 @@ package bk_pkg;
   // fixed slot schedule, in cycles after the arbitration cycle or the fill booking cycle
   localparam int unsigned BK_BANK_OFS = 3;
   localparam int unsigned BK_RET_OFS = 4;
-  localparam int unsigned BK_RMW_LAT = 4;
+  localparam int unsigned BK_RMW_LAT = 5;
   localparam int unsigned BK_FILL_RD_OFS = 7;
-  localparam int unsigned BK_FILL_WR_OFS = 12;
-  localparam int unsigned BK_FILL_RET_OFS = 13;
+  // the fill pass registers the bank and store data before its merge, one cycle more than a pick's
+  localparam int unsigned BK_FILL_WR_OFS = BK_FILL_RD_OFS + BK_RMW_LAT + 1;
+  localparam int unsigned BK_FILL_RET_OFS = BK_FILL_WR_OFS + 1;
   localparam int unsigned BK_HORIZON = 16;
 
   localparam int unsigned BK_EVT_SOURCES = 7;
@@ -258,6 +259,8 @@ package bk_pkg;
     bk_eng_op_e                 eng_op;
     logic [BK_LINE_W-1:0]       line;
     logic [BK_SECTORS-1:0]      mask;
+    // sectors that an earlier pass served, while mask keeps the bank slots and store-data slots in step
+    logic [BK_SECTORS-1:0]      served;
     logic [BK_SDB_W-1:0]        sdb_slot;
     logic [BK_WAIT_W-1:0]       wait_idx;
     bk_snp_op_e                 snp_op;

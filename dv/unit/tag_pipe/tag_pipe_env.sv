@@ -34,6 +34,10 @@ module tag_pipe_env
   logic             [BK_PAGE_LINE_W-1:0] flip_page;
   logic             [     BK_LINE_W-1:0] maint_lo;
   logic             [     BK_LINE_W-1:0] maint_hi;
+  logic                                  hold_valid;
+  logic             [     BK_LINE_W-1:0] hold_line;
+  logic                                  probe_hold;
+  logic             [     BK_LINE_W-1:0] probe_hold_line;
   logic             [     BK_LINE_W-1:0] vb_look_line;
   bk_vb_look_t                           vb_look;
   logic                                  wo_look_valid;
@@ -75,6 +79,8 @@ module tag_pipe_env
       .flip_page         (flip_page),
       .maint_lo          (maint_lo),
       .maint_hi          (maint_hi),
+      .hold_valid        (hold_valid),
+      .hold_line         (hold_line),
       .vb_look_line      (vb_look_line),
       .vb_look           (vb_look),
       .wo_look_valid     (wo_look_valid),
@@ -98,6 +104,8 @@ module tag_pipe_env
       .snp_res           (snp_res),
       .probe_res_valid   (probe_res_valid),
       .probe_res         (probe_res),
+      .probe_hold        (probe_hold),
+      .probe_hold_line   (probe_hold_line),
       .install_valid     (install_valid),
       .install           (install),
       .evt               (evt)
@@ -197,6 +205,8 @@ module tag_pipe_env
     bk_snp_res_t            snp_res;
     logic                   probe_res_valid;
     bk_probe_res_t          probe_res;
+    logic                   probe_hold;
+    logic [BK_LINE_W-1:0]   probe_hold_line;
     bk_evt_t                evt;
     logic [31:0]            written_set;
     logic [31:0]            written_way;
@@ -231,6 +241,8 @@ module tag_pipe_env
     result.snp_res = '0;
     result.probe_res_valid = 1'b0;
     result.probe_res = '0;
+    result.probe_hold = 1'b0;
+    result.probe_hold_line = '0;
     result.evt = '0;
     result.written_set = '1;
     result.written_way = '0;
@@ -261,7 +273,16 @@ module tag_pipe_env
   int unsigned count_install_race;
   int unsigned count_probe_evict;
   int unsigned count_probe_busy;
+  int unsigned count_probe_hold;
+  int unsigned count_hold_park;
+  int unsigned count_hold_forward;
+  int unsigned count_hold_set;
+
+  function automatic logic same_set(input logic [BK_LINE_W-1:0] first, input logic [BK_LINE_W-1:0] second);
+    return first[SET_BITS-1:0] == second[SET_BITS-1:0];
+  endfunction
   int unsigned count_replay_done;
+  int unsigned count_split;
   int unsigned count_forward_victim;
   int unsigned count_forward_order;
 
@@ -369,7 +390,8 @@ module tag_pipe_env
     blocked = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
       if (entries[op.port][i].valid && i != skip && entries[op.port][i].age < own_age
-          && entries[op.port][i].op.line == op.line && (entries[op.port][i].op.mask & op.mask) != '0)
+          && entries[op.port][i].op.line == op.line
+          && (entries[op.port][i].op.mask & ~entries[op.port][i].op.served & op.mask & ~op.served) != '0)
         blocked = 1'b1;
     end
     return blocked;
@@ -418,6 +440,12 @@ module tag_pipe_env
     logic do_wait;
     bk_wait_e reason;
     bk_vb_look_t look;
+    logic active_in_range;
+    logic [BK_SECTORS-1:0] open;
+    logic [BK_SECTORS-1:0] blocked;
+    logic [BK_SECTORS-1:0] split_hits;
+    logic [BK_SECTORS-1:0] split_misses;
+    logic split;
 
     out = empty_expect();
     out.line = op.line;
@@ -430,6 +458,7 @@ module tag_pipe_env
         way = w;
       end
     end
+    active_in_range = present && model_active[set][way] && op.line >= maint_lo && op.line <= maint_hi;
     valid_sectors = '0;
     if (present) valid_sectors = ~state_mask(set, way, BK_I);
     is_store = op.eng_op != BK_OP_READ;
@@ -449,14 +478,15 @@ module tag_pipe_env
     case (op.kind)
       BK_KIND_REQ: begin
         out.bank_cmd_valid = 1'b1;
+        open = op.mask & ~op.served;
         hit = '0;
         upgrade = '0;
-        fetch = op.mask & ~valid_sectors;
+        fetch = open & ~valid_sectors;
         if (present && is_store) begin
-          hit = op.mask & (state_mask(set, way, BK_E) | state_mask(set, way, BK_M));
-          upgrade = op.mask & state_mask(set, way, BK_S);
+          hit = open & (state_mask(set, way, BK_E) | state_mask(set, way, BK_M));
+          upgrade = open & state_mask(set, way, BK_S);
         end else if (present) begin
-          hit = op.mask & valid_sectors;
+          hit = open & valid_sectors;
         end
         alloc_new = (fetch | upgrade) != '0 && !(present && model_active[set][way]);
         for (int w = 0; w < WAYS; w++) allowed[w] = !model_active[set][w];
@@ -470,13 +500,31 @@ module tag_pipe_env
         do_wait = 1'b1;
         reason = BK_WAIT_SECTOR;
         if (order_blocked(model_waits, op, op.replay ? int'(op.wait_idx) : -1)) reason = BK_WAIT_ORDER;
-        else if (present && (model_pending[set][way] & op.mask) != '0) reason = BK_WAIT_SECTOR;
-        else if (((look.held | look.tracked) & op.mask) != '0) reason = BK_WAIT_VICTIM;
+        else if (present && (model_pending[set][way] & open) != '0) reason = BK_WAIT_SECTOR;
+        else if (((look.held | look.tracked) & open) != '0) reason = BK_WAIT_VICTIM;
         else if (flip_active && op.line[BK_LINE_W-1:4] == flip_page) reason = BK_WAIT_FLIP;
+        // the walker's held line and the other active lines of the range in its set, also for a probe in T3
+        else if ((hold_valid && (op.line == hold_line || (active_in_range && same_set(op.line, hold_line)))) ||
+                 (expected.probe_hold && (op.line == expected.probe_hold_line ||
+                                          (active_in_range && same_set(op.line, expected.probe_hold_line)))))
+        begin
+          reason = BK_WAIT_FLIP;
+          count_hold_park++;
+          if (op.line != hold_line && op.line != expected.probe_hold_line) count_hold_set++;
+          if (!hold_valid || !(op.line == hold_line || (active_in_range && same_set(op.line, hold_line))))
+            count_hold_forward++;
+        end
         else if (alloc_new && !(op.replay ? mshr_avail_replay : mshr_avail_new)) reason = BK_WAIT_MSHR;
         else if (!present && victim < 0) reason = BK_WAIT_WAYS;
         else if (need_entry && !vb_avail) reason = BK_WAIT_VICTIM;
         else do_wait = 1'b0;
+
+        // a waiting request serves the sectors that nothing blocks and parks with the rest
+        blocked = open & ((present ? model_pending[set][way] : '0) | look.held | look.tracked);
+        split_hits = hit & ~blocked;
+        split_misses = (present && model_active[set][way]) ? ((fetch | upgrade) & ~blocked) : '0;
+        split = do_wait && present && !order_blocked(model_waits, op, op.replay ? int'(op.wait_idx) : -1) &&
+            !(flip_active && op.line[BK_LINE_W-1:4] == flip_page) && (split_hits | split_misses) != '0;
 
         out.park.op = op;
         if (cycle < DIRECTED_END) directed_outcome[op.eng_id] = do_wait ? int'(reason) : SERVED;
@@ -485,12 +533,20 @@ module tag_pipe_env
           out.park_valid  = 1'b1;
           out.park.park   = 1'b1;
           out.park.reason = reason;
+          if (split) begin
+            out.park.op.served = op.served | split_hits | split_misses;
+            hit = split_hits;
+            fetch = fetch & split_misses;
+            upgrade = upgrade & split_misses;
+            count_split++;
+          end
           if (reason == BK_WAIT_VICTIM) begin
-            out.evt.victim_hits = bk_popcount4(look.held & op.mask);
+            out.evt.victim_hits = bk_popcount4((look.held | look.tracked) & open);
           end
           if (op.replay) begin
             model_waits[op.port][int'(op.wait_idx)].in_flight = 1'b0;
             model_waits[op.port][int'(op.wait_idx)].op.replay = 1'b0;
+            model_waits[op.port][int'(op.wait_idx)].op.served = out.park.op.served;
           end else begin
             for (int i = 0; i < DEPTH; i++) begin
               if (!model_waits[op.port][i].valid) begin
@@ -498,20 +554,20 @@ module tag_pipe_env
                 model_waits[op.port][i].in_flight = 1'b0;
                 model_waits[op.port][i].age = wait_age;
                 wait_age++;
-                model_waits[op.port][i].op = op;
+                model_waits[op.port][i].op = out.park.op;
                 out.park_index = i;
                 break;
               end
               if (i == DEPTH - 1) fail("testbench wait buffer overflow");
             end
           end
-        end else begin
-          if (op.replay) begin
-            out.park_valid = 1'b1;
-            out.park.done = 1'b1;
-            model_waits[op.port][int'(op.wait_idx)].valid = 1'b0;
-            count_replay_done++;
-          end
+        end else if (op.replay) begin
+          out.park_valid = 1'b1;
+          out.park.done = 1'b1;
+          model_waits[op.port][int'(op.wait_idx)].valid = 1'b0;
+          count_replay_done++;
+        end
+        if (!do_wait || split) begin
           if (!present) way = victim;
           out.bank_cmd.hit = hit;
           out.bank_cmd.way = BK_WAY_W'(way);
@@ -661,7 +717,7 @@ module tag_pipe_env
           out.snp_res.wbpend = op.mask & look.tracked;
           if ((out.bank_cmd.hit | out.bank_cmd.alt_mask) != '0) out.bank_cmd.op = BK_BANK_SNOOP;
           out.evt.snoop_data  = bk_popcount4(out.snp_res.bank_data | out.snp_res.victim_data);
-          out.evt.victim_hits = bk_popcount4(op.mask & look.held);
+          out.evt.victim_hits = bk_popcount4(op.mask & (look.held | look.tracked));
           if ((out.snp_res.bank_data | out.snp_res.victim_data) != '0) count_snoop_data++;
           if (out.snp_res.wbpend != '0) count_wbpend++;
         end
@@ -721,6 +777,13 @@ module tag_pipe_env
           evictable[w] = in_range[w] && !model_active[set][w] && state_mask(set, w, BK_I) != '1;
           if (in_range[w] && model_active[set][w]) out.probe_res.busy = 1'b1;
         end
+        for (int w = WAYS - 1; w >= 0; w--) begin
+          if (in_range[w] && model_active[set][w]) begin
+            out.probe_hold = 1'b1;
+            out.probe_hold_line = model_line[set][w];
+          end
+        end
+        if (out.probe_hold) count_probe_hold++;
         for (int w = WAYS - 1; w >= 0; w--) if (evictable[w]) chosen = w;
         if (chosen >= 0) begin
           dirty = state_mask(set, chosen, BK_M);
@@ -793,6 +856,9 @@ module tag_pipe_env
     if (probe_res_valid !== want.probe_res_valid) fail("probe_res_valid");
     if (want.probe_res_valid && probe_res !== want.probe_res)
       fail($sformatf("probe_res %p expected %p", probe_res, want.probe_res));
+    if (probe_hold !== want.probe_hold) fail($sformatf("probe_hold %b", probe_hold));
+    if (want.probe_hold && probe_hold_line !== want.probe_hold_line)
+      fail($sformatf("probe_hold_line %h expected %h", probe_hold_line, want.probe_hold_line));
     if (evt !== want.evt) fail($sformatf("evt %p expected %p", evt, want.evt));
   endtask
 
@@ -816,6 +882,8 @@ module tag_pipe_env
         dut_waits[op.port][int'(op.wait_idx)].valid = 1'b0;
       end else if (!op.replay) begin
         dut_waits[op.port][seen.park_index] = '{1'b1, 1'b0, 32'(wait_age_of(op.port, seen.park_index)), op};
+      end else begin
+        dut_waits[op.port][int'(op.wait_idx)].op.served = op.served;
       end
     end
   endtask
@@ -844,6 +912,7 @@ module tag_pipe_env
     bits = {random32(), random32(), random32()};
     op = bits[$bits(bk_pipe_op_t)-1:0];
     op.replay = 1'b0;
+    op.served = '0;
     op.line = random_line();
     op.mask = random_range();
     // back-to-back ops on one line and port reach the forwarding paths
@@ -1242,6 +1311,8 @@ module tag_pipe_env
     rst_n = 1'b0;
     flip_active <= 1'b0;
     flip_page <= '0;
+    hold_valid <= 1'b0;
+    hold_line <= '0;
     mshr_avail_new <= 1'b0;
     mshr_avail_replay <= 1'b0;
     vb_avail <= 1'b0;
@@ -1321,6 +1392,10 @@ module tag_pipe_env
         flip_active <= (cycle < DIRECTED_END) ? 1'b0 : chance(50);
         flip_page   <= random_page();
       end
+      if (cycle > DIRECTED_END && cycle % 16 == 0) begin
+        hold_valid <= chance(50);
+        hold_line  <= (t1_valid && chance(50)) ? t1_op.line : random_line();
+      end
       #1;
 
       // model: installs of this cycle first, then the decision of the op in T2
@@ -1345,16 +1420,20 @@ module tag_pipe_env
     $display("  waits order %0d sector %0d victim %0d flip %0d mshr %0d ways %0d",
              count_reason[BK_WAIT_ORDER], count_reason[BK_WAIT_SECTOR], count_reason[BK_WAIT_VICTIM],
              count_reason[BK_WAIT_FLIP], count_reason[BK_WAIT_MSHR], count_reason[BK_WAIT_WAYS]);
-    $display("  hit sectors %0d, new entries %0d, merges %0d, upgrades %0d, replays done %0d", count_hits,
-             count_alloc, count_merge, count_upgrade, count_replay_done);
+    $display("  hit sectors %0d, new entries %0d, merges %0d, upgrades %0d, replays done %0d, split %0d",
+             count_hits, count_alloc, count_merge, count_upgrade, count_replay_done, count_split);
     $display("  dirty victims %0d, clean victims %0d, probe evictions %0d, probes busy %0d",
              count_dirty_victim, count_clean_victim, count_probe_evict, count_probe_busy);
+    $display("  probes holding a line %0d, requests parked on a held line %0d (%0d on a probe in T3, %0d on another line of the set)",
+             count_probe_hold, count_hold_park, count_hold_forward, count_hold_set);
+    if (count_probe_hold == 0 || count_hold_park == 0) fail("no probe held a line or no request parked on one");
     $display("  snoops with data %0d, from victims %0d, from the array %0d, wbpend %0d, device errors %0d",
              count_snoop_data, count_snoop_victim, count_snoop_array, count_wbpend, count_snoop_error);
     $display("  snoop-invalidates of S with an upgrade pending %0d, snoops of other pending sectors %0d",
              count_snoop_upgrade, count_snoop_pending);
     $display("  installs %0d, installs racing T2 %0d, forwarded victims %0d, forwarded order %0d",
              count_installs, count_install_race, count_forward_victim, count_forward_order);
+    if (count_split == 0) fail("no waiting request served part of its sectors");
     finished = 1'b1;
   end
 
