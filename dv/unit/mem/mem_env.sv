@@ -885,6 +885,10 @@ module mem_env
         end
       end
 
+      // a message opens in the first cycle that both AXI write registers are free
+      if (init_seen && mwb_valid && wb_left == wb_mask && !axi_aw_valid && !axi_w_valid && !mwb_ready)
+        fail("first beat of a write-back not taken with AW and W free");
+
       // mwb beats
       if (mwb_valid && mwb_ready) begin
         wb_left[mwb.sector] = 1'b0;
