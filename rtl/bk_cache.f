@@ -14,6 +14,7 @@ rtl/bk_evict_plru.sv
 rtl/bk_tag_state.sv
 rtl/bk_tag_decide.sv
 rtl/bk_tag_pipe.sv
+rtl/bk_data_add.sv
 rtl/bk_data_lane.sv
 rtl/bk_data_merge.sv
 rtl/bk_data_fill.sv

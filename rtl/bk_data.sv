@@ -130,8 +130,7 @@ module bk_data
   logic                             fill_read_valid;
   logic        [               1:0] fill_read_bank;
   logic        [          RowW-1:0] fill_read_row;
-  logic                             fill_merge_valid;
-  logic        [               1:0] fill_merge_bank;
+  logic        [    BK_SECTORS-1:0] fill_merge_banks;
   bk_eng_op_e                       fill_merge_op;
   logic        [          RowW-1:0] fill_merge_row;
   logic        [BK_SECTOR_BITS-1:0] fill_merge_old;
@@ -162,8 +161,7 @@ module bk_data
       .read_valid   (fill_read_valid),
       .read_bank    (fill_read_bank),
       .read_row     (fill_read_row),
-      .merge_valid  (fill_merge_valid),
-      .merge_bank   (fill_merge_bank),
+      .merge_banks  (fill_merge_banks),
       .merge_op     (fill_merge_op),
       .merge_row    (fill_merge_row),
       .merge_old    (fill_merge_old),
@@ -187,7 +185,8 @@ module bk_data
     logic    read_enable;
     logic    fill_read_here;
     access_t read_access;
-    logic [RowW-1:0] read_row;
+    logic booked_here;
+    logic [RowW-1:0] booked_row;
 
     // one access per bank per cycle, so the requesters are or-ed together
     assign fill_read_here = fill_read_valid && (fill_read_bank == 2'(b));
@@ -203,16 +202,35 @@ module bk_data
       bank_requests[b][Requesters-1] = write_valid[b];
     end
     assign read_enable = |bank_requests[b][Requesters-2:0];
-    assign read_row = fill_read_here ? fill_read_row : read_access.row;
+
+    // The macro enable and address follow the bookings instead of the access decode, which keeps the hit
+    // and snoop checks off the macro pins. Only the operation that booked a bank slot can use it, so a
+    // booked sector that missed merely reads the bank in vain. The latest commands are picked last.
+    always_comb begin
+      booked_here = fill_read_here;
+      booked_row  = fill_read_row;
+      for (int k = Stages - 1; k >= 0; k--) begin
+        for (int p = BK_PIPES - 1; p >= 0; p--) begin
+          if (stage_valid[p][k] && stage_first[p][k][b]) begin
+            booked_here = 1'b1;
+            booked_row = {
+              SetW'(stage_cmd[p][k].set),
+              WayW'(((stage_cmd[p][k].op == BK_BANK_SNOOP) && stage_cmd[p][k].alt_mask[b]) ?
+                  stage_cmd[p][k].alt_way : stage_cmd[p][k].way)
+            };
+          end
+        end
+      end
+    end
 
     bk_ram_sp #(
         .DEPTH(Rows),
         .WIDTH(BK_SECTOR_BITS)
     ) u_bank (
         .clk  (clk),
-        .ce   (read_enable || write_valid[b]),
+        .ce   (booked_here || write_valid[b]),
         .we   (write_valid[b]),
-        .addr (write_valid[b] ? write_row[b] : read_row),
+        .addr (write_valid[b] ? write_row[b] : booked_row),
         .wdata(write_data[b]),
         .rdata(bank_rdata[b])
     );
@@ -238,7 +256,7 @@ module bk_data
     bk_st_data_t                      merge_store;
 
     assign rmw_valid[b] = read_tag_valid[b] && (read_tag[b].op == BK_BANK_RMW);
-    assign fill_merge_here[b] = fill_merge_valid && (fill_merge_bank == 2'(b));
+    assign fill_merge_here[b] = fill_merge_banks[b];
     assign merge_valid = rmw_valid[b] || fill_merge_here[b];
     assign merge_op = fill_merge_here[b] ? fill_merge_op : read_tag[b].eng_op;
     assign merge_row = fill_merge_here[b] ? fill_merge_row : read_tag[b].row;
@@ -318,6 +336,10 @@ module bk_data
     assert property (@(posedge clk) disable iff (!rst_n) rmw_valid[b] |-> st_valid[b]);
     a_merge_once :
     assert property (@(posedge clk) disable iff (!rst_n) !(rmw_valid[b] && fill_merge_here[b]));
+    a_booked_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_banks[b].read_enable && !g_banks[b].fill_read_here |->
+        g_banks[b].booked_row == g_banks[b].read_access.row);
   end
 
   for (genvar q = 0; q < BK_PORTS; q++) begin : g_port_checks

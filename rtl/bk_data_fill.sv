@@ -21,8 +21,7 @@ module bk_data_fill
     output logic [SET_W+WAY_W-1:0] read_row,
 
     // merge input in f+9, bank write in f+13
-    output logic                             merge_valid,
-    output logic        [               1:0] merge_bank,
+    output logic        [    BK_SECTORS-1:0] merge_banks,
     output bk_eng_op_e                       merge_op,
     output logic        [   SET_W+WAY_W-1:0] merge_row,
     output logic        [BK_SECTOR_BITS-1:0] merge_old,
@@ -145,12 +144,20 @@ module bk_data_fill
   end
 
   assign free_valid = valid[StoreOfs] && stage[StoreOfs].take_store;
-  assign free_port = stage[StoreOfs].target.port;
-  assign free_slot = stage[StoreOfs].target.sdb_slot;
+  assign free_port  = stage[StoreOfs].target.port;
+  assign free_slot  = stage[StoreOfs].target.sdb_slot;
 
   // merge input
-  assign merge_valid = valid[MergeOfs] && stage[MergeOfs].write;
-  assign merge_bank = stage[MergeOfs].sector;
+  // the bank select is registered, because it steers every bit of the merge inputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_banks <= '0;
+    end else if (valid[MergeOfs-1] && stage[MergeOfs-1].write) begin
+      merge_banks <= BK_SECTORS'(1) << stage[MergeOfs-1].sector;
+    end else begin
+      merge_banks <= '0;
+    end
+  end
   assign merge_row = stage[MergeOfs].row;
   assign merge_old = stage[MergeOfs].has_data ? ring_rdata : bank_q;
   assign merge_op = stage[MergeOfs].take_store ? stage[MergeOfs].target.eng_op : BK_OP_WRITE;

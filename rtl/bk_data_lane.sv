@@ -17,8 +17,22 @@ module bk_data_lane
   localparam int unsigned SumW = ExtW + 1;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned SearchW = 1 << ShiftW;
+  localparam int unsigned Copies = 4;
   localparam logic [ExpW-1:0] ExpMax = '1;
   localparam logic [31:0] QuietNan = 32'h7fc0_0000;
+
+  function automatic logic [ShiftW-1:0] clamp_shift(input logic [ExpW-1:0] distance);
+    return (distance > ExpW'(ExtW)) ? ShiftW'(ExtW) : distance[ShiftW-1:0];
+  endfunction
+
+  // one bit of a right shift, so that parts of a shifter can take their own copy of the amount
+  function automatic logic shifted_bit(input logic [ExtW-1:0] value,
+                                       input logic [ShiftW-1:0] amount,
+                                       input logic [ShiftW-1:0] position);
+    logic [ExtW-1:0] shifted;
+    shifted = value >> amount;
+    return shifted[position];
+  endfunction
 
   // leading zeros by a tree of halves
   // An all-zero word counts as 0 here, which only shifts zeros.
@@ -43,24 +57,6 @@ module bk_data_lane
       end
     end
     return counts[0][ShiftW-1:0];
-  endfunction
-
-  // word sum by a prefix network
-  function automatic logic [31:0] prefix_add(input logic [31:0] left, input logic [31:0] right,
-                                             input logic carry_in);
-    logic [31:0] generate_bits;
-    logic [31:0] propagate_bits;
-    generate_bits = left & right;
-    propagate_bits = left ^ right;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int distance = 1; distance < 32; distance = distance * 2) begin
-      for (int position = 31; position >= distance; position--) begin
-        generate_bits[position] = generate_bits[position] |
-            (propagate_bits[position] & generate_bits[position-distance]);
-        propagate_bits[position] = propagate_bits[position] & propagate_bits[position-distance];
-      end
-    end
-    return (left ^ right) ^ {generate_bits[30:0], carry_in};
   endfunction
 
   // unpack
@@ -107,38 +103,49 @@ module bk_data_lane
   end
 
   // alignment distance
-  logic [  ExpW-1:0] scale_a;
-  logic [  ExpW-1:0] scale_b;
-  logic [    ExpW:0] exp_diff;
-  logic [  ExpW-1:0] exp_diff_reverse;
-  logic              a_big;
-  logic [  ExpW-1:0] distance;
-  logic [ShiftW-1:0] shift;
-  logic              cancel;
+  logic [ExpW-1:0] scale_a;
+  logic [ExpW-1:0] scale_b;
+  logic [  ExpW:0] exp_diff;
+  logic [ExpW-1:0] exp_diff_reverse;
+  logic            a_big;
+  logic            cancel;
 
   assign scale_a = (exp_a == '0) ? ExpW'(1) : exp_a;
   assign scale_b = (exp_b == '0) ? ExpW'(1) : exp_b;
-  assign exp_diff = {1'b0, scale_a} - {1'b0, scale_b};
-  assign exp_diff_reverse = scale_b - scale_a;
-  assign a_big = !exp_diff[ExpW];
-  assign distance = a_big ? exp_diff[ExpW-1:0] : exp_diff_reverse;
-  assign shift = (distance > ExpW'(ExtW)) ? ShiftW'(ExtW) : distance[ShiftW-1:0];
+
+  bk_data_add #(
+      .WIDTH(ExpW + 1)
+  ) u_exp_diff (
+      .left    ({1'b0, scale_a}),
+      .right   (~{1'b0, scale_b}),
+      .carry_in(1'b1),
+      .sum     (exp_diff)
+  );
+
+  bk_data_add #(
+      .WIDTH(ExpW)
+  ) u_exp_diff_reverse (
+      .left    (scale_b),
+      .right   (~scale_a),
+      .carry_in(1'b1),
+      .sum     (exp_diff_reverse)
+  );
+
+  assign a_big  = !exp_diff[ExpW];
 
   // an exact cancellation gives +0, and (-0) + (-0) keeps its sign
   assign cancel = (sign_a != sign_b) && (old_value[30:0] == store_value[30:0]);
 
   // stage 1
-  logic [      31:0] value_1;
-  logic [      31:0] store_1;
-  logic              int_1;
-  logic              fp_1;
-  logic              sign_big_1;
-  logic              sign_small_1;
-  logic              subtract_1;
-  logic [  ExpW-1:0] exp_1;
-  logic [  SigW-1:0] big_1;
-  logic [  SigW-1:0] small_1;
-  logic [ShiftW-1:0] shift_1;
+  logic [    31:0] value_1;
+  logic [    31:0] store_1;
+  logic            int_1;
+  logic            fp_1;
+  logic            sign_big_1;
+  logic            sign_small_1;
+  logic [ExpW-1:0] exp_1;
+  logic [SigW-1:0] sig_a_1;
+  logic [SigW-1:0] sig_b_1;
 
   always_ff @(posedge clk) begin
     if (stage_enable[0]) begin
@@ -152,51 +159,99 @@ module bk_data_lane
       fp_1 <= (op == BK_OP_ADD_FP32) && lane_on && !special;
       sign_big_1 <= (a_big ? sign_a : sign_b) && !cancel;
       sign_small_1 <= (a_big ? sign_b : sign_a) && !cancel;
-      subtract_1 <= sign_a != sign_b;
       exp_1 <= a_big ? scale_a : scale_b;
-      big_1 <= a_big ? {exp_a != '0, frac_a} : {exp_b != '0, frac_b};
-      small_1 <= a_big ? {exp_b != '0, frac_b} : {exp_a != '0, frac_a};
-      shift_1 <= shift;
+      sig_a_1 <= {exp_a != '0, frac_a};
+      sig_b_1 <= {exp_b != '0, frac_b};
+    end
+  end
+
+  // The swap, shift and add controls each reach every bit of the next stage, so they are held in copies
+  // that synthesis keeps apart. Both shift distances are kept, and the next stage picks one.
+  logic [Copies-1:0]             a_big_1;
+  logic [Copies-1:0]             subtract_1;
+  logic [Copies-1:0][ShiftW-1:0] shift_forward_1;
+  logic [Copies-1:0][ShiftW-1:0] shift_reverse_1;
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (stage_enable[0]) begin
+      a_big_1 <= {Copies{a_big}};
+      subtract_1 <= {Copies{sign_a != sign_b}};
+      shift_forward_1 <= {Copies{clamp_shift(exp_diff[ExpW-1:0])}};
+      shift_reverse_1 <= {Copies{clamp_shift(exp_diff_reverse)}};
     end
   end
 
   // integer add
   logic [31:0] int_sum;
 
-  assign int_sum = prefix_add(value_1, store_1, 1'b0);
+  bk_data_add #(
+      .WIDTH(32)
+  ) u_int_add (
+      .left    (value_1),
+      .right   (store_1),
+      .carry_in(1'b0),
+      .sum     (int_sum)
+  );
 
-  // alignment, with the bits shifted out kept as a sticky bit
+  // swap and align, with the bits shifted out kept as a sticky bit
+  logic [Copies-1:0][ShiftW-1:0] shift;
+  logic [SigW-1:0] big_sig;
+  logic [SigW-1:0] small_sig;
   logic [ExtW-1:0] small_aligned;
   logic [SigW-1:0] lost;
   logic [ExtW-1:0] small_ext;
 
-  assign small_aligned = {small_1, 3'b000} >> shift_1;
+  for (genvar i = 0; i < SigW; i++) begin : g_swap
+    localparam int unsigned Copy = 2 * i / SigW;
+    assign big_sig[i]   = a_big_1[Copy] ? sig_a_1[i] : sig_b_1[i];
+    assign small_sig[i] = a_big_1[2+Copy] ? sig_b_1[i] : sig_a_1[i];
+  end
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_shift
+    assign shift[copy] = a_big_1[copy] ? shift_forward_1[copy] : shift_reverse_1[copy];
+  end
+
+  for (genvar i = 0; i < ExtW; i++) begin : g_align
+    localparam int unsigned Copy = 2 * i / ExtW;
+    assign small_aligned[i] = shifted_bit({small_sig, 3'b000}, shift[Copy], ShiftW'(i));
+  end
+
   for (genvar i = 0; i < SigW; i++) begin : g_lost
-    assign lost[i] = small_1[i] && (ShiftW'(i + 3) < shift_1);
+    assign lost[i] = small_sig[i] && (ShiftW'(i + 3) < shift[2+i%2]);
   end
   assign small_ext = small_aligned | ExtW'(lost != '0);
 
   // mantissa add or subtract
   logic [SumW-1:0] big_ext;
   logic [SumW-1:0] addend;
-  // the adder is a word wide, and the bits above the sum are not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [    31:0] sum_word;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SumW-1:0] sum;
-  logic [SigW-1:0] reverse_difference;
   logic            negative;
-  logic [SumW-1:0] magnitude;
+  logic [SigW-1:0] reverse_difference;
 
-  assign big_ext = {1'b0, big_1, 3'b000};
-  assign addend = subtract_1 ? ~{1'b0, small_ext} : {1'b0, small_ext};
-  assign sum_word = prefix_add(32'(big_ext), 32'(addend), subtract_1);
-  assign sum = sum_word[SumW-1:0];
+  assign big_ext = {1'b0, big_sig, 3'b000};
+  for (genvar i = 0; i < SumW; i++) begin : g_addend
+    localparam int unsigned Copy = 2 * i / SumW;
+    if (i < ExtW) begin : g_bit
+      assign addend[i] = small_ext[i] ^ subtract_1[Copy];
+    end else begin : g_top
+      assign addend[i] = subtract_1[Copy];
+    end
+  end
 
-  // a negative difference only occurs with equal exponents, where nothing was shifted out
-  assign reverse_difference = small_1 - big_1;
-  assign negative = subtract_1 && sum[SumW-1];
-  assign magnitude = negative ? {1'b0, reverse_difference, 3'b000} : sum;
+  bk_data_add #(
+      .WIDTH(SumW)
+  ) u_sum (
+      .left    (big_ext),
+      .right   (addend),
+      .carry_in(subtract_1[2]),
+      .sum     (sum)
+  );
+
+  // A negative difference only occurs with equal exponents, where the old value is the big one and nothing
+  // was shifted out. The next stage takes the reverse difference then.
+  assign negative = subtract_1[3] && sum[SumW-1];
+  assign reverse_difference = sig_b_1 - sig_a_1;
 
   // Normalization may shift left by at most the exponent less one, after which the result is subnormal.
   // A marker bit at that position stops the leading-zero count there, so no separate clamp is needed.
@@ -216,21 +271,40 @@ module bk_data_lane
   logic            fp_2;
   logic            sign_2;
   logic [ExpW-1:0] exp_2;
-  logic [SumW-1:0] magnitude_2;
+  logic [SumW-1:0] sum_2;
+  logic [SigW-1:0] reverse_2;
   logic [ExtW-1:0] marker_2;
 
   always_ff @(posedge clk) begin
     if (stage_enable[1]) begin
-      if (int_1) begin
-        value_2 <= int_sum;
-      end else begin
-        value_2 <= value_1;
-      end
+      value_2 <= int_1 ? int_sum : value_1;
       fp_2 <= fp_1;
       sign_2 <= negative ? sign_small_1 : sign_big_1;
       exp_2 <= exp_1;
-      magnitude_2 <= magnitude;
+      sum_2 <= sum;
+      reverse_2 <= reverse_difference;
       marker_2 <= limit_marker;
+    end
+  end
+
+  logic [Copies-1:0] negative_2;
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (stage_enable[1]) begin
+      negative_2 <= {Copies{negative}};
+    end
+  end
+
+  // magnitude
+  logic [SumW-1:0] magnitude;
+
+  for (genvar i = 0; i < SumW; i++) begin : g_magnitude
+    localparam int unsigned Copy = Copies * i / SumW;
+    if (i >= 3 && i < 3 + SigW) begin : g_bit
+      assign magnitude[i] = negative_2[Copy] ? reverse_2[i-3] : sum_2[i];
+    end else begin : g_edge
+      assign magnitude[i] = !negative_2[Copy] && sum_2[i];
     end
   end
 
@@ -240,38 +314,38 @@ module bk_data_lane
   logic [  SigW-1:0] mantissa;
   logic              guard;
   logic              sticky;
-  logic [  ExpW-1:0] exp_pre;
   logic              overflow;
 
-  assign zeros = leading_zeros({magnitude_2[ExtW-1:0] | marker_2, (SearchW - ExtW)'(0)});
-  assign normalized = magnitude_2[ExtW-1:0] << zeros;
+  assign zeros = leading_zeros({magnitude[ExtW-1:0] | marker_2, (SearchW - ExtW)'(0)});
+  assign normalized = magnitude[ExtW-1:0] << zeros;
 
   always_comb begin
-    if (magnitude_2[SumW-1]) begin
-      mantissa = magnitude_2[SumW-1:4];
-      guard = magnitude_2[3];
-      sticky = magnitude_2[2:0] != '0;
-      exp_pre = exp_2 + ExpW'(1);
+    if (magnitude[SumW-1]) begin
+      mantissa = magnitude[SumW-1:4];
+      guard = magnitude[3];
+      sticky = magnitude[2:0] != '0;
     end else begin
       mantissa = normalized[ExtW-1:3];
       guard = normalized[2];
       sticky = normalized[1:0] != '0;
-      exp_pre = mantissa[SigW-1] ? exp_2 - ExpW'(zeros) : '0;
     end
   end
 
   // only a carry out at the largest exponent reaches the infinity code before rounding
-  assign overflow = magnitude_2[SumW-1] && (exp_2 == ExpMax - ExpW'(1));
+  assign overflow = magnitude[SumW-1] && (exp_2 == ExpMax - ExpW'(1));
 
   // stage 3
-  logic [     31:0] value_3;
-  logic             fp_3;
-  logic             sign_3;
-  logic             overflow_3;
-  logic [ ExpW-1:0] exp_3;
-  logic [FracW-1:0] mantissa_3;
-  logic             guard_3;
-  logic             sticky_3;
+  logic [      31:0] value_3;
+  logic              fp_3;
+  logic              sign_3;
+  logic              overflow_3;
+  logic              carry_3;
+  logic              normal_3;
+  logic [  ExpW-1:0] exp_3;
+  logic [ShiftW-1:0] zeros_3;
+  logic [ FracW-1:0] mantissa_3;
+  logic              guard_3;
+  logic              sticky_3;
 
   always_ff @(posedge clk) begin
     if (stage_enable[2]) begin
@@ -279,10 +353,26 @@ module bk_data_lane
       fp_3 <= fp_2;
       sign_3 <= sign_2;
       overflow_3 <= overflow;
-      exp_3 <= exp_pre;
+      carry_3 <= magnitude[SumW-1];
+      normal_3 <= mantissa[SigW-1];
+      exp_3 <= exp_2;
+      zeros_3 <= zeros;
       mantissa_3 <= mantissa[FracW-1:0];
       guard_3 <= guard;
       sticky_3 <= sticky;
+    end
+  end
+
+  // exponent of the normalized sum, zero for a subnormal one
+  logic [ExpW-1:0] exp_pre;
+
+  always_comb begin
+    if (carry_3) begin
+      exp_pre = exp_3 + ExpW'(1);
+    end else if (normal_3) begin
+      exp_pre = exp_3 - ExpW'(zeros_3);
+    end else begin
+      exp_pre = '0;
     end
   end
 
@@ -290,15 +380,21 @@ module bk_data_lane
   // The increment can carry from the fraction into the exponent field, which turns the largest subnormal
   // into the smallest normal and the largest finite value into infinity without a separate case.
   logic        round_up;
-  // a carry out of the exponent field is not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] rounded;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [30:0] rounded;
   logic [31:0] fp_result;
 
-  assign round_up  = guard_3 && (sticky_3 || mantissa_3[0]);
-  assign rounded   = prefix_add({1'b0, exp_3, mantissa_3}, '0, round_up);
-  assign fp_result = overflow_3 ? {sign_3, ExpMax, FracW'(0)} : {sign_3, rounded[30:0]};
+  assign round_up = guard_3 && (sticky_3 || mantissa_3[0]);
+
+  bk_data_add #(
+      .WIDTH(31)
+  ) u_round (
+      .left    ({exp_pre, mantissa_3}),
+      .right   ('0),
+      .carry_in(round_up),
+      .sum     (rounded)
+  );
+
+  assign fp_result = overflow_3 ? {sign_3, ExpMax, FracW'(0)} : {sign_3, rounded};
 
   // stage 4
   always_ff @(posedge clk) begin
