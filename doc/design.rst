@@ -114,12 +114,12 @@ Slot schedule
 
 Sector access *k* of an operation (the *k*-th set bit of its mask) uses bank ``sector``
 in cycle c+3+*k* and the port return slot in c+4+*k*. A read-modify-write also books the
-bank for its write in c+7+*k*, reads the store-data buffer in c+3+*k* and presents the
+bank for its write in c+8+*k*, reads the store-data buffer in c+3+*k* and presents the
 store data to the bank in c+4+*k*. The arbiter never books beyond c+11.
 
 A fill pass booked in cycle f reads the bank in f+7 when it needs the old data (a grant
 without data for a store), reads the store data of its primary in f+7, writes the bank in
-f+12 and returns the primary's beat in f+13. Fill bookings land at f+7 or later, so they
+f+13 and returns the primary's beat in f+14. Fill bookings land at f+7 or later, so they
 never collide with an earlier pick. Fills win over picks for the same slot in the same
 cycle. The table spans 16 cycles.
 
@@ -128,6 +128,58 @@ slots at a later cycle, which no lower class may book, and is picked then. A sno
 claim also binds fills. The fill waits in the MSHR file's fill path, which in turn holds
 ``host_rsp_ready`` or ``axi_r_ready`` low. This bounds a snoop's wait for the pipe to a
 few cycles under any traffic.
+
+Data array
+----------
+
+Each of the four banks holds one sector of every line and serves one access per cycle.
+The bank commands of the tag pipes arrive in T3 and pass a delay line that issues the
+sector accesses of an operation one per cycle, in the slots that the arbiter reserved.
+Read data leaves the bank a cycle after the access, together with a tag that sends it to
+the port return, the snoop response or the victim capture. A fill pass reads or writes a
+bank only in its own slots, so the banks need no arbitration of their own. The macro
+enable and address are taken from the bookings alone, without the hit and snoop checks,
+because only the operation that booked a slot can use it. A booked sector that missed is
+therefore read, and the data is not used.
+
+A read-modify-write merges the old sector with its store data in the merge unit of the
+bank and writes the result ``BK_RMW_LAT`` (5) cycles after its read. The merge unit has
+sixteen 32-bit lanes, each with four register stages. Writes and INT32 adds pass through
+the same stages, so every merge has the same latency.
+
+.. list-table:: Accumulate lane stages
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - byte merge of a write, NaN and infinity operands, exponent differences and
+       alignment distances in both directions, sign of an exact cancellation
+   * - 2
+     - choice of distance, operand swap, alignment with a sticky bit, significand add or
+       subtract, INT32 add
+   * - 3
+     - choice of the reverse difference, leading-zero count limited by the exponent,
+       normalization
+   * - 4
+     - exponent of the normalized sum, round to nearest even, overflow to infinity
+
+The controls of stage 2 (swap, shift distance and subtract) and the sign of the
+difference in stage 3 are registered in four copies each, and the carry networks of the
+adders are kept as built. Synthesis must not merge these copies or rebuild the adders,
+because the stage then misses the clock before layout buffering.
+
+The arbiter does not read a sector whose read-modify-write has not yet written it, and it
+holds the sector for ``BK_BANK_OFS`` + ``BK_RMW_LAT`` + *k* cycles after the pick.
+Back-to-back adds to one sector from one port are therefore picked 8 cycles apart, and
+one port completes one such add every 8 cycles. Adds to other sectors are not held back.
+
+The fill pass registers the old data and the store data in f+8, enters the merge unit in
+f+9 and writes the bank in f+13, so ``BK_FILL_WR_OFS`` is ``BK_FILL_RD_OFS`` +
+``BK_RMW_LAT`` + 1. The return beat of a read primary is taken from the written data.
+Grant data waits for its merge slot in a 16-entry ring that is indexed by the booking
+cycle.
 
 Arrays
 ------
@@ -186,7 +238,7 @@ parked request before any new miss, rotating between ports.
 The MSHR file sends a sector request once the victim of a new entry has been captured.
 When the grant or R beat arrives the MSHR file books a fill pass, the data unit writes
 the bank and completes the primary target in that pass, and the state is installed in
-f+12. The acknowledge then goes to the host agent. When the primary's port has no
+f+13. The acknowledge then goes to the host agent. When the primary's port has no
 response credit at booking, the fill still installs the sector and the primary target
 stays in the entry. It replays as a deferred primary (``BK_KIND_PRIMARY``), which needs no
 wait-buffer entry and is never parked. Because the host sends no snoop before the
@@ -260,8 +312,8 @@ with wires, clock tree and repair included.
      - -526
      - arbiter round-robin pointer, through the pick and ``pick_op``, into ``t1_op``
    * - ``u_data``
-     - -335
-     - bank read row into the accumulate lane of the merge unit
+     - 89
+     - bank command of T3, through the booked row, into the bank macro address
    * - ``u_mshr``
      - -195
      - arbiter pointer, through the replay grant, into the wait buffer
