@@ -1,4 +1,5 @@
 rtl/bk_pkg.sv
+rtl/bk_port_pkg.sv
 rtl/bk_rst_sync.sv
 rtl/bk_ram_sp.sv
 rtl/bk_ram_2p.sv
@@ -8,6 +9,10 @@ rtl/bk_data_sched.sv
 rtl/bk_port_sdb.sv
 rtl/bk_port_ingress.sv
 rtl/bk_port_rsp.sv
+rtl/bk_port_hazard.sv
+rtl/bk_port_check.sv
+rtl/bk_port_claim.sv
+rtl/bk_port_pick.sv
 rtl/bk_port_arb.sv
 rtl/bk_port.sv
 rtl/bk_evict_plru.sv

@@ -1,57 +1,50 @@
 module bk_data_sched
   import bk_pkg::*;
-#(
-    parameter int unsigned HORIZON = 2 * BK_HORIZON,
-    parameter int unsigned RESOURCES = 12,
-    parameter int unsigned CLAIMS = 4,
-    parameter int unsigned HOLDER_W = 3,
-    parameter int unsigned DELAY_W = 5
-) (
+  import bk_port_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
     // picks of this cycle, slots relative to the current cycle
-    input logic [BK_PIPES-1:0]                             book_valid,
-    input logic [BK_PIPES-1:0][RESOURCES-1:0][HORIZON-1:0] book,
+    input logic  [BK_PIPES-1:0] book_valid,
+    input foot_t [BK_PIPES-1:0] book,
 
     // fill pass booking
-    input  logic                                       fill_book_valid,
-    input  bk_fill_book_t                              fill_book,
-    output logic                                       fill_book_ready,
-    output logic                                       fill_ret_ok,
-    input  logic          [ BK_PORTS-1:0]              fill_credit,
-    output logic          [RESOURCES-1:0][HORIZON-1:0] fill_offer,
+    input  logic                         fill_book_valid,
+    input  bk_fill_book_t                fill_book,
+    output logic                         fill_book_ready,
+    output logic                         fill_ret_ok,
+    input  logic          [BK_PORTS-1:0] fill_credit,
+    output foot_t                        fill_offer,
 
     // claims
-    input logic                                   claim_set,
-    input logic [$clog2(CLAIMS)-1:0]              claim_set_index,
-    input logic [      HOLDER_W-1:0]              claim_set_holder,
-    input logic [       DELAY_W-1:0]              claim_set_delay,
-    input logic [     RESOURCES-1:0][HORIZON-1:0] claim_set_foot,
-    input logic [        CLAIMS-1:0]              claim_clear,
+    input logic                      claim_set,
+    input logic [$clog2(CLAIMS)-1:0] claim_set_index,
+    input logic [      HOLDER_W-1:0] claim_set_holder,
+    input logic [       DELAY_W-1:0] claim_set_delay,
+    input foot_t                     claim_set_foot,
+    input logic [        CLAIMS-1:0] claim_clear,
 
-    // table as it stands in this cycle
-    output logic [RESOURCES-1:0][HORIZON-1:0] busy,
-    output logic [CLAIMS-1:0] claim_valid,
-    output logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
-    output logic [CLAIMS-1:0] claim_due,
-    output logic [CLAIMS-1:0][RESOURCES-1:0][HORIZON-1:0] claim_foot
+    // table as it stands in this cycle, and the slots of the next cycle booked without this cycle's picks
+    output foot_t                              busy,
+    output window_t                            busy_ahead,
+    output logic  [CLAIMS-1:0]                 claim_valid,
+    output logic  [CLAIMS-1:0][HOLDER_W-1:0]   claim_holder,
+    output logic  [CLAIMS-1:0]                 claim_due,
+    output foot_t [CLAIMS-1:0]                 claim_foot
 );
 
-  localparam int unsigned RET_BASE = BK_SECTORS;
-  localparam int unsigned SDB_BASE = BK_SECTORS + BK_PORTS;
-
-  logic [RESOURCES-1:0][HORIZON-1:0] busy_q;
-  logic [RESOURCES-1:0][HORIZON-1:0] booked_now;
-  logic [RESOURCES-1:0][HORIZON-1:0] claimed_any_q;
+  foot_t busy_q;
+  foot_t booked_now;
+  foot_t claimed_any_q;
   logic [CLAIMS-1:0] claim_valid_q;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder_q;
   logic [CLAIMS-1:0][DELAY_W-1:0] claim_count_q;
-  logic [CLAIMS-1:0][RESOURCES-1:0][HORIZON-1:0] claim_foot_q;
+  foot_t [CLAIMS-1:0] claim_foot_q;
 
   // fill footprint
-  logic [RESOURCES-1:0][HORIZON-1:0] fill_core;
-  logic [RESOURCES-1:0][HORIZON-1:0] fill_ret;
+  foot_t fill_core;
+  foot_t fill_ret;
   logic fill_wants_ret;
   logic fill_core_free;
   logic fill_ret_free;
@@ -75,7 +68,7 @@ module bk_data_sched
   assign fill_book_ready = fill_core_free && (!fill_wants_ret || fill_ret_free);
   assign fill_ret_ok = fill_book_valid && fill_book_ready && fill_wants_ret;
 
-  logic [RESOURCES-1:0][HORIZON-1:0] fill_now;
+  foot_t fill_now;
   always_comb begin
     fill_now = '0;
     if (fill_book_valid && fill_book_ready) begin
@@ -108,7 +101,7 @@ module bk_data_sched
 
   // claims count down to their pick cycle and end there
   logic [CLAIMS-1:0] claim_valid_next;
-  logic [CLAIMS-1:0][RESOURCES-1:0][HORIZON-1:0] claim_foot_next;
+  foot_t [CLAIMS-1:0] claim_foot_next;
   // A claim is only placed on a free entry, so the offered footprint, holder and delay are loaded into every
   // free entry of its index whether or not the claim is placed. That keeps the late claim_set off the wide
   // loads, and a free entry is never read.
@@ -152,7 +145,7 @@ module bk_data_sched
     if (!rst_n) begin
       claimed_any_q <= '0;
     end else begin
-      logic [RESOURCES-1:0][HORIZON-1:0] claimed_next;
+      foot_t claimed_next;
       claimed_next = '0;
       for (int c = 0; c < CLAIMS; c++) begin
         if (claim_valid_next[c]) claimed_next = claimed_next | claim_foot_next[c];
@@ -162,6 +155,11 @@ module bk_data_sched
   end
 
   assign busy = busy_q;
+  always_comb begin
+    for (int r = 0; r < RESOURCES; r++) begin
+      busy_ahead[r] = busy_q[r][WINDOW:1] | fill_now[r][WINDOW:1];
+    end
+  end
   assign claim_valid = claim_valid_q;
   assign claim_holder = claim_holder_q;
   assign claim_foot = claim_foot_q;

@@ -1,5 +1,6 @@
 module bk_port
   import bk_pkg::*;
+  import bk_port_pkg::*;
 #(
     parameter bk_cfg_t CFG = BK_CFG_DEFAULT,
     parameter type req_t = bk_eng_req_t,
@@ -60,22 +61,17 @@ module bk_port
     output bk_evt_t evt
 );
 
-  // claims reach past the last slot a pick or fill books, so the table is twice the schedule horizon
-  localparam int unsigned HORIZON = 2 * BK_HORIZON;
-  localparam int unsigned RESOURCES = BK_SECTORS + 2 * BK_PORTS;
-  localparam int unsigned CLAIMS = 4;
-  localparam int unsigned HOLDER_W = 3;
-  localparam int unsigned DELAY_W = 5;
   localparam int unsigned CREDIT_W = bk_clog2(CFG.rsp_depth + 1) + 1;
   localparam int unsigned SLOT_W = bk_clog2(CFG.sdb_slots);
-  localparam int unsigned RET_BASE = BK_SECTORS;
 
   // queue heads
   logic [BK_PIPES-1:0] port_head_valid[BK_PORTS];
   bk_pipe_op_t port_head_op[BK_PORTS][BK_PIPES];
+  bk_pipe_op_t port_head_next_op[BK_PORTS][BK_PIPES][HEAD_CASES];
   logic [BK_PIPES-1:0] port_head_pop[BK_PORTS];
   logic [BK_PORTS-1:0] head_valid[BK_PIPES];
   bk_pipe_op_t head_op[BK_PIPES][BK_PORTS];
+  bk_pipe_op_t head_next_op[BK_PIPES][BK_PORTS][HEAD_CASES];
   logic [BK_PORTS-1:0] head_pop[BK_PIPES];
 
   always_comb begin
@@ -83,6 +79,7 @@ module bk_port
       for (int q = 0; q < BK_PORTS; q++) begin
         head_valid[p][q] = port_head_valid[q][p];
         head_op[p][q] = port_head_op[q][p];
+        head_next_op[p][q] = port_head_next_op[q][p];
         port_head_pop[q][p] = head_pop[p][q];
       end
     end
@@ -90,23 +87,28 @@ module bk_port
 
   // reservation table
   logic [BK_PIPES-1:0] book_valid;
-  logic [BK_PIPES-1:0][RESOURCES-1:0][HORIZON-1:0] book;
-  logic [RESOURCES-1:0][HORIZON-1:0] busy;
-  logic [RESOURCES-1:0][HORIZON-1:0] fill_offer;
+  foot_t [BK_PIPES-1:0] book;
+  foot_t busy;
+  window_t busy_ahead;
+  foot_t fill_offer;
   logic claim_set;
   logic [$clog2(CLAIMS)-1:0] claim_set_index;
   logic [HOLDER_W-1:0] claim_set_holder;
   logic [DELAY_W-1:0] claim_set_delay;
-  logic [RESOURCES-1:0][HORIZON-1:0] claim_set_foot;
+  foot_t claim_set_foot;
   logic [CLAIMS-1:0] claim_clear;
   logic [CLAIMS-1:0] claim_valid;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder;
   logic [CLAIMS-1:0] claim_due;
-  logic [CLAIMS-1:0][RESOURCES-1:0][HORIZON-1:0] claim_foot;
+  foot_t [CLAIMS-1:0] claim_foot;
   logic [BK_PORTS-1:0] fill_credit;
   logic [BK_PORTS-1:0] fill_take;
+  logic [BK_PORTS-1:0] fill_ret_offer;
   logic [CREDIT_W-1:0] credit[BK_PORTS];
+  logic [1:0] credit_back[BK_PORTS];
   logic [CREDIT_W-1:0] pick_credit[BK_PORTS];
+  logic [BK_PIPES-1:0] picked_valid;
+  bk_pipe_op_t picked_op[BK_PIPES];
   logic fill_booked;
 
   assign fill_booked = fill_book_valid && fill_book_ready;
@@ -114,17 +116,12 @@ module bk_port
   always_comb begin
     for (int q = 0; q < BK_PORTS; q++) begin
       fill_credit[q] = credit[q] != '0;
-      fill_take[q]   = fill_ret_ok && (32'(fill_book.target.port) == q);
+      fill_take[q] = fill_ret_ok && (32'(fill_book.target.port) == q);
+      fill_ret_offer[q] = fill_book_valid && fill_book.need_ret && (32'(fill_book.target.port) == q);
     end
   end
 
-  bk_data_sched #(
-      .HORIZON  (HORIZON),
-      .RESOURCES(RESOURCES),
-      .CLAIMS   (CLAIMS),
-      .HOLDER_W (HOLDER_W),
-      .DELAY_W  (DELAY_W)
-  ) u_sched (
+  bk_data_sched u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
       .book_valid      (book_valid),
@@ -142,6 +139,7 @@ module bk_port
       .claim_set_foot  (claim_set_foot),
       .claim_clear     (claim_clear),
       .busy            (busy),
+      .busy_ahead      (busy_ahead),
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
       .claim_due       (claim_due),
@@ -149,12 +147,7 @@ module bk_port
   );
 
   bk_port_arb #(
-      .HORIZON  (HORIZON),
-      .RESOURCES(RESOURCES),
-      .CLAIMS   (CLAIMS),
-      .HOLDER_W (HOLDER_W),
-      .DELAY_W  (DELAY_W),
-      .CREDIT_W (CREDIT_W)
+      .CREDIT_W(CREDIT_W)
   ) u_arb (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -176,13 +169,18 @@ module bk_port
       .wait_free       (wait_free),
       .head_valid      (head_valid),
       .head_op         (head_op),
+      .head_next_op    (head_next_op),
       .head_pop        (head_pop),
       .pick_valid      (pick_valid),
       .pick_op         (pick_op),
+      .picked_valid    (picked_valid),
+      .picked_op       (picked_op),
       .credit          (credit),
-      .fill_take       (fill_take),
+      .credit_back     (credit_back),
+      .fill_ret_offer  (fill_ret_offer),
       .credit_take     (pick_credit),
       .busy            (busy),
+      .busy_ahead      (busy_ahead),
       .fill_offer      (fill_offer),
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
@@ -224,17 +222,28 @@ module bk_port
     logic [BK_ENG_ID_W-1:0] err_id;
     logic [1:0] err_sector;
     logic err_room;
-    logic [BK_PIPES-1:0] pick_store;
-    logic fill_store;
+    logic [BK_PIPES-1:0] picked_store;
+    logic fill_store_q;
+    logic [BK_SDB_W-1:0] fill_slot_q;
 
     always_comb begin
       for (int p = 0; p < BK_PIPES; p++) begin
-        pick_store[p] = pick_valid[p] && (32'(pick_op[p].port) == q) &&
-            ((pick_op[p].kind == BK_KIND_REQ) || (pick_op[p].kind == BK_KIND_PRIMARY)) &&
-            (pick_op[p].eng_op != BK_OP_READ);
+        picked_store[p] = picked_valid[p] && (32'(picked_op[p].port) == q) &&
+            rmw(picked_op[p].kind, picked_op[p].eng_op);
       end
     end
-    assign fill_store = fill_booked && fill_book.need_sdb && (32'(fill_book.target.port) == q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_store_q <= 1'b0;
+      end else begin
+        fill_store_q <= fill_booked && fill_book.need_sdb && (32'(fill_book.target.port) == q);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      fill_slot_q <= fill_book.target.sdb_slot;
+    end
 
     bk_port_ingress #(
         .CFG  (CFG),
@@ -250,6 +259,7 @@ module bk_port
         .head_valid   (port_head_valid[q]),
         .head_op      (port_head_op[q]),
         .head_pop     (port_head_pop[q]),
+        .head_next_op (port_head_next_op[q]),
         .sdb_we       (sdb_we),
         .sdb_waddr    (sdb_waddr),
         .sdb_wdata    (sdb_wdata),
@@ -286,10 +296,10 @@ module bk_port
         .merge_raddr  (sdb_raddr),
         .rdata        (sdb_rdata),
         .read_busy    (sdb_read_busy),
-        .pick_store   (pick_store),
-        .pick_op      (pick_op),
-        .fill_store   (fill_store),
-        .fill_slot    (fill_book.target.sdb_slot),
+        .picked_store (picked_store),
+        .picked_op    (picked_op),
+        .fill_booked  (fill_store_q),
+        .fill_slot    (fill_slot_q),
         .st_valid     (port_st_valid[q]),
         .st_data      (port_st_data[q]),
         .fill_st_valid(port_fill_st_valid[q])
@@ -318,8 +328,10 @@ module bk_port
         .ret_valid   (ret_valid[q]),
         .ret         (ret[q]),
         .slot_now    (busy[RET_BASE+q][0]),
-        .credit_take (pick_credit[q] + CREDIT_W'(fill_take[q])),
+        .pick_take   (pick_credit[q]),
+        .fill_take   (fill_take[q]),
         .credit      (credit[q]),
+        .credit_back (credit_back[q]),
         .rsp_valid   (eng_rsp_valid[q]),
         .rsp         (eng_rsp[q]),
         .rsp_ready   (eng_rsp_ready[q])

@@ -1,5 +1,6 @@
 module bk_port_ingress
   import bk_pkg::*;
+  import bk_port_pkg::*;
 #(
     parameter bk_cfg_t CFG = BK_CFG_DEFAULT,
     parameter type req_t = bk_eng_req_t,
@@ -17,8 +18,11 @@ module bk_port_ingress
 
     // queue heads, one queue per pipe
     output logic        [BK_PIPES-1:0] head_valid,
-    output bk_pipe_op_t                head_op   [BK_PIPES],
+    output bk_pipe_op_t                head_op     [BK_PIPES],
     input  logic        [BK_PIPES-1:0] head_pop,
+
+    // the head of each queue in the next cycle, as it stays and after a pop
+    output bk_pipe_op_t                head_next_op[BK_PIPES][HEAD_CASES],
 
     // store-data buffer
     output logic                       sdb_we,
@@ -117,8 +121,22 @@ module bk_port_ingress
     return (store_op(opcode) && (len != '0)) ? bk_popcount4(mask) : 3'd1;
   endfunction
 
+  // Each queue is a ring, so a pop only moves the first place and never the entries, which keeps the late
+  // pop of the arbiter off the wide entry registers.
+  localparam int unsigned PLACE_W = bk_clog2(DEPTH);
+
   entry_t queue_q[BK_PIPES][DEPTH];
   logic [COUNT_W-1:0] count_q[BK_PIPES];
+  logic [PLACE_W-1:0] first_q[BK_PIPES];
+  logic [PLACE_W-1:0] tail_place[BK_PIPES];
+  logic [PLACE_W-1:0] free_place[BK_PIPES];
+
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      free_place[p] = first_q[p] + PLACE_W'(count_q[p]);
+      tail_place[p] = free_place[p] - PLACE_W'(1);
+    end
+  end
 
   // request in progress
   logic busy_q;
@@ -208,10 +226,7 @@ module bk_port_ingress
   // the tail must not be the head, so that it cannot be picked in this cycle
   always_comb begin
     for (int p = 0; p < BK_PIPES; p++) begin
-      tails[p] = queue_q[p][0];
-      for (int i = 1; i < DEPTH; i++) begin
-        if (32'(count_q[p]) == i + 1) tails[p] = queue_q[p][i];
-      end
+      tails[p] = queue_q[p][tail_place[p]];
       tail_open[p] = (32'(count_q[p]) >= 2) && (tails[p].eng_op == BK_OP_WRITE) && !tails[p].merged &&
           !tails[p].locked;
       tail_match[p] = (tails[p].line == req.addr[47:8]) && (tails[p].mask == req_mask);
@@ -363,31 +378,24 @@ module bk_port_ingress
   assign err_sector = first ? req.addr[7:6] : addr_q[7:6];
 
   // queues
-  // The tail update and the push are placed by the count before the pop, and the pop only shifts the
-  // result, which keeps the late head_pop of the arbiter off the write decode.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < BK_PIPES; p++) begin
         count_q[p] <= '0;
+        first_q[p] <= '0;
         for (int i = 0; i < DEPTH; i++) begin
           queue_q[p][i] <= '0;
         end
       end
     end else begin
       for (int p = 0; p < BK_PIPES; p++) begin
-        entry_t written[DEPTH];
         logic [COUNT_W-1:0] count;
-        for (int i = 0; i < DEPTH; i++) begin
-          written[i] = queue_q[p][i];
-        end
         count = count_q[p];
         if (32'(pipe) == p) begin
-          for (int i = 0; i < DEPTH; i++) begin
-            if (32'(count_q[p]) == i + 1) begin
-              if (lock_tail) written[i].locked = 1'b1;
-              if (unlock_tail) written[i].locked = 1'b0;
-              if (mark_merged) written[i].merged = 1'b1;
-            end
+          if (count_q[p] != '0) begin
+            if (lock_tail) queue_q[p][tail_place[p]].locked <= 1'b1;
+            if (unlock_tail) queue_q[p][tail_place[p]].locked <= 1'b0;
+            if (mark_merged) queue_q[p][tail_place[p]].merged <= 1'b1;
           end
           if (remove_tail) begin
             count = count - COUNT_W'(1);
@@ -399,29 +407,53 @@ module bk_port_ingress
 
         // The new entry goes into the first free place of both queues whether or not the flit is taken,
         // which keeps the handshake off the wide entry enables. A place past the count is never read.
-        for (int i = 0; i < DEPTH; i++) begin
-          if (32'(count_q[p]) == i) written[i] = push_entry;
+        if (32'(count_q[p]) < DEPTH) begin
+          queue_q[p][free_place[p]] <= push_entry;
         end
-        for (int i = 0; i < DEPTH - 1; i++) begin
-          queue_q[p][i] <= head_pop[p] ? written[i+1] : written[i];
-        end
-        queue_q[p][DEPTH-1] <= head_pop[p] ? queue_q[p][DEPTH-1] : written[DEPTH-1];
+        first_q[p] <= first_q[p] + PLACE_W'(head_pop[p]);
         count_q[p] <= count - COUNT_W'(head_pop[p]);
       end
     end
   end
 
+  function automatic bk_pipe_op_t op_of(input logic [BK_ENG_ID_W-1:0] eng_id, input bk_eng_op_e eng_op,
+                                        input logic [BK_LINE_W-1:0] line,
+                                        input logic [BK_SECTORS-1:0] sector_mask,
+                                        input logic [SLOT_W-1:0] store_slot);
+    bk_pipe_op_t op;
+    op = '0;
+    op.kind = BK_KIND_REQ;
+    op.port = 2'(PORT);
+    op.eng_id = eng_id;
+    op.eng_op = eng_op;
+    op.line = line;
+    op.mask = sector_mask;
+    op.sdb_slot = BK_SDB_W'(store_slot);
+    return op;
+  endfunction
+
   always_comb begin
     for (int p = 0; p < BK_PIPES; p++) begin
-      head_valid[p] = (count_q[p] != '0) && !queue_q[p][0].locked;
-      head_op[p] = '0;
-      head_op[p].kind = BK_KIND_REQ;
-      head_op[p].port = 2'(PORT);
-      head_op[p].eng_id = queue_q[p][0].eng_id;
-      head_op[p].eng_op = queue_q[p][0].eng_op;
-      head_op[p].line = queue_q[p][0].line;
-      head_op[p].mask = queue_q[p][0].mask;
-      head_op[p].sdb_slot = BK_SDB_W'(queue_q[p][0].slot);
+      logic [PLACE_W-1:0] place;
+      place = first_q[p];
+      head_valid[p] = (count_q[p] != '0) && !queue_q[p][place].locked;
+      head_op[p] = op_of(queue_q[p][place].eng_id, queue_q[p][place].eng_op, queue_q[p][place].line,
+                         queue_q[p][place].mask, queue_q[p][place].slot);
+    end
+  end
+
+  // The next head is the present one, the entry behind it or the entry written now, which goes into the first
+  // free place whether or not it is pushed. Only the pop that chooses between the two cases comes late.
+  always_comb begin
+    bk_pipe_op_t pushed;
+    pushed = op_of(push_entry.eng_id, push_entry.eng_op, push_entry.line, push_entry.mask, push_entry.slot);
+    for (int p = 0; p < BK_PIPES; p++) begin
+      logic [PLACE_W-1:0] behind;
+      behind = first_q[p] + PLACE_W'(1);
+      head_next_op[p][HEAD_KEPT] = (count_q[p] == '0) ? pushed : head_op[p];
+      head_next_op[p][HEAD_POPPED] = (32'(count_q[p]) == 1) ? pushed :
+          op_of(queue_q[p][behind].eng_id, queue_q[p][behind].eng_op, queue_q[p][behind].line,
+                queue_q[p][behind].mask, queue_q[p][behind].slot);
     end
   end
 
@@ -538,6 +570,8 @@ module bk_port_ingress
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid && $stable(req));
   a_slots_power_of_two :
   assert property (@(posedge clk) (SLOTS & (SLOTS - 1)) == 0);
+  a_queue_power_of_two :
+  assert property (@(posedge clk) (DEPTH >= 2) && ((DEPTH & (DEPTH - 1)) == 0));
 `endif
 
 endmodule

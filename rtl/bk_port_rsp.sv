@@ -29,9 +29,11 @@ module bk_port_rsp
     input bk_ret_t ret,
     input logic    slot_now,
 
-    // credit for booked return slots
-    input  logic [CREDIT_W-1:0] credit_take,
+    // credit for booked return slots, taken by picks and fills
+    input  logic [CREDIT_W-1:0] pick_take,
+    input  logic                fill_take,
     output logic [CREDIT_W-1:0] credit,
+    output logic [         1:0] credit_back,
 
     // engine response
     output logic rsp_valid,
@@ -298,13 +300,18 @@ module bk_port_rsp
   // the credit seen by the arbiter is the same as with an immediate update.
   logic [CREDIT_W-1:0] credit_base_q;
   logic [CREDIT_W-1:0] credit_take_q;
+  logic [CREDIT_W-1:0] credit_base;
+  logic [CREDIT_W-1:0] credit_take;
+  assign credit_take = pick_take + CREDIT_W'(fill_take);
+  assign credit_back = 2'(slot_now && !main_valid) + 2'(rsp_valid && rsp_ready && (source == SRC_MAIN));
+  assign credit_base = credit + CREDIT_W'(credit_back);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_base_q <= CREDIT_W'(DEPTH);
       credit_take_q <= '0;
     end else begin
-      credit_base_q <= credit + CREDIT_W'(slot_now && !main_valid) +
-          CREDIT_W'(rsp_valid && rsp_ready && (source == SRC_MAIN));
+      credit_base_q <= credit_base;
       credit_take_q <= credit_take;
     end
   end

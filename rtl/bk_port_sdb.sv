@@ -16,10 +16,10 @@ module bk_port_sdb
     output bk_st_data_t              rdata,
     output logic                     read_busy,
 
-    // reads booked by picks and fills of this port
-    input logic        [BK_PIPES-1:0] pick_store,
-    input bk_pipe_op_t                pick_op   [BK_PIPES],
-    input logic                       fill_store,
+    // reads booked in the previous cycle by picks and fills of this port
+    input logic        [BK_PIPES-1:0] picked_store,
+    input bk_pipe_op_t                picked_op   [BK_PIPES],
+    input logic                       fill_booked,
     input logic        [BK_SDB_W-1:0] fill_slot,
 
     // store data towards the banks and the fill pass
@@ -28,7 +28,11 @@ module bk_port_sdb
     output logic                         fill_st_valid
 );
 
-  localparam int unsigned PLAN = BK_FILL_RD_OFS + 1;
+  // bookings arrive a cycle late, so their reads are placed one step closer
+  localparam int unsigned PICK_FIRST = BK_BANK_OFS - 1;
+  localparam int unsigned PICK_LAST = PICK_FIRST + BK_SECTORS - 1;
+  localparam int unsigned FILL_AT = BK_FILL_RD_OFS - 1;
+  localparam int unsigned PLAN = ((PICK_LAST > FILL_AT) ? PICK_LAST : FILL_AT) + 1;
 
   typedef struct packed {
     logic              valid;
@@ -53,20 +57,20 @@ module bk_port_sdb
       insert[d] = '0;
     end
     for (int p = 0; p < BK_PIPES; p++) begin
-      if (pick_store[p]) begin
+      if (picked_store[p]) begin
         for (int k = 0; k < BK_SECTORS; k++) begin
-          if (k < 32'(bk_popcount4(pick_op[p].mask))) begin
-            insert[BK_BANK_OFS+k].valid = 1'b1;
-            insert[BK_BANK_OFS+k].bank  = bk_nth_sector(pick_op[p].mask, 2'(k));
-            insert[BK_BANK_OFS+k].slot  = SLOT_W'(pick_op[p].sdb_slot) + SLOT_W'(k);
+          if (k < 32'(bk_popcount4(picked_op[p].mask))) begin
+            insert[PICK_FIRST+k].valid = 1'b1;
+            insert[PICK_FIRST+k].bank  = bk_nth_sector(picked_op[p].mask, 2'(k));
+            insert[PICK_FIRST+k].slot  = SLOT_W'(picked_op[p].sdb_slot) + SLOT_W'(k);
           end
         end
       end
     end
-    if (fill_store) begin
-      insert[BK_FILL_RD_OFS].valid = 1'b1;
-      insert[BK_FILL_RD_OFS].fill  = 1'b1;
-      insert[BK_FILL_RD_OFS].slot  = SLOT_W'(fill_slot);
+    if (fill_booked) begin
+      insert[FILL_AT].valid = 1'b1;
+      insert[FILL_AT].fill  = 1'b1;
+      insert[FILL_AT].slot  = SLOT_W'(fill_slot);
     end
   end
 
@@ -118,8 +122,12 @@ module bk_port_sdb
     a_plan_unique :
     assert property (@(posedge clk) disable iff (!rst_n) !(plan_q[d].valid && insert[d].valid));
   end
+  initial begin
+    assert (PICK_FIRST >= 1)
+    else $fatal(1, "the bank slot offset must leave a cycle for the registered bookings");
+  end
   a_picks_one_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(&pick_store));
+  assert property (@(posedge clk) disable iff (!rst_n) !(&picked_store));
 `endif
 
 endmodule

@@ -1,5 +1,6 @@
 module arb_env
   import bk_pkg::*;
+  import bk_port_pkg::*;
 (
     input  logic clk,
     input  logic rst_n,
@@ -7,22 +8,7 @@ module arb_env
     output int   errors
 );
 
-  localparam int unsigned HORIZON = 2 * BK_HORIZON;
-  localparam int unsigned RESOURCES = BK_SECTORS + 2 * BK_PORTS;
-  localparam int unsigned CLAIMS = 4;
-  localparam int unsigned HOLDER_W = 3;
-  localparam int unsigned DELAY_W = 5;
   localparam int unsigned CREDIT_W = 5;
-  localparam int unsigned WINDOW = BK_BANK_OFS + BK_RMW_LAT + BK_SECTORS;
-  localparam int unsigned RET_BASE = BK_SECTORS;
-  localparam int unsigned SDB_BASE = BK_SECTORS + BK_PORTS;
-  localparam int unsigned C_CAP = 1;
-  localparam int unsigned C_REP = 2;
-  localparam int unsigned C_MNT = 6;
-  localparam int unsigned C_FLP = 7;
-  localparam int unsigned C_NEW = 8;
-
-  typedef logic [RESOURCES-1:0][HORIZON-1:0] foot_t;
 
   // dut
   logic [BK_PIPES-1:0] snp_valid;
@@ -43,20 +29,25 @@ module arb_env
   logic [BK_WAIT_W:0] wait_free[BK_PIPES][BK_PORTS];
   logic [BK_PORTS-1:0] head_valid[BK_PIPES];
   bk_pipe_op_t head_op[BK_PIPES][BK_PORTS];
+  bk_pipe_op_t head_next_op[BK_PIPES][BK_PORTS][HEAD_CASES];
   logic [BK_PORTS-1:0] head_pop[BK_PIPES];
   logic [BK_PIPES-1:0] pick_valid;
   bk_pipe_op_t pick_op[BK_PIPES];
+  logic [BK_PIPES-1:0] picked_valid;
+  bk_pipe_op_t picked_op[BK_PIPES];
   logic [CREDIT_W-1:0] credit[BK_PORTS];
-  logic [BK_PORTS-1:0] fill_take;
+  logic [BK_PORTS-1:0] fill_ret_offer;
+  logic [1:0] credit_back[BK_PORTS];
   logic [CREDIT_W-1:0] credit_take[BK_PORTS];
   foot_t busy;
+  window_t busy_ahead;
   foot_t fill_offer;
   logic [CLAIMS-1:0] claim_valid;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder;
   logic [CLAIMS-1:0] claim_due;
-  logic [CLAIMS-1:0][RESOURCES-1:0][HORIZON-1:0] claim_foot;
+  foot_t [CLAIMS-1:0] claim_foot;
   logic [BK_PIPES-1:0] book_valid;
-  logic [BK_PIPES-1:0][RESOURCES-1:0][HORIZON-1:0] book;
+  foot_t [BK_PIPES-1:0] book;
   logic claim_set;
   logic [$clog2(CLAIMS)-1:0] claim_set_index;
   logic [HOLDER_W-1:0] claim_set_holder;
@@ -65,12 +56,7 @@ module arb_env
   logic [CLAIMS-1:0] claim_clear;
 
   bk_port_arb #(
-      .HORIZON  (HORIZON),
-      .RESOURCES(RESOURCES),
-      .CLAIMS   (CLAIMS),
-      .HOLDER_W (HOLDER_W),
-      .DELAY_W  (DELAY_W),
-      .CREDIT_W (CREDIT_W)
+      .CREDIT_W(CREDIT_W)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -92,13 +78,18 @@ module arb_env
       .wait_free       (wait_free),
       .head_valid      (head_valid),
       .head_op         (head_op),
+      .head_next_op    (head_next_op),
       .head_pop        (head_pop),
       .pick_valid      (pick_valid),
       .pick_op         (pick_op),
+      .picked_valid    (picked_valid),
+      .picked_op       (picked_op),
       .credit          (credit),
-      .fill_take       (fill_take),
+      .credit_back     (credit_back),
+      .fill_ret_offer  (fill_ret_offer),
       .credit_take     (credit_take),
       .busy            (busy),
+      .busy_ahead      (busy_ahead),
       .fill_offer      (fill_offer),
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
@@ -163,6 +154,17 @@ module arb_env
     end
     return foot;
   endfunction
+
+  // The table is held still, so the slots booked for the next cycle are those booked for this one. Heads
+  // stay as they are.
+  always_comb begin
+    for (int r = 0; r < RESOURCES; r++) busy_ahead[r] = busy[r][WINDOW-1:0];
+    for (int p = 0; p < BK_PIPES; p++) begin
+      for (int q = 0; q < BK_PORTS; q++) begin
+        for (int k = 0; k < HEAD_CASES; k++) head_next_op[p][q][k] = head_op[p][q];
+      end
+    end
+  end
 
   // claim register of the data unit
   logic [CLAIMS-1:0] model_valid_q;
@@ -299,8 +301,11 @@ module arb_env
         wait_free[p][q] = (BK_WAIT_W + 1)'(7);
       end
     end
-    for (int q = 0; q < BK_PORTS; q++) credit[q] = CREDIT_W'(8);
-    fill_take = '0;
+    for (int q = 0; q < BK_PORTS; q++) begin
+      credit[q] = CREDIT_W'(8);
+      credit_back[q] = '0;
+    end
+    fill_ret_offer = '0;
     busy = '0;
     fill_offer = '0;
   endtask
@@ -318,13 +323,16 @@ module arb_env
     wait (rst_n);
     repeat (2) @(posedge clk);
 
-    // a replay goes ahead of a maintenance operation that has not waited its share
+    // A candidate is checked in the cycle it is first offered and may be picked from the next. A replay goes
+    // ahead of a maintenance operation that has not waited its share.
     settle();
     rep_valid[0][1] = 1'b1;
     rep_op[0][1] = make_op(BK_KIND_REQ, 0, 1, 4'b0001, 1);
     mnt_valid[0] = 1'b1;
     mnt_op[0] = make_op(BK_KIND_MAINT, 0, 0, 4'b1111, 2);
     #1;
+    if (rep_grant[0] != '0 || mnt_grant[0]) fail("a candidate was granted in the cycle it was first offered");
+    settle();
     if (rep_grant[0] != 4'b0010 || mnt_grant[0]) begin
       fail($sformatf(
            "replay of port 1 beside maintenance: replay grant %b, maintenance grant %b",
@@ -342,13 +350,13 @@ module arb_env
     // a lone replay with free slots and credit is granted
     rep_valid[1][2] = 1'b1;
     rep_op[1][2] = make_op(BK_KIND_REQ, 1, 2, 4'b0110, 3);
-    #1;
+    settle();
     if (rep_grant[1] != 4'b0100) fail($sformatf("lone replay of port 2 got grant %b", rep_grant[1]));
     settle();
     rep_valid[1] = '0;
 
-    // A replay held off by its return slot places a claim. A capture that wants the claimed bank slot must
-    // wait until the claim ends.
+    // A replay held off by its return slot places a claim. A capture offered before the claim is due must not
+    // take the claimed bank slot, and goes once the claim has ended.
     settle();
     busy[RET_BASE+0][BK_RET_OFS] = 1'b1;
     rep_valid[0][0] = 1'b1;
@@ -358,7 +366,7 @@ module arb_env
     begin
       int waited;
       waited = 0;
-      while (!(model_valid_q[2] && model_foot_q[2][0][BK_BANK_OFS]) && waited < 40) begin
+      while (!(model_valid_q[2] && model_foot_q[2][0][BK_BANK_OFS+1]) && waited < 40) begin
         settle();
         waited++;
       end
@@ -366,7 +374,8 @@ module arb_env
       if (model_holder_q[2] != HOLDER_W'(C_REP)) fail("claim 2 is not held by the replay of port 0");
       cap_valid[0] = 1'b1;
       cap_op[0] = make_op(BK_KIND_CAPTURE, 0, 0, 4'b0001, 5);
-      #1;
+      settle();
+      if (!(model_valid_q[2] && model_foot_q[2][0][BK_BANK_OFS])) fail("the replay's claim is not due");
       if (cap_grant[0]) fail("capture granted on a bank slot claimed by the replay");
       waited = 0;
       while (!cap_grant[0] && waited < 40) begin

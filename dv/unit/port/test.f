@@ -1,7 +1,12 @@
 rtl/bk_pkg.sv
+rtl/bk_port_pkg.sv
 rtl/bk_fifo.sv
 rtl/bk_ram_2p.sv
 rtl/bk_data_sched.sv
+rtl/bk_port_hazard.sv
+rtl/bk_port_check.sv
+rtl/bk_port_claim.sv
+rtl/bk_port_pick.sv
 rtl/bk_port_arb.sv
 rtl/bk_port_ingress.sv
 rtl/bk_port_sdb.sv

@@ -1,0 +1,436 @@
+module bk_port_pick
+  import bk_pkg::*;
+  import bk_port_pkg::*;
+#(
+    parameter int unsigned CREDIT_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // candidates
+    input  logic        [BK_PIPES-1:0] snp_valid,
+    input  bk_pipe_op_t                snp_op    [BK_PIPES],
+    output logic        [BK_PIPES-1:0] snp_grant,
+    input  logic        [BK_PIPES-1:0] cap_valid,
+    input  bk_pipe_op_t                cap_op    [BK_PIPES],
+    output logic        [BK_PIPES-1:0] cap_grant,
+    input  logic        [BK_PORTS-1:0] rep_valid [BK_PIPES],
+    input  bk_pipe_op_t                rep_op    [BK_PIPES][BK_PORTS],
+    output logic        [BK_PORTS-1:0] rep_grant [BK_PIPES],
+    input  logic        [BK_PIPES-1:0] mnt_valid,
+    input  bk_pipe_op_t                mnt_op    [BK_PIPES],
+    output logic        [BK_PIPES-1:0] mnt_grant,
+    input  logic        [BK_PIPES-1:0] flp_valid,
+    input  bk_pipe_op_t                flp_op    [BK_PIPES],
+    output logic        [BK_PIPES-1:0] flp_grant,
+    input  logic        [BK_PORTS-1:0] head_valid[BK_PIPES],
+    input  bk_pipe_op_t                head_op   [BK_PIPES][BK_PORTS],
+    output logic        [BK_PORTS-1:0] head_pop  [BK_PIPES],
+
+    // checks made in the previous cycle
+    input cand_mask_t                     checked_q[BK_PIPES],
+    input cand_mask_t                     slot_q   [BK_PIPES],
+    input cand_mask_t                     clear_q  [BK_PIPES],
+    input cand_mask_t                     reads_q  [BK_PIPES],
+    input window_t                        window_q [BK_PIPES][CANDIDATES],
+    input logic       [HAZARD_LINE_W-1:0] line_q   [BK_PIPES][CANDIDATES],
+    input logic       [   BK_SECTORS-1:0] mask_q   [BK_PIPES][CANDIDATES],
+    input logic       [              2:0] beats_q  [BK_PIPES][CANDIDATES],
+    input credit_fit_t                    credit_q [BK_PIPES][CANDIDATES],
+    input credit_fit_t                    pair_q   [BK_PORTS][2][2],
+    input logic       [              1:0] wait_q   [BK_PIPES][BK_PORTS],
+
+    // what the previous cycle's picks changed, and the fill offered now
+    input rmw_entry_t                fresh         [BK_PIPES],
+    input foot_t                     fill_offer,
+    input logic       [BK_PORTS-1:0] fill_ret_offer,
+    input logic       [         1:0] credit_back   [BK_PORTS],
+
+    // due claims
+    input logic       [CLAIMS-1:0] claim_due,
+    input cand_mask_t              holder_hot_q[BK_PIPES],
+
+    // picks
+    output logic        [ BK_PIPES-1:0] pick_valid,
+    output bk_pipe_op_t                 pick_op     [BK_PIPES],
+    output cand_mask_t                  pick        [BK_PIPES],
+    output cand_mask_t                  cand_valid  [BK_PIPES],
+    output cand_mask_t                  refused     [BK_PIPES],
+    output foot_t       [ BK_PIPES-1:0] book,
+    output logic        [CREDIT_W-1:0]  credit_take [BK_PORTS],
+    output logic        [ BK_PIPES-1:0] picked_valid,
+    output bk_pipe_op_t                 picked_op   [BK_PIPES],
+    output logic        [          1:0] replay_pointer[BK_PIPES],
+    output logic        [INFLIGHT-1:0]  inflight    [BK_PIPES][BK_PORTS]
+);
+
+  localparam int unsigned MNT_SHARE = 8;
+  localparam int unsigned NEW_SHARE = 4;
+
+  function automatic logic [BK_PORTS-1:0] round_robin(input logic [BK_PORTS-1:0] req,
+                                                      input logic [1:0] pointer);
+    logic [BK_PORTS-1:0] grant;
+    logic found;
+    logic [1:0] index;
+    grant = '0;
+    found = 1'b0;
+    for (int i = 0; i < BK_PORTS; i++) begin
+      index = pointer + 2'(i);
+      if (req[index] && !found) begin
+        grant[index] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    return grant;
+  endfunction
+
+  function automatic cand_mask_t pick_fn(input cand_mask_t ok, input logic due_snoop, input logic due_other,
+                                         input cand_mask_t holder_hot, input logic mnt_promoted,
+                                         input logic new_promoted, input logic [1:0] rep_pointer,
+                                         input logic [1:0] new_pointer, input logic flip_turn);
+    cand_mask_t sel;
+    logic [1:0] mnt_sel;
+    sel = '0;
+    mnt_sel = '0;
+    if (ok[C_MNT] && ok[C_FLP]) begin
+      mnt_sel = flip_turn ? 2'b10 : 2'b01;
+    end else begin
+      mnt_sel = {ok[C_FLP], ok[C_MNT]};
+    end
+    if (due_snoop && ok[C_SNP]) begin
+      sel[C_SNP] = 1'b1;
+    end else if (due_other && (|(ok & holder_hot))) begin
+      sel = holder_hot;
+    end else if (ok[C_SNP]) begin
+      sel[C_SNP] = 1'b1;
+    end else if (ok[C_CAP]) begin
+      sel[C_CAP] = 1'b1;
+    end else if (mnt_promoted && (|mnt_sel)) begin
+      sel[C_FLP:C_MNT] = mnt_sel;
+    end else if (new_promoted && (|ok[C_NEW+:BK_PORTS])) begin
+      sel[C_NEW+:BK_PORTS] = round_robin(ok[C_NEW+:BK_PORTS], new_pointer);
+    end else if (|ok[C_REP+:BK_PORTS]) begin
+      sel[C_REP+:BK_PORTS] = round_robin(ok[C_REP+:BK_PORTS], rep_pointer);
+    end else if (|mnt_sel) begin
+      sel[C_FLP:C_MNT] = mnt_sel;
+    end else if (|ok[C_NEW+:BK_PORTS]) begin
+      sel[C_NEW+:BK_PORTS] = round_robin(ok[C_NEW+:BK_PORTS], new_pointer);
+    end
+    return sel;
+  endfunction
+
+  // state
+  cand_mask_t pick_q[BK_PIPES];
+  logic [CREDIT_BACKS-1:0] back_q[BK_PORTS];
+  window_t booked_q;
+  logic [1:0] rep_pointer_q[BK_PIPES];
+  logic [1:0] new_pointer_q[BK_PIPES];
+  logic [BK_PIPES-1:0] flip_turn_q;
+  logic [2:0] mnt_wait_q[BK_PIPES];
+  logic [1:0] new_wait_q[BK_PIPES];
+  logic lead_q;
+
+  // live candidates
+  bk_pipe_op_t cand_op[BK_PIPES][CANDIDATES];
+
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      cand_valid[p][C_SNP] = snp_valid[p];
+      cand_op[p][C_SNP] = snp_op[p];
+      cand_valid[p][C_CAP] = cap_valid[p];
+      cand_op[p][C_CAP] = cap_op[p];
+      cand_valid[p][C_MNT] = mnt_valid[p];
+      cand_op[p][C_MNT] = mnt_op[p];
+      cand_valid[p][C_FLP] = flp_valid[p];
+      cand_op[p][C_FLP] = flp_op[p];
+      for (int q = 0; q < BK_PORTS; q++) begin
+        cand_valid[p][C_REP+q] = rep_valid[p][q];
+        cand_op[p][C_REP+q] = rep_op[p][q];
+        cand_valid[p][C_NEW+q] = head_valid[p][q];
+        cand_op[p][C_NEW+q] = head_op[p][q];
+      end
+    end
+  end
+
+  // credit case of each port: what each pipe picked on it in the previous cycle, and the offered fill
+  logic [CREDIT_CASES-1:0] credit_case[BK_PORTS];
+
+  // the case is selected first, which spreads the load of the late case bits over few gates
+  function automatic logic fits(input credit_fit_t fit, input logic [CREDIT_CASES-1:0] case_hot,
+                                input logic [CREDIT_BACKS-1:0] back);
+    logic [CREDIT_BACKS-1:0] by_back;
+    for (int e = 0; e < CREDIT_BACKS; e++) begin
+      by_back[e] = |(fit[e] & case_hot);
+    end
+    return |(by_back & back);
+  endfunction
+
+  always_comb begin
+    for (int q = 0; q < BK_PORTS; q++) begin
+      logic [PICK_OUTCOMES-1:0] outcome[BK_PIPES];
+      for (int p = 0; p < BK_PIPES; p++) begin
+        outcome[p][1] = pick_q[p][C_REP+q];
+        outcome[p][2] = pick_q[p][C_NEW+q];
+        outcome[p][0] = !(outcome[p][1] || outcome[p][2]);
+      end
+      for (int f = 0; f < 2; f++) begin
+        for (int o0 = 0; o0 < PICK_OUTCOMES; o0++) begin
+          for (int o1 = 0; o1 < PICK_OUTCOMES; o1++) begin
+            credit_case[q][(f*PICK_OUTCOMES+o0)*PICK_OUTCOMES+o1] =
+                (fill_ret_offer[q] == 1'(f)) && outcome[0][o0] && outcome[1][o1];
+          end
+        end
+      end
+    end
+  end
+
+  // corrections for the slots and the read-modify-write booked by the previous picks, the credit they took,
+  // and the fill offered now
+  cand_mask_t cand_ok[BK_PIPES];
+  window_t fill_window;
+
+  always_comb begin
+    for (int r = 0; r < RESOURCES; r++) begin
+      fill_window[r] = fill_offer[r][WINDOW-1:0];
+    end
+    for (int p = 0; p < BK_PIPES; p++) begin
+      for (int i = 0; i < CANDIDATES; i++) begin
+        logic live;
+        logic slot_ok;
+        logic hazard_ok;
+        logic credit_ok;
+        logic wait_ok;
+        live = cand_valid[p][i] && checked_q[p][i];
+        slot_ok = slot_q[p][i] && ~|(window_q[p][i] & booked_q) && ~|(window_q[p][i] & fill_window);
+        hazard_ok = clear_q[p][i] && !(reads_q[p][i] && fresh[p].valid && (fresh[p].line == line_q[p][i]) &&
+                                       (|(fresh[p].hazard & mask_q[p][i])));
+        credit_ok = 1'b1;
+        wait_ok = 1'b1;
+        if (engine_slot(i)) begin
+          credit_ok = fits(credit_q[p][i], credit_case[port_of(i)], back_q[port_of(i)]);
+        end
+        if (i >= C_NEW) begin
+          wait_ok = pick_q[p][i] ? wait_q[p][i-C_NEW][1] : wait_q[p][i-C_NEW][0];
+        end
+        cand_ok[p][i] = live && slot_ok && hazard_ok && credit_ok && wait_ok;
+        refused[p][i] = live && !slot_ok && credit_ok && hazard_ok;
+      end
+    end
+  end
+
+  // due claims and shares
+  logic [BK_PIPES-1:0] due_snoop;
+  logic [BK_PIPES-1:0] due_other;
+  cand_mask_t due_holder[BK_PIPES];
+  logic [BK_PIPES-1:0] mnt_promoted;
+  logic [BK_PIPES-1:0] new_promoted;
+
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      due_snoop[p] = claim_due[p];
+      due_other[p] = claim_due[2+p];
+      due_holder[p] = holder_hot_q[p];
+      mnt_promoted[p] = 32'(mnt_wait_q[p]) >= MNT_SHARE - 1;
+      new_promoted[p] = 32'(new_wait_q[p]) >= NEW_SHARE - 1;
+    end
+  end
+
+  // each pipe on its own
+  cand_mask_t pick_alone[BK_PIPES];
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      pick_alone[p] = pick_fn(
+        cand_ok[p],
+        due_snoop[p],
+        due_other[p],
+        due_holder[p],
+        mnt_promoted[p],
+        new_promoted[p],
+        rep_pointer_q[p],
+        new_pointer_q[p],
+        flip_turn_q[p]
+      );
+    end
+  end
+
+  // the following pipe, for every pick of the leading pipe
+  cand_mask_t conflict[CANDIDATES];
+  cand_mask_t follow_variant[BK_PIPES][VARIANTS];
+  cand_mask_t follow[BK_PIPES];
+
+  always_comb begin
+    for (int v = 0; v < CANDIDATES; v++) begin
+      for (int j = 0; j < CANDIDATES; j++) begin
+        conflict[v][j] = |(window_q[0][v] & window_q[1][j]);
+        if (engine_slot(v) && engine_slot(j) && (port_of(v) == port_of(j))) begin
+          if (!fits(pair_q[port_of(v)][v>=C_NEW][j>=C_NEW], credit_case[port_of(v)], back_q[port_of(v)])) begin
+            conflict[v][j] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int p = 0; p < BK_PIPES; p++) begin
+      for (int v = 0; v < VARIANTS; v++) begin
+        cand_mask_t ok;
+        ok = cand_ok[p];
+        if (v < CANDIDATES) begin
+          for (int j = 0; j < CANDIDATES; j++) begin
+            if ((p == 1) ? conflict[v][j] : conflict[j][v]) ok[j] = 1'b0;
+          end
+        end
+        follow_variant[p][v] = pick_fn(
+          ok,
+          due_snoop[p],
+          due_other[p],
+          due_holder[p],
+          mnt_promoted[p],
+          new_promoted[p],
+          rep_pointer_q[p],
+          new_pointer_q[p],
+          flip_turn_q[p]
+        );
+      end
+      follow[p] = follow_variant[p][CANDIDATES];
+      for (int v = 0; v < CANDIDATES; v++) begin
+        if (pick_alone[1-p][v]) follow[p] = follow_variant[p][v];
+      end
+    end
+  end
+
+  // the pipes take turns at leading, so that neither starves the other of banks
+  assign pick[0] = lead_q ? follow[0] : pick_alone[0];
+  assign pick[1] = lead_q ? pick_alone[1] : follow[1];
+
+  // outputs of the pick
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      window_t booked;
+      pick_valid[p] = |pick[p];
+      pick_op[p] = '0;
+      booked = '0;
+      for (int i = 0; i < CANDIDATES; i++) begin
+        if (pick[p][i]) begin
+          pick_op[p] = pick_op[p] | cand_op[p][i];
+          booked = booked | window_q[p][i];
+        end
+      end
+      book[p] = foot_of_window(booked);
+      snp_grant[p] = pick[p][C_SNP];
+      cap_grant[p] = pick[p][C_CAP];
+      mnt_grant[p] = pick[p][C_MNT];
+      flp_grant[p] = pick[p][C_FLP];
+      rep_grant[p] = pick[p][C_REP+:BK_PORTS];
+      head_pop[p]  = pick[p][C_NEW+:BK_PORTS];
+    end
+  end
+
+  // credit taken, from the beat counts prepared per candidate
+  always_comb begin
+    for (int q = 0; q < BK_PORTS; q++) begin
+      credit_take[q] = '0;
+      for (int p = 0; p < BK_PIPES; p++) begin
+        logic [2:0] beats;
+        beats = (pick[p][C_REP+q] ? beats_q[p][C_REP+q] : 3'd0) | (pick[p][C_NEW+q] ? beats_q[p][C_NEW+q] : 3'd0);
+        credit_take[q] = credit_take[q] + CREDIT_W'(beats);
+      end
+    end
+  end
+
+  // state updates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < BK_PIPES; p++) begin
+        pick_q[p] <= '0;
+        rep_pointer_q[p] <= '0;
+        new_pointer_q[p] <= '0;
+        mnt_wait_q[p] <= '0;
+        new_wait_q[p] <= '0;
+        for (int q = 0; q < BK_PORTS; q++) begin
+          inflight[p][q] <= '0;
+        end
+      end
+      booked_q <= '0;
+      picked_valid <= '0;
+      for (int q = 0; q < BK_PORTS; q++) begin
+        back_q[q] <= CREDIT_BACKS'(1);
+      end
+      flip_turn_q <= '0;
+      lead_q <= 1'b0;
+    end else begin
+      window_t booked;
+      lead_q <= !lead_q;
+      booked = '0;
+      for (int p = 0; p < BK_PIPES; p++) begin
+        pick_q[p] <= pick[p];
+        for (int r = 0; r < RESOURCES; r++) begin
+          booked[r] = booked[r] | book[p][r][WINDOW:1];
+        end
+
+        for (int q = 0; q < BK_PORTS; q++) begin
+          inflight[p][q] <= {inflight[p][q][INFLIGHT-2:0], pick[p][C_NEW+q]};
+        end
+
+        for (int q = 0; q < BK_PORTS; q++) begin
+          if (pick[p][C_REP+q]) rep_pointer_q[p] <= 2'(q + 1);
+          if (pick[p][C_NEW+q]) new_pointer_q[p] <= 2'(q + 1);
+        end
+
+        if (pick[p][C_MNT] || pick[p][C_FLP]) begin
+          flip_turn_q[p] <= pick[p][C_MNT];
+        end
+
+        if ((mnt_valid[p] || flp_valid[p]) && !(pick[p][C_MNT] || pick[p][C_FLP])) begin
+          if (32'(mnt_wait_q[p]) < MNT_SHARE - 1) mnt_wait_q[p] <= mnt_wait_q[p] + 3'd1;
+        end else begin
+          mnt_wait_q[p] <= '0;
+        end
+
+        if ((|head_valid[p]) && !(|pick[p][C_NEW+:BK_PORTS])) begin
+          if (32'(new_wait_q[p]) < NEW_SHARE - 1) new_wait_q[p] <= new_wait_q[p] + 2'd1;
+        end else begin
+          new_wait_q[p] <= '0;
+        end
+      end
+      booked_q <= booked;
+      picked_valid <= pick_valid;
+      for (int q = 0; q < BK_PORTS; q++) begin
+        back_q[q] <= CREDIT_BACKS'(1) << credit_back[q];
+      end
+    end
+  end
+
+  assign replay_pointer = rep_pointer_q;
+
+  // the previous picks, for the read-modify-write tracker and the store-data read plans
+  always_ff @(posedge clk) begin
+    picked_op <= pick_op;
+  end
+
+`ifndef SYNTHESIS
+  a_pick0_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick[0]));
+  a_pick1_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick[1]));
+  a_pick0_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)~|(pick[0] & ~cand_ok[0]));
+  a_pick1_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)~|(pick[1] & ~cand_ok[1]));
+  a_pick_line_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pick_valid[0] |-> !pick_op[0].line[0]) and (pick_valid[1] |-> pick_op[1].line[0]));
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_checked
+    for (genvar i = 0; i < CANDIDATES; i++) begin : g_candidate
+      a_checked_window :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        cand_valid[p][i] && checked_q[p][i] |->
+          window_q[p][i] == window_of(i, cand_op[p][i].kind, cand_op[p][i].eng_op, cand_op[p][i].mask));
+      a_checked_beats :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        cand_valid[p][i] && checked_q[p][i] |->
+          (mask_q[p][i] == cand_op[p][i].mask) &&
+          (line_q[p][i] == cand_op[p][i].line[HAZARD_LINE_W-1:0]));
+    end
+  end
+`endif
+
+endmodule
