@@ -193,6 +193,89 @@ wait-buffer entry and is never parked. Because the host sends no snoop before th
 acknowledge and the active entry keeps the line from eviction, it always hits, and the
 acknowledge follows it.
 
+An entry with nothing left retires through a line release, an install of no sector in a cycle
+when its pipe has no fill pass. A device entry whose last sector fills with no primary deferred
+releases in the install of that fill instead, so entries do not wait for a free install cycle
+while misses stream.
+
+A request that must wait still serves the sectors that nothing blocks, provided its line is
+present and neither an older request of its port nor a flip holds it back. Sectors held with
+the permission it needs are read or written in that pass, sectors that need a grant are merged
+into the line's active entry as primary targets, and the op parks with the rest. The sectors
+served so far are kept in the op's ``served`` mask. Its ``mask`` stays whole, so every later
+pass books the same bank, return and store-data slots as the first one and accesses only the
+sectors outside ``served``. The wait buffer wakes an entry, and holds back later requests of its
+port, on the unserved sectors alone. The port's response unit counts sector completions per
+engine id, so a store still returns its one beat after its last sector.
+
+.. list-table:: MSHR file modules
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``bk_mshr``
+     - fill retries, installs and line releases, errors, and the wiring of the modules below
+   * - ``bk_mshr_entries``
+     - entry table: per-sector phases, primary targets, allocation and merge updates, flip page
+       check
+   * - ``bk_mshr_replay``
+     - deferred primaries, replay slots, the eight wait buffers and the entry wake-up rotation
+   * - ``bk_mshr_wait``
+     - one wait buffer with its order matrix and replay candidate
+   * - ``bk_mshr_alloc``
+     - free entries offered to the pipes
+   * - ``bk_mshr_send``
+     - host and device memory requests, completion acknowledges
+   * - ``bk_mshr_fill``
+     - grant and R beat intake, fill pass booking
+   * - ``bk_mshr_pick``
+     - round-robin pick over the entries
+
+Completion bound
+~~~~~~~~~~~~~~~~
+
+The bound of the specification follows from the way a sector of a request gets served once
+backpressure is released. Let *G* = (*A* + 1) · *R*. The host runs one transaction per sector
+at a time and every agent has at most one open on a sector, so a sector request of the block is
+granted within *G*. A sector that parks behind another target of the block is installed within
+*G*, and the woken request then hits it or, when another agent took it back after the
+acknowledge, requests it itself and is granted within a second *G*. Because sectors are served
+one by one, the sectors of a request wait side by side and not one after another. The port's
+wait buffer for the pipe holds *W* requests, so a request waits for at most *W* - 1 older
+requests of its port on the same sector, and each of them and the request itself takes at most
+2 · *G*, which gives 2 · *W* · *G*. A request that waits for an entry is behind at most
+2 · *P* · *W* other waiters, and freed entries go to waiters before new misses, so it needs
+⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each. One more *G* covers a write-back
+acknowledge that a sector in the victim buffer or tracker waits for, one the time in the request
+queue, and one is kept as margin. The constant of 1,000 cycles covers the pipe, captures, fill
+bookings and replays.
+
+Host agent
+----------
+
+``bk_host_req`` drives the request channel from three sources, the MSHR file's sector
+requests, the flip sequencer's no-data upgrades and releases, and the write-back flits of
+the eviction unit. They share a round-robin arbiter, and a write-back holds the channel
+from its first to its last flit, so messages are never interleaved.
+
+``bk_host_rsp`` checks every response flit against the shape that its first flit requires
+and drops a malformed message whole with error 4. A grant for an MSHR entry becomes one
+fill record per sector: sectors with data as their second half arrives, and sectors
+without data (every sector of an error grant among them) afterwards, one a cycle.
+Transaction ids 128 to 143 belong to the flip. Their grants and release acknowledges go to
+the flip sequencer, and the agent's own acknowledge of each flip grant is queued at the
+same time, so a flip grant is held on the channel while that queue is full. A flip grant
+for a line with nothing outstanding is error 1, one that names a sector not outstanding is
+error 2, and an error grant is error 6.
+
+``bk_host_snp`` takes each snoop into one of four slots and queues it for the tag pipe of
+its line. The pipe answers from the sector state it finds, and the data of snooped M
+sectors or of captured victim sectors is written into a per-bank buffer at the slot. A
+slot is answered once its result and all of its data have arrived, in round-robin order
+among finished slots and ahead of completion acknowledges. A snoop to a device-bias line
+raises error 5 with its response.
+
 Victims and write-backs
 -----------------------
 
@@ -206,6 +289,28 @@ the first flit or beat leaves. The victim entry is freed when its last flit has 
 when snoops have taken all its sectors. The tracker entry is freed by the acknowledge or
 the B response, and until then it parks requests to its sectors.
 
+The victim entries, their lookup, the snoop takes, the capture requests and the allocation
+offers are kept in ``bk_evict_vb``. ``bk_evict_pick`` chooses the next fully captured entry
+a cycle ahead from registered state and freezes it into the host or the memory sender
+(``bk_evict_send``), taking turns when both have work. ``bk_evict`` packs the senders'
+sectors into host write-back flits and AXI write beats and drives the tracker
+(``bk_evict_track``), which also raises error 8 with the line's address on a failed B.
+
+Device memory
+-------------
+
+``bk_mem_axi_rd`` turns each sector request of the MSHR file into one AR, one per cycle,
+with the MSHR index as id. A queue of four bursts per id holds the first sector and the
+requested mask of every open burst, so the beats of each id are matched in order while
+different ids interleave freely. Beats of sectors that were not requested are dropped
+together with their response. An R beat is taken whenever the fill register is free, so
+the read side adds two cycles to the memory latency and takes one beat per cycle.
+
+``bk_mem_axi_wr`` loads the AW of a write-back together with its first W beat and inserts
+zero-strobe beats for the clean sectors between dirty ones. A write-back of one sector
+therefore leaves every cycle. B responses are matched against one open flag per tracker
+id, and a B or R beat for an id with nothing open is dropped as error 10.
+
 Bias and maintenance
 --------------------
 
@@ -218,15 +323,53 @@ through the tag pipes' flip check, waits for ``mshr_page_busy`` to fall, walks t
 lines with flip probes, waits for ``evict_page_busy`` to fall, and issues its no-data
 upgrades or releases under transaction ids 128 to 143. It counts granted sectors per line,
 because the host may split a grant, and counts release acknowledges before it writes the
-new bias bit.
+new bias bit. An operation picked in the cycle before a table write has read the old bias
+and reaches the flip check in T2 after the write, so the page stays parked for two cycles
+after the last write before the flip ends. FLIP_STATUS.busy also covers the cycle in which
+done is raised, so that a status read never finds the flip neither busy nor done.
 
-The range walker sends maintenance probes to every set through its pipe. A probe evicts the first
-line of the set that lies in the range and reports whether more remain. A line with an
-active MSHR entry answers busy, and the walker retries that set eight cycles later until
-the entry has retired. New requests to such a line are not parked, so a line that keeps
-missing can delay the walk (see the known issues). Once every set has been passed, the
-walker takes a snapshot of the victim and tracker entries in use and reports done when
-each of them has been freed, which covers every write-back that the walk started.
+The range walker sends maintenance probes to every set through its pipe, one set at a time in
+each pipe. A probe evicts the first line of the set that lies in the range and is not active,
+and reports whether more lines of the range remain. A probe that finds an active line in the
+range, or that cannot get a victim entry for a dirty line, answers busy, and the walker
+retries the set eight cycles later.
+
+A busy probe also reports the lowest active line of the range in its set, and the walker
+holds that line until a later probe of the set answers without anything busy. The held line
+of each pipe goes back to the tag pipe, where it is matched in T2 like the page of a flip, so
+new requests to it park with the flip wait reason and can no longer add sectors to its MSHR
+entry. The line held by a probe that is in T3 is matched as well, so a request picked right
+after the probe parks too. Requests to the other lines of the range in the held set park
+while those lines are active, so none of their entries can grow either. Such a line that
+retires is evicted by the next probe of the set, unless a new miss makes it active again first,
+in which case it is parked again and will be held in its turn. A probe that is refused for want
+of a victim entry keeps the hold, because the held line may be the dirty line that waits for
+the entry.
+
+Requests parked on a held line wake when the MSHR file's flip level falls. That level is the
+OR of the flip sequencer's ``flip_active`` and the walker's ``hold_wait``, which is high while
+any line is held but low for one cycle after every release. The pulse lets a line released in
+one pipe wake its requests while the other pipe still holds a line. Requests of a line that
+is still held only replay and park again. While a flip is busy, every request parked with the
+flip reason waits for its end, whichever of the two parked it.
+
+Once every set has been passed, the walker takes a snapshot of the victim and tracker entries
+in use and reports done when each of them has been freed, which covers every write-back that
+the walk started.
+
+Registers
+---------
+
+The register file decodes APB in the access phase and answers without wait states once
+``init_done`` is high. Before that only a read of STATUS completes. Errors of the units arrive
+on four error sources, and the sector events of seven sources are summed a cycle before they
+are added to the counters.
+
+Each 64-bit traffic counter is kept as two 32-bit halves. The low half adds the summed events
+and registers its carry, which the high half adds in the next cycle. While a carry is in
+flight the counter's value is the high half plus that carry, so a read of CNT_LO(*i*) loads the
+snapshot with that sum and a following CNT_HI(*i*) read returns a consistent value. The split
+takes the 64-bit add out of one cycle.
 
 Reset
 -----
@@ -275,11 +418,11 @@ with wires, clock tree and repair included.
      - -429
      - arbiter pointer, through ``pick_op``, into the bias table column
    * - ``u_maint``
-     - 10
-     - arbiter pointer, through the maintenance grant, into the walker
+     - 42
+     - probe answer into the walker's set index
    * - ``u_regs``
-     - -137
-     - 64-bit sector-traffic counter increment
+     - 18
+     - saturating ERR_COUNT add (the split traffic counters have more slack)
    * - arbitration
      - -526
      - as for ``u_tag_pipe``

@@ -20,6 +20,8 @@ module bk_tag_pipe
     input logic [BK_PAGE_LINE_W-1:0] flip_page,
     input logic [     BK_LINE_W-1:0] maint_lo,
     input logic [     BK_LINE_W-1:0] maint_hi,
+    input logic                      hold_valid,
+    input logic [     BK_LINE_W-1:0] hold_line,
 
     // lookups at T2
     output logic        [BK_LINE_W-1:0] vb_look_line,
@@ -49,6 +51,8 @@ module bk_tag_pipe
     output bk_snp_res_t      snp_res,
     output logic             probe_res_valid,
     output bk_probe_res_t    probe_res,
+    output logic                 probe_hold,
+    output logic [BK_LINE_W-1:0] probe_hold_line,
 
     // fill installs and line release from the MSHR file
     input logic        install_valid,
@@ -324,9 +328,32 @@ module bk_tag_pipe
   // a new park in T3 is older than a new request behind it; replays keep their place in the buffer
   assign order_conflict = wo_conflict || (t3_park_valid && t3_park.park && !t3_park.op.replay
       && !t2_op.replay && t3_park.op.port == t2_op.port && t3_park.op.line == t2_op.line
-      && (t3_park.op.mask & t2_op.mask) != '0);
+      && (t3_park.op.mask & ~t3_park.op.served & t2_op.mask & ~t2_op.served) != '0);
 
-  assign flip_match = flip_active && (t2_op.line[BK_LINE_W-1:4] == flip_page);
+  // the walker's held line and the other active lines of the range in its set wait like a flipped
+  // page. a probe in T3 holds them a cycle before the walker does.
+  logic t2_active_in_range;
+  logic [WAYS-1:0] t2_held_ways;
+  tag_t t2_held_tag;
+  logic t3_probe_hold;
+  logic [BK_LINE_W-1:0] t3_probe_hold_line;
+
+  always_comb begin
+    t2_held_ways = t2_in_range & t2_active;
+    t2_held_ways = t2_held_ways & (~t2_held_ways + WAYS'(1));
+    t2_held_tag = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (t2_held_ways[w]) t2_held_tag = t2_held_tag | t2_tags[w];
+    end
+  end
+
+  assign t2_active_in_range = |(t2_tag_equal & t2_in_range & t2_active);
+
+  assign flip_match = (flip_active && (t2_op.line[BK_LINE_W-1:4] == flip_page))
+      || (hold_valid && ((t2_op.line == hold_line)
+                         || (t2_active_in_range && (hold_line[SET_BITS-1:0] == t2_full_set))))
+      || (t3_probe_hold && ((t3_probe_hold_line == t2_op.line)
+                            || (t2_active_in_range && (t3_probe_hold_line[SET_BITS-1:0] == t2_full_set))));
 
   // decision
   logic [WAYS-2:0] plru_next;
@@ -440,6 +467,7 @@ module bk_tag_pipe
       t3_victim_take_valid  <= 1'b0;
       t3_snp_res_valid      <= 1'b0;
       t3_probe_res_valid    <= 1'b0;
+      t3_probe_hold         <= 1'b0;
       line_write_valid      <= 1'b0;
       tag_write_valid       <= 1'b0;
       tag_write_prev_valid  <= 1'b0;
@@ -453,6 +481,7 @@ module bk_tag_pipe
       t3_victim_take_valid  <= d_victim_take_valid;
       t3_snp_res_valid      <= d_snp_res_valid;
       t3_probe_res_valid    <= d_probe_res_valid;
+      t3_probe_hold         <= t2_valid && (t2_op.kind == BK_KIND_MAINT) && (t2_held_ways != '0);
       line_write_valid      <= d_line_write_valid;
       tag_write_valid       <= d_tag_write_valid;
       tag_write_prev_valid  <= tag_write_valid;
@@ -471,6 +500,7 @@ module bk_tag_pipe
     t3_victim_take  <= d_victim_take;
     t3_snp_res      <= d_snp_res;
     t3_probe_res    <= d_probe_res;
+    t3_probe_hold_line <= {t2_held_tag, t2_full_set};
     t3_tags         <= t2_tags;
     plru_write_set  <= t2_set;
     plru_write_bits <= plru_next;
@@ -498,6 +528,8 @@ module bk_tag_pipe
   assign snp_res = t3_snp_res;
   assign probe_res_valid = t3_probe_res_valid;
   assign probe_res = t3_probe_res;
+  assign probe_hold = t3_probe_hold;
+  assign probe_hold_line = t3_probe_hold_line;
   // counts of the op in T3
   always_comb begin
     evt = '0;
@@ -514,7 +546,8 @@ module bk_tag_pipe
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick_op.line[0] == 1'(PIPE));
   a_park_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      park_valid && park.park |-> !miss_valid && !victim_alloc_valid && bank_cmd.hit == '0);
+      park_valid && park.park |-> !(miss_valid && miss.alloc) && !victim_alloc_valid &&
+      (bank_cmd.hit & ~park.op.served) == '0 && (miss_valid ? miss.target_mask & ~park.op.served : '0) == '0);
   a_held_same_set :
   assert property (@(posedge clk) disable iff (!rst_n)
       t2_valid && vb_look.held != '0 |-> vb_look.set == BK_SET_W'(t2_full_set));

@@ -14,6 +14,7 @@ module bk_tb_tests
 
   localparam int BASE_LINE = 32'h4_0000;
   localparam int LINES = CFG.sets * CFG.ways;
+  localparam int DRAIN_WINDOW = 256;
 
   string test_name;
   longint run_cycles;
@@ -149,15 +150,21 @@ module bk_tb_tests
     longint checks;
     longint saturations;
     longint max_configs;
+    longint swept;
     stop_traffic();
     host_third_permille = 0;
     wait_idle(4 * wd_bound);
     count = bk_dpi_sector_count();
     for (int i = 0; i < count; i++) lines[bk_dpi_sector_addr(i)>>8] = 1;
-    foreach (lines[line])
+    // the host model scans its whole queue every cycle, so the sweep is fed a window at a time
+    swept = cycle;
+    foreach (lines[line]) begin
+      while (host_busy + third_q.size() >= DRAIN_WINDOW && cycle - swept <= 4 * wd_bound) @(posedge clk);
       third_q.push_back('{op: THIRD_SNOOP_INV, line: line[BK_LINE_W-1:0], mask: 4'hf, broadcast: 1'b1,
                         write: 1'b0});
+    end
     wait_idle(4 * wd_bound + 16 * longint'(lines.size()));
+    $display("final snoops: %0d lines in %0d cycles", lines.size(), cycle - swept);
     for (int i = 0; i < count; i++) begin
       longint addr;
       logic [511:0] value;
@@ -184,9 +191,10 @@ module bk_tb_tests
     for (int key = 0; key < ENGINES; key++) begin
       if (eng_accepted[key] == 0) continue;
       $display(
-          "engine %0d.%0d: %0d accepted, %0d completed, %0d beats, %0d errors, first beat %0d..%0d, age %0d",
+          "engine %0d.%0d: %0d accepted, %0d completed, %0d beats, %0d errors, first beat %0d..%0d, age %0d, store age %0d",
           key / BK_PORTS, key % BK_PORTS, eng_accepted[key], eng_completed[key], eng_beats[key],
-          eng_err_rsp[key], eng_lat_first_min[key], eng_lat_first_max[key], eng_max_age[key]);
+          eng_err_rsp[key], eng_lat_first_min[key], eng_lat_first_max[key], eng_max_age[key],
+          eng_max_store_age[key]);
     end
     for (int a = 0; a < AGENTS; a++)
     $display(
@@ -198,6 +206,7 @@ module bk_tb_tests
         host_bytes_in[a],
         host_bytes_out[a]
     );
+    latency_report();
   endfunction
 
   task automatic finish_test();
@@ -706,45 +715,6 @@ module bk_tb_tests
     end
   endtask
 
-  task automatic test_regs();
-    logic [31:0] value;
-    bit error;
-    longint counter;
-    for (int inst = 0; inst < AGENTS; inst++) begin
-      read_reg(inst, 12'h000, value);
-      if (value != BK_ID_VALUE) tb_error($sformatf("apb %0d: ID reads 0x%08h", inst, value));
-      read_reg(inst, 12'h004, value);
-      if (value[3:0] != 4'(inst)) tb_error($sformatf("apb %0d: AGENT reads %0d", inst, value[3:0]));
-      apb(inst, 1, 12'h020, 32'h1234_5600, value, error);
-      read_reg(inst, 12'h020, value);
-      if (value[31:8] != 24'h12_3456)
-        tb_error($sformatf("apb %0d: MAINT_START_LO reads 0x%08h", inst, value));
-      apb(inst, 0, 12'h7f0, '0, value, error);
-      if (!error || value != 0)
-        tb_error($sformatf("apb %0d: unmapped read returned 0x%08h, error %0d", inst, value, error));
-      apb(inst, 1, 12'h000, 32'h0, value, error);
-      read_reg(inst, 12'h003, value);
-      if (value != BK_ID_VALUE)
-        tb_error($sformatf("apb %0d: ID after a write, read at 0x003, is 0x%08h", inst, value));
-      apb(inst, 1, 12'h030, 32'h3, value, error);
-      if (!error)
-        tb_error($sformatf("apb %0d: MAINT_CMD with both bits set completed without PSLVERR", inst));
-      read_reg(inst, 12'h034, value);
-      if (value[0]) tb_error($sformatf("apb %0d: MAINT_CMD with both bits set started maintenance", inst));
-    end
-    test_smoke();
-    read_counter(0, 2, counter);
-    if (counter != host_granted[0])
-      tb_error($sformatf("fills-from-host counter %0d, host granted %0d sectors", counter, host_granted[0]));
-    read_counter(0, 4, counter);
-    if (counter != host_wb_sectors[0])
-      tb_error($sformatf("write-backs-to-host counter %0d, host took %0d sectors", counter, host_wb_sectors[0]
-               ));
-    read_counter(0, 7, counter);
-    if (counter != host_snoops[0])
-      tb_error($sformatf("snoop counter %0d, host sent %0d snoops", counter, host_snoops[0]));
-  endtask
-
   // every message the block must drop: recorded in ERR_STATUS with its address, counted, irq raised
   task automatic expect_error(input int code, input logic [47:0] addr, input logic [31:0] count_before,
                               input bit alternative_ok);
@@ -962,6 +932,10 @@ module bk_tb_tests
       tb_error("scatter-add moves more than 1.1 x 64 bytes per sector");
   endtask
 
+  `include "bk_tb_tests_bias.svh"
+  `include "bk_tb_tests_regs.svh"
+  `include "bk_tb_tests_race.svh"
+
   // test selection
 
   initial begin
@@ -1031,7 +1005,10 @@ module bk_tb_tests
       end
       "reset_mid": test_reset_mid();
       "reset_first": test_first_access();
-      "regs": test_regs();
+      "regs": test_registers();
+      "maint_flush": test_maint(0);
+      "maint_inval": test_maint(1);
+      "counters": test_counters();
       "unexpected": test_unexpected();
       "rand_long": begin
         host_third_permille = (host_third_permille == 0) ? 10 : host_third_permille;
@@ -1066,6 +1043,18 @@ module bk_tb_tests
       "perf_snoop_idle": test_perf_snoop(0);
       "perf_snoop_load": test_perf_snoop(1);
       "perf_scatter": test_perf_scatter();
+      "flip_misses": test_flip_misses();
+      "flip_host_wb": test_flip_host_wb();
+      "flip_device_owner": test_flip_device_owner();
+      "flip_device_data": test_flip_device_data();
+      "flip_race": test_flip_race();
+      "flip_refused": test_flip_refused();
+      "bias_init": test_bias_init();
+      "axi_err": test_axi_err();
+      "perf_miss_dev": test_perf_miss_dev(0);
+      "perf_store_miss_dev": test_perf_miss_dev(1);
+      "rand_dev": test_rand_dev();
+      "contention": test_contention();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
