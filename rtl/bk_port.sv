@@ -68,10 +68,12 @@ module bk_port
   logic [BK_PIPES-1:0] port_head_valid[BK_PORTS];
   bk_pipe_op_t port_head_op[BK_PORTS][BK_PIPES];
   bk_pipe_op_t port_head_next_op[BK_PORTS][BK_PIPES][HEAD_CASES];
+  logic [2:0] port_head_next_need[BK_PORTS][BK_PIPES][HEAD_CASES];
   logic [BK_PIPES-1:0] port_head_pop[BK_PORTS];
   logic [BK_PORTS-1:0] head_valid[BK_PIPES];
   bk_pipe_op_t head_op[BK_PIPES][BK_PORTS];
   bk_pipe_op_t head_next_op[BK_PIPES][BK_PORTS][HEAD_CASES];
+  logic [2:0] head_next_need[BK_PIPES][BK_PORTS][HEAD_CASES];
   logic [BK_PORTS-1:0] head_pop[BK_PIPES];
 
   always_comb begin
@@ -80,6 +82,7 @@ module bk_port
         head_valid[p][q] = port_head_valid[q][p];
         head_op[p][q] = port_head_op[q][p];
         head_next_op[p][q] = port_head_next_op[q][p];
+        head_next_need[p][q] = port_head_next_need[q][p];
         port_head_pop[q][p] = head_pop[p][q];
       end
     end
@@ -170,6 +173,7 @@ module bk_port
       .head_valid      (head_valid),
       .head_op         (head_op),
       .head_next_op    (head_next_op),
+      .head_next_need  (head_next_need),
       .head_pop        (head_pop),
       .pick_valid      (pick_valid),
       .pick_op         (pick_op),
@@ -260,6 +264,7 @@ module bk_port
         .head_op      (port_head_op[q]),
         .head_pop     (port_head_pop[q]),
         .head_next_op (port_head_next_op[q]),
+        .head_next_need(port_head_next_need[q]),
         .sdb_we       (sdb_we),
         .sdb_waddr    (sdb_waddr),
         .sdb_wdata    (sdb_wdata),

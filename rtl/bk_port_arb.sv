@@ -29,6 +29,7 @@ module bk_port_arb
     input  logic        [BK_PORTS-1:0] head_valid  [BK_PIPES],
     input  bk_pipe_op_t                head_op     [BK_PIPES][BK_PORTS],
     input  bk_pipe_op_t                head_next_op[BK_PIPES][BK_PORTS][HEAD_CASES],
+    input  logic        [         2:0] head_next_need[BK_PIPES][BK_PORTS][HEAD_CASES],
     output logic        [BK_PORTS-1:0] head_pop    [BK_PIPES],
 
     // picks, and those of the previous cycle
@@ -105,6 +106,7 @@ module bk_port_arb
       .flp_op          (flp_op),
       .flp_grant       (flp_grant),
       .head_next_op    (head_next_op),
+      .head_next_need  (head_next_need),
       .head_pop        (head_pop),
       .busy_ahead      (busy_ahead),
       .claim_valid     (claim_valid),

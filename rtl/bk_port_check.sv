@@ -26,6 +26,7 @@ module bk_port_check
 
     // queue heads of the next cycle, as they stay and after a pop
     input bk_pipe_op_t                head_next_op[BK_PIPES][BK_PORTS][HEAD_CASES],
+    input logic        [         2:0] head_next_need[BK_PIPES][BK_PORTS][HEAD_CASES],
     input logic        [BK_PORTS-1:0] head_pop    [BK_PIPES],
 
     // state that the next cycle starts from, without the picks of this cycle
@@ -69,7 +70,7 @@ module bk_port_check
     logic [2:0] beats;
   } check_t;
 
-  // claimed slots of the next cycle; a due claim ends in this cycle
+  // claims still valid in the next cycle
   window_t claimed_next[CLAIMS];
   window_t claimed_all;
   window_t claimed_except[CLAIMS];
@@ -156,7 +157,7 @@ module bk_port_check
     return result;
   endfunction
 
-  // checks of the other classes, on the operation offered now, which stays until granted
+  // other classes, as offered now
   check_t other_check[BK_PIPES][C_NEW];
   cand_mask_t other_stays[BK_PIPES];
 
@@ -185,7 +186,7 @@ module bk_port_check
     end
   end
 
-  // checks of both cases of queue head
+  // both cases of queue head
   check_t head_check[BK_PIPES][BK_PORTS][HEAD_CASES];
 
   always_comb begin
@@ -272,7 +273,7 @@ module bk_port_check
       end
       for (int q = 0; q < BK_PORTS; q++) begin
         for (int k = 0; k < HEAD_CASES; k++) begin
-          head_credit[p][q][k] = fits(level[q], need_of({1'b0, head_check[p][q][k].beats}));
+          head_credit[p][q][k] = fits(level[q], need_of({1'b0, head_next_need[p][q][k]}));
         end
       end
     end
@@ -283,9 +284,9 @@ module bk_port_check
       logic [2:0] second[2][HEAD_CASES];
       for (int k = 0; k < HEAD_CASES; k++) begin
         first[0][k] = other_check[0][C_REP+q].beats;
-        first[1][k] = head_check[0][q][k].beats;
+        first[1][k] = head_next_need[0][q][k];
         second[0][k] = other_check[1][C_REP+q].beats;
-        second[1][k] = head_check[1][q][k].beats;
+        second[1][k] = head_next_need[1][q][k];
       end
       for (int v = 0; v < 2; v++) begin
         for (int j = 0; j < 2; j++) begin
@@ -298,7 +299,7 @@ module bk_port_check
       end
     end
 
-    // a new request needs a wait-buffer entry; the buffer may fill by one entry in this cycle
+    // wait-buffer room for a new request, with one entry taken in this cycle
     for (int p = 0; p < BK_PIPES; p++) begin
       for (int q = 0; q < BK_PORTS; q++) begin
         logic [BK_WAIT_W+1:0] pending;

@@ -50,7 +50,7 @@ module bk_port_claim
     return shifted;
   endfunction
 
-  // claimers: the snoop of each pipe, and the highest refused class below it
+  // claimers of each pipe
   logic [BK_PIPES-1:0] snoop_claimer;
   logic [BK_PIPES-1:0] other_claimer;
   logic [HOLDER_W-1:0] other_index[BK_PIPES];
@@ -132,7 +132,7 @@ module bk_port_claim
     end
   end
 
-  // earliest free start; a snoop overrides the claims of other classes only when no start avoids them
+  // Earliest free start. A snoop overrides the claims of other classes only when no start avoids them.
   logic stage_pipe;
   logic stage_live;
   logic claim_offer;

@@ -23,6 +23,7 @@ module bk_port_ingress
 
     // the head of each queue in the next cycle, as it stays and after a pop
     output bk_pipe_op_t                head_next_op[BK_PIPES][HEAD_CASES],
+    output logic        [         2:0] head_next_need[BK_PIPES][HEAD_CASES],
 
     // store-data buffer
     output logic                       sdb_we,
@@ -127,6 +128,7 @@ module bk_port_ingress
 
   entry_t queue_q[BK_PIPES][DEPTH];
   logic [COUNT_W-1:0] count_q[BK_PIPES];
+  logic [COUNT_W-1:0] count_next[BK_PIPES];
   logic [PLACE_W-1:0] first_q[BK_PIPES];
   logic [PLACE_W-1:0] tail_place[BK_PIPES];
   logic [PLACE_W-1:0] free_place[BK_PIPES];
@@ -378,6 +380,17 @@ module bk_port_ingress
   assign err_sector = first ? req.addr[7:6] : addr_q[7:6];
 
   // queues
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      count_next[p] = count_q[p];
+      if (32'(pipe) == p) begin
+        if (remove_tail) count_next[p] = count_next[p] - COUNT_W'(1);
+        if (push) count_next[p] = count_next[p] + COUNT_W'(1);
+      end
+      count_next[p] = count_next[p] - COUNT_W'(head_pop[p]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < BK_PIPES; p++) begin
@@ -389,20 +402,10 @@ module bk_port_ingress
       end
     end else begin
       for (int p = 0; p < BK_PIPES; p++) begin
-        logic [COUNT_W-1:0] count;
-        count = count_q[p];
-        if (32'(pipe) == p) begin
-          if (count_q[p] != '0) begin
-            if (lock_tail) queue_q[p][tail_place[p]].locked <= 1'b1;
-            if (unlock_tail) queue_q[p][tail_place[p]].locked <= 1'b0;
-            if (mark_merged) queue_q[p][tail_place[p]].merged <= 1'b1;
-          end
-          if (remove_tail) begin
-            count = count - COUNT_W'(1);
-          end
-          if (push) begin
-            count = count + COUNT_W'(1);
-          end
+        if ((32'(pipe) == p) && (count_q[p] != '0)) begin
+          if (lock_tail) queue_q[p][tail_place[p]].locked <= 1'b1;
+          if (unlock_tail) queue_q[p][tail_place[p]].locked <= 1'b0;
+          if (mark_merged) queue_q[p][tail_place[p]].merged <= 1'b1;
         end
 
         // The new entry goes into the first free place of both queues whether or not the flit is taken,
@@ -411,7 +414,7 @@ module bk_port_ingress
           queue_q[p][free_place[p]] <= push_entry;
         end
         first_q[p] <= first_q[p] + PLACE_W'(head_pop[p]);
-        count_q[p] <= count - COUNT_W'(head_pop[p]);
+        count_q[p] <= count_next[p];
       end
     end
   end
@@ -432,30 +435,63 @@ module bk_port_ingress
     return op;
   endfunction
 
-  always_comb begin
-    for (int p = 0; p < BK_PIPES; p++) begin
-      logic [PLACE_W-1:0] place;
-      place = first_q[p];
-      head_valid[p] = (count_q[p] != '0) && !queue_q[p][place].locked;
-      head_op[p] = op_of(queue_q[p][place].eng_id, queue_q[p][place].eng_op, queue_q[p][place].line,
-                         queue_q[p][place].mask, queue_q[p][place].slot);
-    end
-  end
-
   // The next head is the present one, the entry behind it or the entry written now, which goes into the first
-  // free place whether or not it is pushed. Only the pop that chooses between the two cases comes late.
+  // free place whether or not it is pushed. Only the pop that chooses between the two cases comes late, and
+  // the head is registered when it becomes the head. The credit that the next head needs is taken from the
+  // queue alone, and a head written now asks for a whole line, which keeps the request off the credit check.
+  logic [BK_PIPES-1:0] head_valid_q;
+  bk_pipe_op_t head_op_q[BK_PIPES];
+  logic [HEAD_CASES-1:0] head_next_locked[BK_PIPES];
+
+  function automatic logic locked_after(input logic locked, input logic tail);
+    logic result;
+    result = locked;
+    if (tail && lock_tail) result = 1'b1;
+    if (tail && unlock_tail) result = 1'b0;
+    return result;
+  endfunction
+
   always_comb begin
     bk_pipe_op_t pushed;
     pushed = op_of(push_entry.eng_id, push_entry.eng_op, push_entry.line, push_entry.mask, push_entry.slot);
     for (int p = 0; p < BK_PIPES; p++) begin
       logic [PLACE_W-1:0] behind;
+      logic own;
       behind = first_q[p] + PLACE_W'(1);
-      head_next_op[p][HEAD_KEPT] = (count_q[p] == '0) ? pushed : head_op[p];
+      own = 32'(pipe) == p;
+      head_next_op[p][HEAD_KEPT] = (count_q[p] == '0) ? pushed : head_op_q[p];
       head_next_op[p][HEAD_POPPED] = (32'(count_q[p]) == 1) ? pushed :
           op_of(queue_q[p][behind].eng_id, queue_q[p][behind].eng_op, queue_q[p][behind].line,
                 queue_q[p][behind].mask, queue_q[p][behind].slot);
+      head_next_need[p][HEAD_KEPT] = (count_q[p] == '0) ? 3'(BK_SECTORS) : bk_popcount4(head_op_q[p].mask);
+      head_next_need[p][HEAD_POPPED] = (32'(count_q[p]) == 1) ? 3'(BK_SECTORS) :
+          bk_popcount4(queue_q[p][behind].mask);
+      head_next_locked[p][HEAD_KEPT] = (count_q[p] == '0) ? push_entry.locked :
+          locked_after(queue_q[p][first_q[p]].locked, own && (32'(count_q[p]) == 1));
+      head_next_locked[p][HEAD_POPPED] = (32'(count_q[p]) == 1) ? push_entry.locked :
+          locked_after(queue_q[p][behind].locked, own && (32'(count_q[p]) == 2));
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= '0;
+    end else begin
+      for (int p = 0; p < BK_PIPES; p++) begin
+        head_valid_q[p] <= (count_next[p] != '0) &&
+            !(head_pop[p] ? head_next_locked[p][HEAD_POPPED] : head_next_locked[p][HEAD_KEPT]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      head_op_q[p] <= head_pop[p] ? head_next_op[p][HEAD_POPPED] : head_next_op[p][HEAD_KEPT];
+    end
+  end
+
+  assign head_valid = head_valid_q;
+  assign head_op = head_op_q;
 
   // request in progress
   always_ff @(posedge clk or negedge rst_n) begin

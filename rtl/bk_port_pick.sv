@@ -152,7 +152,7 @@ module bk_port_pick
     end
   end
 
-  // credit case of each port: what each pipe picked on it in the previous cycle, and the offered fill
+  // credit case of each port
   logic [CREDIT_CASES-1:0] credit_case[BK_PORTS];
 
   // the case is selected first, which spreads the load of the late case bits over few gates
@@ -184,8 +184,7 @@ module bk_port_pick
     end
   end
 
-  // corrections for the slots and the read-modify-write booked by the previous picks, the credit they took,
-  // and the fill offered now
+  // corrections for the previous picks and the offered fill
   cand_mask_t cand_ok[BK_PIPES];
   window_t fill_window;
 
@@ -324,7 +323,7 @@ module bk_port_pick
     end
   end
 
-  // credit taken, from the beat counts prepared per candidate
+  // credit taken
   always_comb begin
     for (int q = 0; q < BK_PORTS; q++) begin
       credit_take[q] = '0;
@@ -401,7 +400,7 @@ module bk_port_pick
 
   assign replay_pointer = rep_pointer_q;
 
-  // the previous picks, for the read-modify-write tracker and the store-data read plans
+  // previous picks
   always_ff @(posedge clk) begin
     picked_op <= pick_op;
   end

@@ -21,7 +21,7 @@ package bk_port_pkg;
   localparam int unsigned SDB_BASE = BK_SECTORS + BK_PORTS;
   localparam int unsigned RESOURCES = BK_SECTORS + 2 * BK_PORTS;
 
-  // a pick books slots 0 to WINDOW - 1; claims reach past them, so the table is twice the schedule horizon
+  // slots a pick may book, and the table, which claims reach past them
   localparam int unsigned WINDOW = BK_BANK_OFS + BK_RMW_LAT + BK_SECTORS;
   localparam int unsigned HORIZON = 2 * BK_HORIZON;
   localparam int unsigned FIRST_OFS = (BK_BANK_OFS < BK_RET_OFS) ? BK_BANK_OFS : BK_RET_OFS;
@@ -40,10 +40,10 @@ package bk_port_pkg;
   localparam int unsigned HAZARD_LINE_W = 16;
   localparam int unsigned INFLIGHT = 4;
 
-  // credit outcomes: what each pipe picked on a port (nothing, its replay or its queue head), and the fill
+  // Credit cases of a port: what each pipe picked on it (nothing, its replay or its queue head), and whether a
+  // fill is offered.
   localparam int unsigned PICK_OUTCOMES = 3;
   localparam int unsigned CREDIT_CASES = 2 * PICK_OUTCOMES * PICK_OUTCOMES;
-  // beats a port may hand back in one cycle, which the arbitration cycle adds from a register
   localparam int unsigned CREDIT_BACKS = 3;
 
   typedef logic [RESOURCES-1:0][HORIZON-1:0] foot_t;
@@ -70,7 +70,7 @@ package bk_port_pkg;
     return (kind != BK_KIND_MAINT) && (kind != BK_KIND_FLIP);
   endfunction
 
-  // candidates that may return beats or store: replays and queue heads
+  // replays and queue heads
   function automatic logic engine_slot(input int unsigned candidate);
     return ((candidate >= C_REP) && (candidate < C_MNT)) || (candidate >= C_NEW);
   endfunction

@@ -30,6 +30,7 @@ module arb_env
   logic [BK_PORTS-1:0] head_valid[BK_PIPES];
   bk_pipe_op_t head_op[BK_PIPES][BK_PORTS];
   bk_pipe_op_t head_next_op[BK_PIPES][BK_PORTS][HEAD_CASES];
+  logic [2:0] head_next_need[BK_PIPES][BK_PORTS][HEAD_CASES];
   logic [BK_PORTS-1:0] head_pop[BK_PIPES];
   logic [BK_PIPES-1:0] pick_valid;
   bk_pipe_op_t pick_op[BK_PIPES];
@@ -79,6 +80,7 @@ module arb_env
       .head_valid      (head_valid),
       .head_op         (head_op),
       .head_next_op    (head_next_op),
+      .head_next_need  (head_next_need),
       .head_pop        (head_pop),
       .pick_valid      (pick_valid),
       .pick_op         (pick_op),
@@ -162,6 +164,7 @@ module arb_env
     for (int p = 0; p < BK_PIPES; p++) begin
       for (int q = 0; q < BK_PORTS; q++) begin
         for (int k = 0; k < HEAD_CASES; k++) head_next_op[p][q][k] = head_op[p][q];
+        for (int k = 0; k < HEAD_CASES; k++) head_next_need[p][q][k] = bk_popcount4(head_op[p][q].mask);
       end
     end
   end
