@@ -34,21 +34,42 @@ set_reset_inputs rst_n
 read_sdc $sdc
 synthesize
 
-# worst path per unit, by its endpoints, and the arbitration stage from the port unit into T1
+# worst path and register count per unit, by its endpoints and cell names, and the arbitration stage from
+# the port unit into T1
 proc report_units {out_dir} {
   set tag_t1 {g_pipe*u_tag_pipe.t1_* g_pipe*u_tag_pipe.u_tags.*}
-  set groups [list \
-    u_port [list -to [get_cells -quiet u_port.*]] \
-    u_tag_pipe [list -to [get_cells -quiet g_pipe*u_tag_pipe.*]] \
-    u_data [list -to [get_cells -quiet u_data.*]] \
-    u_mshr [list -to [get_cells -quiet u_mshr.*]] \
-    u_host [list -to [get_cells -quiet u_host.*]] \
-    u_evict [list -to [get_cells -quiet u_evict.*]] \
-    u_mem [list -to [get_cells -quiet u_mem.*]] \
-    u_maint [list -to [get_cells -quiet u_maint.*]] \
-    u_regs [list -to [get_cells -quiet u_regs.*]] \
-    arbitration [list -from [get_cells -quiet u_port.*] -to [get_cells -quiet $tag_t1]]]
-  set summary [list [format "%-12s %10s  %s" group slack endpoint]]
+  set units {u_port u_port.* u_tag_pipe g_pipe*u_tag_pipe.* u_data u_data.* u_mshr u_mshr.* u_host u_host.*
+             u_evict u_evict.* u_mem u_mem.* u_maint u_maint.* u_regs u_regs.*}
+  set groups {}
+  foreach {name pattern} $units {
+    lappend groups $name [list -to [get_cells -quiet $pattern]]
+  }
+  lappend groups arbitration [list -from [get_cells -quiet u_port.*] -to [get_cells -quiet $tag_t1]]
+
+  # registers by the unit whose instance name they begin with
+  set total 0
+  set other 0
+  foreach {name pattern} $units {
+    set registers($name) 0
+  }
+  foreach cell [all_registers -cells] {
+    set full [get_full_name $cell]
+    set found 0
+    foreach {name pattern} $units {
+      if {[string match $pattern $full]} {
+        incr registers($name)
+        set found 1
+        break
+      }
+    }
+    if {!$found} {
+      incr other
+    }
+    incr total
+  }
+  set registers(arbitration) "-"
+
+  set summary [list [format "%-12s %10s %10s  %s" group slack registers endpoint]]
   set paths {}
   foreach {name options} $groups {
     set scratch $out_dir/units_$name.tmp
@@ -61,9 +82,11 @@ proc report_units {out_dir} {
     set endpoint "no timed path"
     regexp {(-?[0-9.]+)\s+slack} $text -> slack
     regexp {arrival at (\S+)} $text -> endpoint
-    lappend summary [format "%-12s %10s  %s" $name $slack $endpoint]
+    lappend summary [format "%-12s %10s %10s  %s" $name $slack $registers($name) $endpoint]
     append paths "== $name\n$text\n"
   }
+  lappend summary [format "%-12s %10s %10s  %s" other - $other "registers outside the units"]
+  lappend summary [format "%-12s %10s %10s  %s" total - $total "registers of the design"]
   set handle [open $out_dir/units.rpt w]
   puts $handle [join $summary "\n"]
   puts $handle ""
