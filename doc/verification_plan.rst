@@ -40,8 +40,11 @@ configuration, or ``BK_CFG_SMALL`` by plusarg for quick runs. Around them:
   against the protocol (flit counts, masks, expected messages) and keeps the device
   ownership and release rules.
 * The device memory model serves AXI4 with a 120-cycle latency, one beat per cycle,
-  out of order across ids, and read and write errors injected by plusarg. It shares the
-  backing store with the host model for the addresses of the device window.
+  out of order across ids, and read and write errors injected at random or on chosen
+  sectors and lines. It takes W beats ahead of their AW. It checks that every burst
+  lies in a page the test gave device bias, that no sector is read twice at a time or
+  read while a write of it is open, and the W strobes. It shares the backing store with
+  the host model for the addresses of the device window.
 * An APB driver per instance.
 * Interface monitors with concurrent assertions on every port: valid held and payload
   stable until ready, no X on valid, and no transfer accepted during reset or
@@ -57,10 +60,14 @@ Every run checks three invariants:
 2. Every dirty sector value is written back exactly once or is still held. At the end
    of a test the host model snoops every sector an agent may hold and compares the data
    with the model. A second write-back of one value is an error.
-3. Every accepted engine request completes within 60,000 cycles once backpressure has
-   been released. The bound covers the serial worst case of 128 MSHR entries each taking
-   two host round trips, because the third agent may take a sector back once before its
-   waiting request replays.
+3. Every accepted engine request completes within the completion bound of the
+   specification. A monitor on every engine port counts each request from the handshake of
+   its first flit, or from the last release of backpressure if that is later, to the beat
+   with ``last``, and fails the test past the bound taken at the largest host round trip the
+   test has used. Every test prints the worst figure, and also the worst count of the cycles
+   in which the engine's response ready was high. The engine drivers keep a watchdog of
+   (2 x ``mshrs`` + 44) host round trips besides, which names a request that never
+   completes.
 
 Tests
 -----
@@ -115,9 +122,20 @@ Directed tests
    * - ``unexpected``
      - every unexpected host message is dropped, recorded and counted
    * - ``host_cases``
-     - replays every counterexample of the host protocol model (``dv/tests/cases/host_*.case``)
+     - replays the counterexamples of the host protocol model (``dv/tests/cases/host_*.case``)
+       that need no bias flip. The four flip cases are replayed by ``flip_device_owner``
+       (``host_flip_error_grant``, ``host_release_race``) and ``flip_device_data``
+       (``host_flip_memory``, ``host_release_after_axi``).
+   * - ``pipe_cases``
+     - replays every counterexample of the tag pipeline model (``dv/tests/cases/pipe_*.case``),
+       each swept over the cycles of its collision, and prints each case with its outcome
+   * - ``contention``
+     - both instances and the third agent write and add whole lines of four lines while the host
+       snoops them, at a 200-cycle and (``contention_slow_host``) a 600-cycle round trip,
+       worst request latency against the completion bound
    * - ``flip_misses``
-     - bias flip to device bias with misses outstanding to the page
+     - bias flips to device bias and back with misses outstanding to the page and engine
+       traffic to it during the flip
    * - ``flip_device_owner``
      - device-bias owner kept by the host, other agent answered with an error grant,
        release at the flip back
@@ -127,9 +145,20 @@ Directed tests
    * - ``flip_host_wb``
      - flip to host bias with device write-backs in flight, followed by a host snoop
    * - ``flip_refused``
-     - flip command while a flip is busy and while the window is disabled
+     - flip command while a flip is busy and while the window is disabled, and a flip to the
+       bias the page already has
+   * - ``flip_race``
+     - flips racing host snoops, a flush of a range containing the page and engine requests
+       to it
+   * - ``bias_init``
+     - every page in host bias after reset, a reset during a flip and with device-bias lines
+       dirty, and a flip issued right after initialization
    * - ``axi_err``
-     - AXI read and write errors
+     - AXI read and write errors on chosen sectors and at random under traffic, errors on
+       dropped beats, and R or B beats for idle ids
+   * - ``rand_dev``
+     - random traffic over a footprint half in device bias, with flips and flushes under
+       traffic
    * - ``maint_flush``
      - flush of a range, quiet and under traffic into the range, with misses of the range
        outstanding when the walk starts, a device-bias page, an empty range and a command while
@@ -189,6 +218,8 @@ section.
      - host-bias misses with the 200-cycle round trip
    * - ``perf_miss_dev``
      - device-bias misses with the 120-cycle memory
+   * - ``perf_store_miss_dev``
+     - device-bias store-miss throughput (reported, no target)
    * - ``perf_scatter``
      - scatter-add link data per stored sector, per direction and total, host and
        device bias

@@ -1059,6 +1059,7 @@ module bk_tb_tests
       "perf_store_miss_dev": test_perf_miss_dev(1);
       "rand_dev": test_rand_dev();
       "contention": test_contention();
+      "pipe_cases": test_pipe_cases();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
