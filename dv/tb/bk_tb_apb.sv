@@ -49,6 +49,7 @@ module bk_tb_apb
       paddr  <= apb_q[INST][0].addr;
       pwdata <= apb_q[INST][0].data;
       pstrb  <= apb_q[INST][0].write ? apb_strobe[INST] : 4'h0;
+      pprot  <= 3'($urandom_range(7));
     end
   end
   /* verilator lint_on BLKSEQ */
