@@ -842,6 +842,17 @@
 
   localparam int MAINT_PAGE = 9;
 
+  // while an invalidate walks the device-bias page, a store to its first lines may be dropped at any time,
+  // which makes memory's value legal again
+  int droppable_lines;
+
+  function automatic void allow_dropped();
+    for (int i = 0; i < droppable_lines; i++)
+    for (int s = 0; s < 4; s++) bk_dpi_allow_store(sector_key(line_of(page_line(MAINT_PAGE, i)), s));
+  endfunction
+
+  always @(posedge clk) if (droppable_lines > 0) allow_dropped();
+
   task automatic maint_start(input int inst, input longint first, input longint last, input logic [31:0] command);
     maint_first[inst] = first;
     maint_last[inst] = last;
@@ -963,11 +974,11 @@
     config_new.max_outstanding = 8;
     set_traffic(1, BK_PORTS - 1, ENG_RANDOM, config_new);
     set_traffic(BK_PORTS, ENGINES - 1, ENG_RANDOM, config_new);
-    config_new.read_pct = 100;
     config_new.base_line = page_line(MAINT_PAGE, 0);
     config_new.lines = 16;
     config_new.hot_lines = 0;
     set_traffic(3, 3, ENG_RANDOM, config_new);
+    droppable_lines = invalidate ? 8 : 0;
     host_third_base_line = BASE_LINE + 200;
     host_third_lines = 600;
     host_third_permille = 10;
@@ -982,6 +993,8 @@
     stop_traffic();
     host_third_permille = 0;
     wait_idle(wd_bound);
+    allow_dropped();
+    droppable_lines = 0;
     host_rt = 200;
     for (int i = 1; i < 16; i++) expect_present(0, BASE_LINE + 1024 + i, 0, 0, "missing when the walk started");
 
