@@ -66,6 +66,8 @@ void bk_dpi_resync(void) { bk_ref_resync_all(); }
 
 void bk_dpi_allow_store(long long sector_addr) { bk_ref_allow_store((uint64_t)sector_addr); }
 
+void bk_dpi_set_droppable(long long sector_addr, int on) { bk_ref_set_droppable((uint64_t)sector_addr, on); }
+
 int bk_dpi_sector_count(void) { return bk_ref_sector_count(); }
 
 long long bk_dpi_sector_addr(int index) { return (long long)bk_ref_sector_addr(index); }

@@ -45,6 +45,7 @@ int bk_ref_observe(uint64_t sector_addr, const uint8_t *data);
 int bk_ref_final(uint64_t sector_addr, const uint8_t *data);
 void bk_ref_resync_all(void);
 void bk_ref_allow_store(uint64_t sector_addr);
+void bk_ref_set_droppable(uint64_t sector_addr, int on);
 int bk_ref_sector_count(void);
 uint64_t bk_ref_sector_addr(int index);
 int bk_ref_pending(uint64_t sector_addr);

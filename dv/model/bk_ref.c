@@ -45,6 +45,7 @@ typedef struct {
   int saturated;
   int untracked;
   int lazy;
+  int droppable;
   mask_t slots;
   int slot_op[MAX_SLOTS];
   int conf_count;
@@ -276,6 +277,32 @@ static void close_configs(sector_t *s) {
   }
 }
 
+/* a drop loses every write that had taken effect, so memory's value stands with any set of the pending
+   writes counted as applied, and the others may still act on it */
+static void add_store_value(sector_t *s) {
+  uint8_t value[BK_SECTOR_BYTES];
+  int pending[MAX_SLOTS];
+  int count = 0;
+  if (s->saturated) return;
+  bk_store_read(s->addr, value);
+  for (int k = 0; k < MAX_SLOTS; k++)
+    if (s->slots & BIT(k)) pending[count++] = k;
+  if (count > 6) {
+    saturate(s);
+    return;
+  }
+  for (int subset = 0; subset < (1 << count); subset++) {
+    mask_t applied = 0;
+    for (int i = 0; i < count; i++)
+      if (subset & (1 << i)) applied |= BIT(pending[i]);
+    if (conf_add(s, value, applied) < 0) {
+      saturate(s);
+      return;
+    }
+  }
+  close_configs(s);
+}
+
 /* lazy search over the states reachable from the roots */
 
 typedef struct {
@@ -477,6 +504,7 @@ int bk_ref_write_begin(int source, uint64_t sector_addr, int kind, const uint8_t
   s->slots |= BIT(slot);
   s->slot_op[slot] = h;
   close_configs(s);
+  if (s->droppable) add_store_value(s);
   return h;
 }
 
@@ -490,6 +518,7 @@ static int finish_write(int h, int aborted) {
     release_op(h);
     return BK_REF_SATURATED;
   }
+  if (s->droppable) add_store_value(s);
   w->done = 1;
   w->optional = aborted;
   w->end_seq = next_seq++;
@@ -554,6 +583,8 @@ static void constraints(sector_t *s, const op_t *reader, mask_t *need, mask_t *f
 
 static int match_and_narrow(sector_t *s, const op_t *reader, const uint8_t *data) {
   mask_t need, forbid;
+  if (s->droppable) add_store_value(s);
+  if (s->saturated) return BK_REF_SATURATED;
   constraints(s, reader, &need, &forbid);
   stat_checks++;
   if (s->lazy) {
@@ -664,12 +695,13 @@ void bk_ref_resync_all(void) {
 }
 
 /* an invalidate drops dirty device-bias data, so the older value in memory becomes legal again */
-void bk_ref_allow_store(uint64_t sector_addr) {
+void bk_ref_allow_store(uint64_t sector_addr) { add_store_value(&sectors[find_sector(sector_addr, 1)]); }
+
+/* while set, a drop may happen at any time, so memory's value stays legal throughout */
+void bk_ref_set_droppable(uint64_t sector_addr, int on) {
   sector_t *s = &sectors[find_sector(sector_addr, 1)];
-  uint8_t value[BK_SECTOR_BYTES];
-  if (s->saturated) return;
-  bk_store_read(sector_addr, value);
-  if (conf_add(s, value, 0) < 0) saturate(s);
+  s->droppable = on;
+  add_store_value(s);
 }
 
 int bk_ref_sector_count(void) { return sector_count; }

@@ -244,6 +244,22 @@ static void dropped(void) {
   EXPECT(bk_ref_observe(f, other) == BK_REF_MISMATCH, "a dropped write allows only the value in memory");
   EXPECT(bk_ref_observe(f, old_value) == BK_REF_OK, "a dropped write allows the value in memory");
   EXPECT(bk_ref_observe(f, written) == BK_REF_MISMATCH, "once memory's value is seen the write stays lost");
+
+  /* while droppable, a write may be lost before or after it completes, and a later one acts on memory's value */
+  const uint64_t g = 0x5000;
+  uint8_t later[BK_SECTOR_BYTES], merged[BK_SECTOR_BYTES];
+  write_value(later, 0x34);
+  memcpy(merged, old_value, BK_SECTOR_BYTES);
+  memset(merged, 0x34, 8);
+  bk_store_write(g, old_value, ~0ull);
+  bk_ref_set_droppable(g, 1);
+  w = bk_ref_write_begin(1, g, BK_REF_WRITE, written, ~0ull);
+  bk_ref_write_end(w);
+  w = bk_ref_write_begin(1, g, BK_REF_WRITE, later, 0xffull);
+  bk_ref_write_end(w);
+  EXPECT(bk_ref_observe(g, merged) == BK_REF_OK, "a write after a drop acts on memory's value");
+  EXPECT(bk_ref_observe(g, other) == BK_REF_MISMATCH, "a drop allows no other value");
+  bk_ref_set_droppable(g, 0);
 }
 
 int bk_ref_selftest(void) {

@@ -36,6 +36,10 @@ package bk_tb_pkg;
   );
   import "DPI-C" function void bk_dpi_resync();
   import "DPI-C" function void bk_dpi_allow_store(input longint sector_addr);
+  import "DPI-C" function void bk_dpi_set_droppable(
+    input longint sector_addr,
+    input int on
+  );
   import "DPI-C" function int bk_dpi_sector_count();
   import "DPI-C" function longint bk_dpi_sector_addr(input int index);
   import "DPI-C" function int bk_dpi_pending(input longint sector_addr);

@@ -842,16 +842,11 @@
 
   localparam int MAINT_PAGE = 9;
 
-  // while an invalidate walks the device-bias page, a store to its first lines may be dropped at any time,
-  // which makes memory's value legal again
-  int droppable_lines;
-
-  function automatic void allow_dropped();
-    for (int i = 0; i < droppable_lines; i++)
-    for (int s = 0; s < 4; s++) bk_dpi_allow_store(sector_key(line_of(page_line(MAINT_PAGE, i)), s));
+  // an invalidate may drop the stores to the device-bias lines of the range at any point of its walk
+  function automatic void allow_drops(input bit on);
+    for (int i = 0; i < 8; i++)
+    for (int s = 0; s < 4; s++) bk_dpi_set_droppable(sector_key(line_of(page_line(MAINT_PAGE, i)), s), int'(on));
   endfunction
-
-  always @(posedge clk) if (droppable_lines > 0) allow_dropped();
 
   task automatic maint_start(input int inst, input longint first, input longint last, input logic [31:0] command);
     maint_first[inst] = first;
@@ -978,7 +973,7 @@
     config_new.lines = 16;
     config_new.hot_lines = 0;
     set_traffic(3, 3, ENG_RANDOM, config_new);
-    droppable_lines = invalidate ? 8 : 0;
+    if (invalidate) allow_drops(1);
     host_third_base_line = BASE_LINE + 200;
     host_third_lines = 600;
     host_third_permille = 10;
@@ -993,8 +988,7 @@
     stop_traffic();
     host_third_permille = 0;
     wait_idle(wd_bound);
-    allow_dropped();
-    droppable_lines = 0;
+    if (invalidate) allow_drops(0);
     host_rt = 200;
     for (int i = 1; i < 16; i++) expect_present(0, BASE_LINE + 1024 + i, 0, 0, "missing when the walk started");
 
