@@ -185,8 +185,9 @@ module bk_data
     logic    read_enable;
     logic    fill_read_here;
     access_t read_access;
-    logic booked_here;
-    logic [RowW-1:0] booked_row;
+    access_t booked_access;
+    logic address_enable;
+    logic [RowW-1:0] address_row;
 
     // one access per bank per cycle, so the requesters are or-ed together
     assign fill_read_here = fill_read_valid && (fill_read_bank == 2'(b));
@@ -203,17 +204,15 @@ module bk_data
     end
     assign read_enable = |bank_requests[b][Requesters-2:0];
 
-    // The macro enable and address follow the bookings instead of the access decode, which keeps the hit
-    // and snoop checks off the macro pins. Only the operation that booked a bank slot can use it, so a
-    // booked sector that missed merely reads the bank in vain. The latest commands are picked last.
+    // The read tag follows the bookings instead of the access decode, which keeps the hit checks off its
+    // wide load. Only the operation that booked a bank slot can use it. The latest commands are picked last.
     always_comb begin
-      booked_here = fill_read_here;
-      booked_row  = fill_read_row;
+      booked_access = '0;
       for (int k = Stages - 1; k >= 0; k--) begin
         for (int p = BK_PIPES - 1; p >= 0; p--) begin
           if (stage_valid[p][k] && stage_first[p][k][b]) begin
-            booked_here = 1'b1;
-            booked_row = {
+            booked_access = access[p][k];
+            booked_access.row = {
               SetW'(stage_cmd[p][k].set),
               WayW'(((stage_cmd[p][k].op == BK_BANK_SNOOP) && stage_cmd[p][k].alt_mask[b]) ?
                   stage_cmd[p][k].alt_way : stage_cmd[p][k].way)
@@ -223,14 +222,43 @@ module bk_data
       end
     end
 
+    // The macro enable and address take the bookings of new commands without the operation decode. A valid
+    // command has booked exactly its reserved slots, and only snoops carry an alternate mask, so a booked
+    // sector that missed or a command without a bank operation merely reads the bank in vain.
+    always_comb begin
+      address_enable = fill_read_here;
+      address_row = fill_read_row;
+      for (int k = Stages - 1; k >= 1; k--) begin
+        for (int p = BK_PIPES - 1; p >= 0; p--) begin
+          if (stage_valid[p][k] && stage_first[p][k][b]) begin
+            address_enable = 1'b1;
+            address_row = {
+              SetW'(stage_cmd[p][k].set),
+              WayW'(stage_cmd[p][k].alt_mask[b] ? stage_cmd[p][k].alt_way : stage_cmd[p][k].way)
+            };
+          end
+        end
+      end
+      for (int p = BK_PIPES - 1; p >= 0; p--) begin
+        if (bank_cmd_valid[p] && bank_cmd[p].booked[b] &&
+            ((bank_cmd[p].booked & ((BK_SECTORS'(1) << b) - BK_SECTORS'(1))) == '0)) begin
+          address_enable = 1'b1;
+          address_row = {
+            SetW'(bank_cmd[p].set),
+            WayW'(bank_cmd[p].alt_mask[b] ? bank_cmd[p].alt_way : bank_cmd[p].way)
+          };
+        end
+      end
+    end
+
     bk_ram_sp #(
         .DEPTH(Rows),
         .WIDTH(BK_SECTOR_BITS)
     ) u_bank (
         .clk  (clk),
-        .ce   (booked_here || write_valid[b]),
+        .ce   (address_enable || write_valid[b]),
         .we   (write_valid[b]),
-        .addr (write_valid[b] ? write_row[b] : booked_row),
+        .addr (write_valid[b] ? write_row[b] : address_row),
         .wdata(write_data[b]),
         .rdata(bank_rdata[b])
     );
@@ -244,8 +272,9 @@ module bk_data
       end
     end
 
+    // loaded in every cycle, and only read_tag_valid tells that it holds a read
     always_ff @(posedge clk) begin
-      if (read_enable && !fill_read_here) read_tag[b] <= read_access;
+      read_tag[b] <= booked_access;
     end
 
     // merge with store data
@@ -336,10 +365,14 @@ module bk_data
     assert property (@(posedge clk) disable iff (!rst_n) rmw_valid[b] |-> st_valid[b]);
     a_merge_once :
     assert property (@(posedge clk) disable iff (!rst_n) !(rmw_valid[b] && fill_merge_here[b]));
-    a_booked_row :
+    a_booked_access :
     assert property (@(posedge clk) disable iff (!rst_n)
         g_banks[b].read_enable && !g_banks[b].fill_read_here |->
-        g_banks[b].booked_row == g_banks[b].read_access.row);
+        g_banks[b].booked_access == g_banks[b].read_access && g_banks[b].address_enable &&
+        g_banks[b].address_row == g_banks[b].read_access.row);
+    a_fill_address :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_banks[b].fill_read_here |-> g_banks[b].address_row == fill_read_row);
   end
 
   for (genvar q = 0; q < BK_PORTS; q++) begin : g_port_checks
