@@ -138,9 +138,11 @@ sector accesses of an operation one per cycle, in the slots that the arbiter res
 Read data leaves the bank a cycle after the access, together with a tag that sends it to
 the port return, the snoop response or the victim capture. A fill pass reads or writes a
 bank only in its own slots, so the banks need no arbitration of their own. The macro
-enable and address are taken from the bookings alone, without the hit and snoop checks,
-because only the operation that booked a slot can use it. A booked sector that missed is
-therefore read, and the data is not used.
+enable and address and the read tag are taken from the bookings, without the hit checks,
+because only the operation that booked a slot can use it. A booked sector that missed,
+or a command without a bank operation, therefore reads the bank, and the data is not
+used. The alternate way of a snoop is taken wherever the alternate mask is set, since
+only snoops carry one.
 
 A read-modify-write merges the old sector with its store data in the merge unit of the
 bank and writes the result ``BK_RMW_LAT`` (5) cycles after its read. The merge unit has
@@ -455,8 +457,9 @@ with wires, clock tree and repair included.
      - -526
      - arbiter round-robin pointer, through the pick and ``pick_op``, into ``t1_op``
    * - ``u_data``
-     - 89
-     - bank command of T3, through the booked row, into the bank macro address
+     - 114
+     - swap control of an accumulate lane, through the alignment and the sum, into the
+       sign of the difference
    * - ``u_mshr``
      - -195
      - arbiter pointer, through the replay grant, into the wait buffer
