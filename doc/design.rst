@@ -458,7 +458,7 @@ with wires, clock tree and repair included.
      - -526
      - arbiter round-robin pointer, through the pick and ``pick_op``, into ``t1_op``
    * - ``u_data``
-     - 114
+     - 77
      - swap control of an accumulate lane, through the alignment and the sum, into the
        sign of the difference
    * - ``u_mshr``
