@@ -28,19 +28,19 @@ regs_top_SEED := 3
 # the register header is compiled on its own and drives a register test from C
 TOP_TESTS += regs_header
 regs_header_ARGS := +test=regs_header +root=$(CURDIR)
-regs_header_SEED := 54
+regs_header_SEED := 74
 
 TOP_TESTS += counters
 counters_ARGS := +test=counters +cycles=3000
-counters_SEED := 53
+counters_SEED := 73
 
 TOP_TESTS += maint_flush
 maint_flush_ARGS := +test=maint_flush
-maint_flush_SEED := 51
+maint_flush_SEED := 71
 
 TOP_TESTS += maint_inval
 maint_inval_ARGS := +test=maint_inval
-maint_inval_SEED := 52
+maint_inval_SEED := 72
 
 # two instances and the third agent
 TOP_TESTS += share_xfer
@@ -132,15 +132,15 @@ reset_first_SEED := 24
 
 TOP_TESTS += reset_walk
 reset_walk_ARGS := +test=reset_walk
-reset_walk_SEED := 55
+reset_walk_SEED := 75
 
 TOP_TESTS += reset_flip
 reset_flip_ARGS := +test=reset_flip
-reset_flip_SEED := 56
+reset_flip_SEED := 76
 
 TOP_TESTS += apb_first
 apb_first_ARGS := +test=apb_first
-apb_first_SEED := 57
+apb_first_SEED := 77
 
 TOP_TESTS += rand_init
 rand_init_ARGS := +test=rand_long +cycles=10000
