@@ -1472,13 +1472,14 @@
   endtask
 
   // APB transfers queued during reset
+  typedef struct {
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] data;
+  } apb_plan_t;
+
   task automatic test_apb_first();
-    typedef struct {
-      bit          write;
-      logic [11:0] addr;
-      logic [31:0] data;
-    } access_t;
-    access_t plan[$];
+    apb_plan_t plan[$];
     apb_rsp_t result;
     longint released;
     for (int round = 0; round < 4; round++) begin
