@@ -66,13 +66,13 @@ module bk_port_arb
   cand_mask_t checked_q[BK_PIPES];
   cand_mask_t slot_q[BK_PIPES];
   cand_mask_t clear_q[BK_PIPES];
-  cand_mask_t reads_q[BK_PIPES];
   window_t window_q[BK_PIPES][CANDIDATES];
   logic [HAZARD_LINE_W-1:0] line_q[BK_PIPES][CANDIDATES];
   logic [BK_SECTORS-1:0] mask_q[BK_PIPES][CANDIDATES];
   logic [2:0] beats_q[BK_PIPES][CANDIDATES];
+  cand_mask_t behind_q[BK_PIPES][CANDIDATES];
   credit_fit_t credit_q[BK_PIPES][CANDIDATES];
-  credit_fit_t pair_q[BK_PORTS][2][2];
+  logic pair_q[BK_PORTS][2][2];
   logic [1:0] wait_q[BK_PIPES][BK_PORTS];
   cand_mask_t holder_hot_q[BK_PIPES];
 
@@ -82,7 +82,6 @@ module bk_port_arb
   cand_mask_t refused[BK_PIPES];
   logic [1:0] rep_pointer[BK_PIPES];
   logic [INFLIGHT-1:0] inflight[BK_PIPES][BK_PORTS];
-  rmw_entry_t fresh[BK_PIPES];
   rmw_entry_t [TRACK-1:1] ahead[BK_PIPES];
 
   bk_port_check #(
@@ -105,6 +104,7 @@ module bk_port_arb
       .flp_valid       (flp_valid),
       .flp_op          (flp_op),
       .flp_grant       (flp_grant),
+      .head_op         (head_op),
       .head_next_op    (head_next_op),
       .head_next_need  (head_next_need),
       .head_pop        (head_pop),
@@ -123,11 +123,11 @@ module bk_port_arb
       .checked_q       (checked_q),
       .slot_q          (slot_q),
       .clear_q         (clear_q),
-      .reads_q         (reads_q),
       .window_q        (window_q),
       .line_q          (line_q),
       .mask_q          (mask_q),
       .beats_q         (beats_q),
+      .behind_q        (behind_q),
       .credit_q        (credit_q),
       .pair_q          (pair_q),
       .wait_q          (wait_q),
@@ -160,16 +160,15 @@ module bk_port_arb
       .checked_q     (checked_q),
       .slot_q        (slot_q),
       .clear_q       (clear_q),
-      .reads_q       (reads_q),
       .window_q      (window_q),
       .line_q        (line_q),
       .mask_q        (mask_q),
       .beats_q       (beats_q),
+      .behind_q      (behind_q),
       .credit_q      (credit_q),
       .pair_q        (pair_q),
       .wait_q        (wait_q),
       .holder_hot_q  (holder_hot_q),
-      .fresh         (fresh),
       .fill_offer    (fill_offer),
       .fill_ret_offer(fill_ret_offer),
       .credit_back   (credit_back),
@@ -215,7 +214,6 @@ module bk_port_arb
       .rst_n       (rst_n),
       .picked_valid(picked_valid),
       .picked_op   (picked_op),
-      .fresh       (fresh),
       .ahead       (ahead)
   );
 

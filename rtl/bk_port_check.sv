@@ -24,7 +24,8 @@ module bk_port_check
     input bk_pipe_op_t                flp_op   [BK_PIPES],
     input logic        [BK_PIPES-1:0] flp_grant,
 
-    // queue heads of the next cycle, as they stay and after a pop
+    // queue heads of this cycle, and of the next as they stay and after a pop
+    input bk_pipe_op_t                head_op     [BK_PIPES][BK_PORTS],
     input bk_pipe_op_t                head_next_op[BK_PIPES][BK_PORTS][HEAD_CASES],
     input logic        [         2:0] head_next_need[BK_PIPES][BK_PORTS][HEAD_CASES],
     input logic        [BK_PORTS-1:0] head_pop    [BK_PIPES],
@@ -47,13 +48,13 @@ module bk_port_check
     output cand_mask_t                      checked_q[BK_PIPES],
     output cand_mask_t                      slot_q   [BK_PIPES],
     output cand_mask_t                      clear_q  [BK_PIPES],
-    output cand_mask_t                      reads_q  [BK_PIPES],
     output window_t                         window_q [BK_PIPES][CANDIDATES],
     output logic       [HAZARD_LINE_W-1:0]  line_q   [BK_PIPES][CANDIDATES],
     output logic       [   BK_SECTORS-1:0]  mask_q   [BK_PIPES][CANDIDATES],
     output logic       [              2:0]  beats_q  [BK_PIPES][CANDIDATES],
+    output cand_mask_t                      behind_q [BK_PIPES][CANDIDATES],
     output credit_fit_t                     credit_q [BK_PIPES][CANDIDATES],
-    output credit_fit_t                     pair_q   [BK_PORTS][2][2],
+    output logic                            pair_q   [BK_PORTS][2][2],
     output logic       [              1:0]  wait_q   [BK_PIPES][BK_PORTS],
     output cand_mask_t                      holder_hot_q[BK_PIPES]
 );
@@ -63,12 +64,48 @@ module bk_port_check
   typedef struct packed {
     logic slot;
     logic clear;
-    logic reads;
     window_t window;
     logic [HAZARD_LINE_W-1:0] line;
     logic [BK_SECTORS-1:0] mask;
     logic [2:0] beats;
+    cand_mask_t behind;
   } check_t;
+
+  // stores among this cycle's candidates, each of which adds a tracker entry when picked
+  cand_mask_t store_now[BK_PIPES];
+  logic [HAZARD_LINE_W-1:0] store_line[BK_PIPES][CANDIDATES];
+  logic [BK_SECTORS-1:0] store_mask[BK_PIPES][CANDIDATES];
+
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      store_now[p] = '0;
+      for (int j = 0; j < CANDIDATES; j++) begin
+        store_line[p][j] = '0;
+        store_mask[p][j] = '0;
+      end
+      for (int q = 0; q < BK_PORTS; q++) begin
+        store_now[p][C_REP+q] = rmw(rep_op[p][q].kind, rep_op[p][q].eng_op);
+        store_line[p][C_REP+q] = rep_op[p][q].line[HAZARD_LINE_W-1:0];
+        store_mask[p][C_REP+q] = rep_op[p][q].mask;
+        store_now[p][C_NEW+q] = rmw(head_op[p][q].kind, head_op[p][q].eng_op);
+        store_line[p][C_NEW+q] = head_op[p][q].line[HAZARD_LINE_W-1:0];
+        store_mask[p][C_NEW+q] = head_op[p][q].mask;
+      end
+    end
+  end
+
+  // A read that a store picked in this cycle would hide, found here rather than against the store's tracker
+  // entry in the next cycle, so that the arbitration cycle only looks up the registered pick.
+  function automatic cand_mask_t behind_of(input logic reads, input logic [HAZARD_LINE_W-1:0] line,
+                                           input logic [BK_SECTORS-1:0] mask, input cand_mask_t stores,
+                                           input logic [HAZARD_LINE_W-1:0] lines[CANDIDATES],
+                                           input logic [BK_SECTORS-1:0] masks[CANDIDATES]);
+    cand_mask_t result;
+    for (int j = 0; j < CANDIDATES; j++) begin
+      result[j] = reads && stores[j] && (lines[j] == line) && (|(masks[j] & mask));
+    end
+    return result;
+  endfunction
 
   // claims still valid in the next cycle
   window_t claimed_next[CLAIMS];
@@ -130,14 +167,14 @@ module bk_port_check
     check_t result;
     result.window = window_of(candidate, kind, eng_op, mask);
     result.slot = ~|(result.window & blocked_slots);
-    result.reads = reads_bank(kind);
     result.line = line;
     result.mask = mask;
     result.beats = engine_slot(candidate) ? beats_of(kind, mask) : '0;
+    result.behind = '0;
 
     // no read of a sector whose read-modify-write has not written yet
     result.clear = !claimed;
-    if (result.reads) begin
+    if (reads_bank(kind)) begin
       for (int a = 1; a < TRACK; a++) begin
         if (entries[a].valid && (entries[a].line == line) && (|(entries[a].hazard & mask))) begin
           result.clear = 1'b0;
@@ -182,6 +219,9 @@ module bk_port_check
                                      blocked[p][i], ahead[p], snp_valid[p],
                                      snp_op[p].line[HAZARD_LINE_W-1:0], snp_op[p].mask, cap_valid[p],
                                      cap_op[p].line[HAZARD_LINE_W-1:0], cap_op[p].mask, 1'b0);
+        other_check[p][i].behind = behind_of(reads_bank(op[i].kind), other_check[p][i].line,
+                                             other_check[p][i].mask, store_now[p], store_line[p],
+                                             store_mask[p]);
       end
     end
   end
@@ -199,6 +239,9 @@ module bk_port_check
                                          snp_valid[p], snp_op[p].line[HAZARD_LINE_W-1:0], snp_op[p].mask,
                                          cap_valid[p], cap_op[p].line[HAZARD_LINE_W-1:0], cap_op[p].mask,
                                          replay_claimed[q]);
+          head_check[p][q][k].behind = behind_of(reads_bank(head_next_op[p][q][k].kind), head_check[p][q][k].line,
+                                                 head_check[p][q][k].mask, store_now[p], store_line[p],
+                                                 store_mask[p]);
         end
       end
     end
@@ -216,6 +259,7 @@ module bk_port_check
   typedef logic [LEVELS-1:0] level_t;
 
   level_t level[BK_PORTS][CREDIT_CASES];
+  level_t least_level[BK_PORTS];
 
   always_comb begin
     for (int q = 0; q < BK_PORTS; q++) begin
@@ -235,6 +279,18 @@ module bk_port_check
             end
           end
         end
+      end
+    end
+    for (int q = 0; q < BK_PORTS; q++) begin
+      logic [2:0] most0;
+      logic [2:0] most1;
+      logic signed [ROOM_W-1:0] room;
+      most0 = (beats_q[0][C_REP+q] > beats_q[0][C_NEW+q]) ? beats_q[0][C_REP+q] : beats_q[0][C_NEW+q];
+      most1 = (beats_q[1][C_REP+q] > beats_q[1][C_NEW+q]) ? beats_q[1][C_REP+q] : beats_q[1][C_NEW+q];
+      room = $signed(ROOM_W'(credit[q])) - $signed(ROOM_W'(fill_ret_offer[q])) - $signed(ROOM_W'(most0)) -
+          $signed(ROOM_W'(most1)) - $signed(ROOM_W'(1));
+      for (int m = 0; m < LEVELS; m++) begin
+        least_level[q][m] = room >= $signed(ROOM_W'(m)) - $signed(ROOM_W'(CREDIT_BACKS - 1));
       end
     end
   end
@@ -260,7 +316,7 @@ module bk_port_check
   // the next cycle.
   credit_fit_t other_credit[BK_PIPES][C_NEW];
   credit_fit_t head_credit[BK_PIPES][BK_PORTS][HEAD_CASES];
-  credit_fit_t pair_credit[BK_PORTS][2][2][HEAD_CASES][HEAD_CASES];
+  logic pair_credit[BK_PORTS][2][2][HEAD_CASES][HEAD_CASES];
   logic [1:0] next_wait[BK_PIPES][BK_PORTS];
 
   always_comb begin
@@ -278,7 +334,8 @@ module bk_port_check
       end
     end
 
-    // both pipes on one port
+    // Both pipes on one port go together only when the credit suffices after the largest picks that this
+    // cycle can make on the port, which keeps the pairs off the case selection.
     for (int q = 0; q < BK_PORTS; q++) begin
       logic [2:0] first[2][HEAD_CASES];
       logic [2:0] second[2][HEAD_CASES];
@@ -292,7 +349,8 @@ module bk_port_check
         for (int j = 0; j < 2; j++) begin
           for (int a = 0; a < HEAD_CASES; a++) begin
             for (int b = 0; b < HEAD_CASES; b++) begin
-              pair_credit[q][v][j][a][b] = fits(level[q], need_of(4'(first[v][a]) + 4'(second[j][b])));
+              pair_credit[q][v][j][a][b] = |(least_level[q] & (level_t'(need_of(4'(first[v][a]) + 4'(second[j][b])))
+                                                                   << (CREDIT_BACKS - 1)));
             end
           end
         end
@@ -318,7 +376,7 @@ module bk_port_check
   credit_fit_t other_credit_q[BK_PIPES][C_NEW];
   check_t head_q[BK_PIPES][BK_PORTS][HEAD_CASES];
   credit_fit_t head_credit_q[BK_PIPES][BK_PORTS][HEAD_CASES];
-  credit_fit_t pair_credit_q[BK_PORTS][2][2][HEAD_CASES][HEAD_CASES];
+  logic pair_credit_q[BK_PORTS][2][2][HEAD_CASES][HEAD_CASES];
   logic [BK_PORTS-1:0] popped_q[BK_PIPES];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -379,18 +437,18 @@ module bk_port_check
         end
         slot_q[p][i] = held.slot;
         clear_q[p][i] = held.clear;
-        reads_q[p][i] = held.reads;
         window_q[p][i] = held.window;
         line_q[p][i] = held.line;
         mask_q[p][i] = held.mask;
         beats_q[p][i] = held.beats;
+        behind_q[p][i] = held.behind;
       end
     end
     for (int q = 0; q < BK_PORTS; q++) begin
       for (int v = 0; v < 2; v++) begin
         for (int j = 0; j < 2; j++) begin
-          credit_fit_t first_kept;
-          credit_fit_t first_popped;
+          logic first_kept;
+          logic first_popped;
           first_kept = popped_q[1][q] ? pair_credit_q[q][v][j][HEAD_KEPT][HEAD_POPPED] :
               pair_credit_q[q][v][j][HEAD_KEPT][HEAD_KEPT];
           first_popped = popped_q[1][q] ? pair_credit_q[q][v][j][HEAD_POPPED][HEAD_POPPED] :

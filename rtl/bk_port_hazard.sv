@@ -9,8 +9,7 @@ module bk_port_hazard
     input logic        [BK_PIPES-1:0] picked_valid,
     input bk_pipe_op_t                picked_op   [BK_PIPES],
 
-    // the entry of the previous cycle's pick, and the older entries as they stand in the next cycle
-    output rmw_entry_t                 fresh[BK_PIPES],
+    // entries as they stand in the next cycle
     output rmw_entry_t [TRACK-1:1] ahead[BK_PIPES]
 );
 
@@ -25,6 +24,7 @@ module bk_port_hazard
   endfunction
 
   rmw_entry_t [TRACK-1:1] held_q[BK_PIPES];
+  rmw_entry_t fresh[BK_PIPES];
 
   always_comb begin
     for (int p = 0; p < BK_PIPES; p++) begin

@@ -380,14 +380,20 @@ module bk_port_ingress
   assign err_sector = first ? req.addr[7:6] : addr_q[7:6];
 
   // queues
+  // The counts without and with a pop, each for a push, a removal or neither, are formed from the registers,
+  // and the late handshake and pop only select.
+  logic [COUNT_W-1:0] count_after[BK_PIPES][HEAD_CASES];
+
   always_comb begin
     for (int p = 0; p < BK_PIPES; p++) begin
-      count_next[p] = count_q[p];
-      if (32'(pipe) == p) begin
-        if (remove_tail) count_next[p] = count_next[p] - COUNT_W'(1);
-        if (push) count_next[p] = count_next[p] + COUNT_W'(1);
+      for (int k = 0; k < HEAD_CASES; k++) begin
+        logic [COUNT_W-1:0] kept;
+        kept = count_q[p] - COUNT_W'(k);
+        count_after[p][k] = kept;
+        if ((32'(pipe) == p) && push) count_after[p][k] = kept + COUNT_W'(1);
+        if ((32'(pipe) == p) && remove_tail) count_after[p][k] = kept - COUNT_W'(1);
       end
-      count_next[p] = count_next[p] - COUNT_W'(head_pop[p]);
+      count_next[p] = head_pop[p] ? count_after[p][HEAD_POPPED] : count_after[p][HEAD_KEPT];
     end
   end
 
@@ -437,10 +443,12 @@ module bk_port_ingress
 
   // The next head is the present one, the entry behind it or the entry written now, which goes into the first
   // free place whether or not it is pushed. Only the pop that chooses between the two cases comes late, and
-  // the head is registered when it becomes the head. The credit that the next head needs is taken from the
-  // queue alone, and a head written now asks for a whole line, which keeps the request off the credit check.
-  logic [BK_PIPES-1:0] head_valid_q;
-  bk_pipe_op_t head_op_q[BK_PIPES];
+  // both cases are registered when they become the head, for the registered pop to select. The credit that
+  // the next head needs is taken from the queue alone, and a head written now asks for a whole line, which
+  // keeps the request off the credit check.
+  logic [HEAD_CASES-1:0] case_valid_q[BK_PIPES];
+  bk_pipe_op_t case_op_q[BK_PIPES][HEAD_CASES];
+  logic [BK_PIPES-1:0] popped_q;
   logic [HEAD_CASES-1:0] head_next_locked[BK_PIPES];
 
   function automatic logic locked_after(input logic locked, input logic tail);
@@ -459,11 +467,11 @@ module bk_port_ingress
       logic own;
       behind = first_q[p] + PLACE_W'(1);
       own = 32'(pipe) == p;
-      head_next_op[p][HEAD_KEPT] = (count_q[p] == '0) ? pushed : head_op_q[p];
+      head_next_op[p][HEAD_KEPT] = (count_q[p] == '0) ? pushed : head_op[p];
       head_next_op[p][HEAD_POPPED] = (32'(count_q[p]) == 1) ? pushed :
           op_of(queue_q[p][behind].eng_id, queue_q[p][behind].eng_op, queue_q[p][behind].line,
                 queue_q[p][behind].mask, queue_q[p][behind].slot);
-      head_next_need[p][HEAD_KEPT] = (count_q[p] == '0) ? 3'(BK_SECTORS) : bk_popcount4(head_op_q[p].mask);
+      head_next_need[p][HEAD_KEPT] = (count_q[p] == '0) ? 3'(BK_SECTORS) : bk_popcount4(head_op[p].mask);
       head_next_need[p][HEAD_POPPED] = (32'(count_q[p]) == 1) ? 3'(BK_SECTORS) :
           bk_popcount4(queue_q[p][behind].mask);
       head_next_locked[p][HEAD_KEPT] = (count_q[p] == '0) ? push_entry.locked :
@@ -475,23 +483,30 @@ module bk_port_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid_q <= '0;
-    end else begin
+      popped_q <= '0;
       for (int p = 0; p < BK_PIPES; p++) begin
-        head_valid_q[p] <= (count_next[p] != '0) &&
-            !(head_pop[p] ? head_next_locked[p][HEAD_POPPED] : head_next_locked[p][HEAD_KEPT]);
+        case_valid_q[p] <= '0;
+      end
+    end else begin
+      popped_q <= head_pop;
+      for (int p = 0; p < BK_PIPES; p++) begin
+        for (int k = 0; k < HEAD_CASES; k++) begin
+          case_valid_q[p][k] <= (count_after[p][k] != '0) && !head_next_locked[p][k];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < BK_PIPES; p++) begin
-      head_op_q[p] <= head_pop[p] ? head_next_op[p][HEAD_POPPED] : head_next_op[p][HEAD_KEPT];
-    end
+    case_op_q <= head_next_op;
   end
 
-  assign head_valid = head_valid_q;
-  assign head_op = head_op_q;
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      head_valid[p] = popped_q[p] ? case_valid_q[p][HEAD_POPPED] : case_valid_q[p][HEAD_KEPT];
+      head_op[p] = popped_q[p] ? case_op_q[p][HEAD_POPPED] : case_op_q[p][HEAD_KEPT];
+    end
+  end
 
   // request in progress
   always_ff @(posedge clk or negedge rst_n) begin

@@ -31,17 +31,16 @@ module bk_port_pick
     input cand_mask_t                     checked_q[BK_PIPES],
     input cand_mask_t                     slot_q   [BK_PIPES],
     input cand_mask_t                     clear_q  [BK_PIPES],
-    input cand_mask_t                     reads_q  [BK_PIPES],
     input window_t                        window_q [BK_PIPES][CANDIDATES],
     input logic       [HAZARD_LINE_W-1:0] line_q   [BK_PIPES][CANDIDATES],
     input logic       [   BK_SECTORS-1:0] mask_q   [BK_PIPES][CANDIDATES],
     input logic       [              2:0] beats_q  [BK_PIPES][CANDIDATES],
+    input cand_mask_t                     behind_q [BK_PIPES][CANDIDATES],
     input credit_fit_t                    credit_q [BK_PIPES][CANDIDATES],
-    input credit_fit_t                    pair_q   [BK_PORTS][2][2],
+    input logic                           pair_q   [BK_PORTS][2][2],
     input logic       [              1:0] wait_q   [BK_PIPES][BK_PORTS],
 
-    // what the previous cycle's picks changed, and the fill offered now
-    input rmw_entry_t                fresh         [BK_PIPES],
+    // the fill offered now
     input foot_t                     fill_offer,
     input logic       [BK_PORTS-1:0] fill_ret_offer,
     input logic       [         1:0] credit_back   [BK_PORTS],
@@ -67,27 +66,36 @@ module bk_port_pick
   localparam int unsigned MNT_SHARE = 8;
   localparam int unsigned NEW_SHARE = 4;
 
-  function automatic logic [BK_PORTS-1:0] round_robin(input logic [BK_PORTS-1:0] req,
-                                                      input logic [1:0] pointer);
-    logic [BK_PORTS-1:0] grant;
-    logic found;
-    logic [1:0] index;
-    grant = '0;
-    found = 1'b0;
-    for (int i = 0; i < BK_PORTS; i++) begin
-      index = pointer + 2'(i);
-      if (req[index] && !found) begin
-        grant[index] = 1'b1;
-        found = 1'b1;
+  // The round-robin pointer is kept as the set of ports ahead of each port, which spreads its load over
+  // sixteen registers instead of two.
+  typedef logic [BK_PORTS-1:0][BK_PORTS-1:0] order_t;
+
+  function automatic order_t order_from(input logic [1:0] pointer);
+    order_t order;
+    for (int q = 0; q < BK_PORTS; q++) begin
+      for (int r = 0; r < BK_PORTS; r++) begin
+        logic [1:0] distance_q;
+        logic [1:0] distance_r;
+        distance_q = 2'(q) - pointer;
+        distance_r = 2'(r) - pointer;
+        order[q][r] = distance_r < distance_q;
       end
+    end
+    return order;
+  endfunction
+
+  function automatic logic [BK_PORTS-1:0] round_robin(input logic [BK_PORTS-1:0] req, input order_t order);
+    logic [BK_PORTS-1:0] grant;
+    for (int q = 0; q < BK_PORTS; q++) begin
+      grant[q] = req[q] && !(|(req & order[q]));
     end
     return grant;
   endfunction
 
   function automatic cand_mask_t pick_fn(input cand_mask_t ok, input logic due_snoop, input logic due_other,
                                          input cand_mask_t holder_hot, input logic mnt_promoted,
-                                         input logic new_promoted, input logic [1:0] rep_pointer,
-                                         input logic [1:0] new_pointer, input logic flip_turn);
+                                         input logic new_promoted, input order_t rep_order,
+                                         input order_t new_order, input logic flip_turn);
     cand_mask_t sel;
     logic [1:0] mnt_sel;
     sel = '0;
@@ -108,13 +116,13 @@ module bk_port_pick
     end else if (mnt_promoted && (|mnt_sel)) begin
       sel[C_FLP:C_MNT] = mnt_sel;
     end else if (new_promoted && (|ok[C_NEW+:BK_PORTS])) begin
-      sel[C_NEW+:BK_PORTS] = round_robin(ok[C_NEW+:BK_PORTS], new_pointer);
+      sel[C_NEW+:BK_PORTS] = round_robin(ok[C_NEW+:BK_PORTS], new_order);
     end else if (|ok[C_REP+:BK_PORTS]) begin
-      sel[C_REP+:BK_PORTS] = round_robin(ok[C_REP+:BK_PORTS], rep_pointer);
+      sel[C_REP+:BK_PORTS] = round_robin(ok[C_REP+:BK_PORTS], rep_order);
     end else if (|mnt_sel) begin
       sel[C_FLP:C_MNT] = mnt_sel;
     end else if (|ok[C_NEW+:BK_PORTS]) begin
-      sel[C_NEW+:BK_PORTS] = round_robin(ok[C_NEW+:BK_PORTS], new_pointer);
+      sel[C_NEW+:BK_PORTS] = round_robin(ok[C_NEW+:BK_PORTS], new_order);
     end
     return sel;
   endfunction
@@ -124,10 +132,13 @@ module bk_port_pick
   logic [CREDIT_BACKS-1:0] back_q[BK_PORTS];
   window_t booked_q;
   logic [1:0] rep_pointer_q[BK_PIPES];
-  logic [1:0] new_pointer_q[BK_PIPES];
   logic [BK_PIPES-1:0] flip_turn_q;
+  order_t rep_order_q[BK_PIPES];
+  order_t new_order_q[BK_PIPES];
   logic [2:0] mnt_wait_q[BK_PIPES];
   logic [1:0] new_wait_q[BK_PIPES];
+  logic [BK_PIPES-1:0] mnt_promoted_q;
+  logic [BK_PIPES-1:0] new_promoted_q;
   logic lead_q;
 
   // live candidates
@@ -201,8 +212,7 @@ module bk_port_pick
         logic wait_ok;
         live = cand_valid[p][i] && checked_q[p][i];
         slot_ok = slot_q[p][i] && ~|(window_q[p][i] & booked_q) && ~|(window_q[p][i] & fill_window);
-        hazard_ok = clear_q[p][i] && !(reads_q[p][i] && fresh[p].valid && (fresh[p].line == line_q[p][i]) &&
-                                       (|(fresh[p].hazard & mask_q[p][i])));
+        hazard_ok = clear_q[p][i] && !(|(behind_q[p][i] & pick_q[p]));
         credit_ok = 1'b1;
         wait_ok = 1'b1;
         if (engine_slot(i)) begin
@@ -229,8 +239,8 @@ module bk_port_pick
       due_snoop[p] = claim_due[p];
       due_other[p] = claim_due[2+p];
       due_holder[p] = holder_hot_q[p];
-      mnt_promoted[p] = 32'(mnt_wait_q[p]) >= MNT_SHARE - 1;
-      new_promoted[p] = 32'(new_wait_q[p]) >= NEW_SHARE - 1;
+      mnt_promoted[p] = mnt_promoted_q[p];
+      new_promoted[p] = new_promoted_q[p];
     end
   end
 
@@ -245,8 +255,8 @@ module bk_port_pick
         due_holder[p],
         mnt_promoted[p],
         new_promoted[p],
-        rep_pointer_q[p],
-        new_pointer_q[p],
+        rep_order_q[p],
+        new_order_q[p],
         flip_turn_q[p]
       );
     end
@@ -262,7 +272,7 @@ module bk_port_pick
       for (int j = 0; j < CANDIDATES; j++) begin
         conflict[v][j] = |(window_q[0][v] & window_q[1][j]);
         if (engine_slot(v) && engine_slot(j) && (port_of(v) == port_of(j))) begin
-          if (!fits(pair_q[port_of(v)][v>=C_NEW][j>=C_NEW], credit_case[port_of(v)], back_q[port_of(v)])) begin
+          if (!pair_q[port_of(v)][v>=C_NEW][j>=C_NEW]) begin
             conflict[v][j] = 1'b1;
           end
         end
@@ -284,8 +294,8 @@ module bk_port_pick
           due_holder[p],
           mnt_promoted[p],
           new_promoted[p],
-          rep_pointer_q[p],
-          new_pointer_q[p],
+          rep_order_q[p],
+          new_order_q[p],
           flip_turn_q[p]
         );
       end
@@ -341,9 +351,12 @@ module bk_port_pick
       for (int p = 0; p < BK_PIPES; p++) begin
         pick_q[p] <= '0;
         rep_pointer_q[p] <= '0;
-        new_pointer_q[p] <= '0;
+        rep_order_q[p] <= order_from(2'd0);
+        new_order_q[p] <= order_from(2'd0);
         mnt_wait_q[p] <= '0;
         new_wait_q[p] <= '0;
+        mnt_promoted_q[p] <= 1'b0;
+        new_promoted_q[p] <= 1'b0;
         for (int q = 0; q < BK_PORTS; q++) begin
           inflight[p][q] <= '0;
         end
@@ -370,8 +383,13 @@ module bk_port_pick
         end
 
         for (int q = 0; q < BK_PORTS; q++) begin
-          if (pick[p][C_REP+q]) rep_pointer_q[p] <= 2'(q + 1);
-          if (pick[p][C_NEW+q]) new_pointer_q[p] <= 2'(q + 1);
+          if (pick[p][C_REP+q]) begin
+            rep_pointer_q[p] <= 2'(q + 1);
+            rep_order_q[p] <= order_from(2'(q + 1));
+          end
+          if (pick[p][C_NEW+q]) begin
+            new_order_q[p] <= order_from(2'(q + 1));
+          end
         end
 
         if (pick[p][C_MNT] || pick[p][C_FLP]) begin
@@ -380,14 +398,18 @@ module bk_port_pick
 
         if ((mnt_valid[p] || flp_valid[p]) && !(pick[p][C_MNT] || pick[p][C_FLP])) begin
           if (32'(mnt_wait_q[p]) < MNT_SHARE - 1) mnt_wait_q[p] <= mnt_wait_q[p] + 3'd1;
+          mnt_promoted_q[p] <= 32'(mnt_wait_q[p]) + 1 >= MNT_SHARE - 1;
         end else begin
           mnt_wait_q[p] <= '0;
+          mnt_promoted_q[p] <= 1'b0;
         end
 
         if ((|head_valid[p]) && !(|pick[p][C_NEW+:BK_PORTS])) begin
           if (32'(new_wait_q[p]) < NEW_SHARE - 1) new_wait_q[p] <= new_wait_q[p] + 2'd1;
+          new_promoted_q[p] <= 32'(new_wait_q[p]) + 1 >= NEW_SHARE - 1;
         end else begin
           new_wait_q[p] <= '0;
+          new_promoted_q[p] <= 1'b0;
         end
       end
       booked_q <= booked;
@@ -414,6 +436,14 @@ module bk_port_pick
   assert property (@(posedge clk) disable iff (!rst_n)~|(pick[0] & ~cand_ok[0]));
   a_pick1_ok :
   assert property (@(posedge clk) disable iff (!rst_n)~|(pick[1] & ~cand_ok[1]));
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_shares
+    a_mnt_promoted :
+    assert property (@(posedge clk) disable iff (!rst_n) mnt_promoted_q[p] == (32'(mnt_wait_q[p]) >= MNT_SHARE - 1));
+    a_new_promoted :
+    assert property (@(posedge clk) disable iff (!rst_n) new_promoted_q[p] == (32'(new_wait_q[p]) >= NEW_SHARE - 1));
+    a_rep_order :
+    assert property (@(posedge clk) disable iff (!rst_n) rep_order_q[p] == order_from(rep_pointer_q[p]));
+  end
   a_pick_line_pipe :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pick_valid[0] |-> !pick_op[0].line[0]) and (pick_valid[1] |-> pick_op[1].line[0]));
