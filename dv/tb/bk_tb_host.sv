@@ -86,6 +86,17 @@ module bk_tb_host
   // set by a test: share of third-agent writes that are adds instead
   int third_add_pct;
 
+  // snoop responses, acknowledges and the earliest cycle of each grant, for tests that sort their rounds
+  int srsp_log_agent[$];
+  logic [BK_LINE_W-1:0] srsp_log_line[$];
+  logic [3:0] srsp_log_kept[$];
+  logic [3:0] srsp_log_data[$];
+  logic [3:0] srsp_log_wbpend[$];
+  logic [BK_LINE_W-1:0] compack_log_line[$];
+  longint compack_log_cycle[$];
+  logic [BK_LINE_W-1:0] grant_log_line[$];
+  longint grant_log_cycle[$];
+
   dir_t directory[longint];
   tx_t tx[int];
   int tx_next;
@@ -293,8 +304,9 @@ module bk_tb_host
       addend[lane*32+:32] = integer_lanes ? $signed($urandom_range(2000)) - 1000 :
           bk_dpi_fp32_of_int($signed($urandom_range(200)) - 100);
       if (strobe[lane*4])
-        value[lane*32+:32] = integer_lanes ? value[lane*32+:32] + addend[lane*32+:32] :
-            bk_dpi_fp32_add(value[lane*32+:32], addend[lane*32+:32]);
+        value[lane*32+:32] = integer_lanes ? value[lane*32+:32] + addend[lane*32+:32] : bk_dpi_fp32_add(
+            value[lane*32+:32], addend[lane*32+:32]
+        );
     end
     bk_dpi_store_write(addr_of(key), value, '1);
     handle = bk_dpi_write_begin(THIRD_SOURCE, addr_of(key), integer_lanes ? KIND_INT32 : KIND_FP32, addend,
@@ -395,6 +407,8 @@ module bk_tb_host
       check_single_writer(key_of(t.line, s));
     end
     host_grants[t.agent]++;
+    grant_log_line.push_back(t.line);
+    grant_log_cycle.push_back(message.not_before);
     if (!t.nodata) host_granted[t.agent] += longint'(bk_popcount4(t.mask));
     host_bytes_in[t.agent] += 64 * longint'(bk_popcount4(message.datamask));
     if (bk_popcount4(t.mask) > 1 && rand_pct(host_split_pct)) begin
@@ -713,6 +727,8 @@ module bk_tb_host
     foreach (tx[id]) begin
       if (tx[id].agent != agent || tx[id].phase != PHASE_ACK || tx[id].txn != BK_TXN_W'(flit.id)) continue;
       if ((tx[id].ack_wait & flit.mask) == 0) continue;
+      compack_log_line.push_back(tx[id].line);
+      compack_log_cycle.push_back(cycle);
       covered |= tx[id].ack_wait & flit.mask;
       tx[id].ack_wait &= ~flit.mask;
       if (tx[id].ack_wait == 0) done.push_back(id);
@@ -786,6 +802,11 @@ module bk_tb_host
       directory[key] = d;
       check_single_writer(key);
     end
+    srsp_log_agent.push_back(agent);
+    srsp_log_line.push_back(record.line);
+    srsp_log_kept.push_back(head.kept_s);
+    srsp_log_data.push_back(head.datamask);
+    srsp_log_wbpend.push_back(head.wbpend);
     snoop_out[agent][head.id].busy = 0;
     if (tx.exists(record.tx)) tx[record.tx].snoops_out--;
     schedule_dirty = 1;
