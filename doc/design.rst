@@ -75,10 +75,8 @@ they wait. An operation is picked only when every slot it may use is free, when 
 not read a sector whose read-modify-write is still before its write slot, when its port
 has a wait-buffer entry for it (new requests only), and when the port's response buffer
 has credit for every beat it may return. Pipe 1's pick is computed for every outcome of
-pipe 0 in parallel. The slots blocked by claims and the credit taken by picks are registered
-a cycle ahead (see `Timing`_), but the slot and hazard checks of the queue heads are still
-formed in the arbitration cycle, which is why that cycle misses the clock (see the known
-issues).
+pipe 0 in parallel, and the two pipes take turns at leading so that neither starves the other
+of banks. These checks are formed a cycle ahead (see `Checks a cycle ahead`_).
 
 .. list-table:: Pipe stages (operation picked in cycle c)
    :header-rows: 1
@@ -121,13 +119,52 @@ A fill pass booked in cycle f reads the bank in f+7 when it needs the old data (
 without data for a store), reads the store data of its primary in f+7, writes the bank in
 f+13 and returns the primary's beat in f+14. Fill bookings land at f+7 or later, so they
 never collide with an earlier pick. Fills win over picks for the same slot in the same
-cycle. The table spans 16 cycles.
+cycle. The table spans 32 cycles, so that claims fit behind the picks.
 
 A snoop, capture, replay or probe that is refused because a slot is booked claims its
 slots at a later cycle, which no lower class may book, and is picked then. A snoop's
 claim also binds fills. The fill waits in the MSHR file's fill path, which in turn holds
 ``host_rsp_ready`` or ``axi_r_ready`` low. This bounds a snoop's wait for the pipe to a
-few cycles under any traffic.
+few cycles under any traffic. A claim placed in cycle c reaches the checks in c+1, so its
+delay is at least ``BK_RMW_LAT`` + ``BK_SECTORS`` + 1 cycles (10 with the present constants),
+past every slot that a pick of c+1 can book, and at most 7 more.
+
+Checks a cycle ahead
+~~~~~~~~~~~~~~~~~~~~
+
+Every check of a candidate is formed in the cycle before its arbitration, from registered state,
+and registered. For a snoop, capture, replay or probe this is the operation offered in that
+cycle, which its unit holds until it is granted. An operation is therefore picked no sooner than
+the cycle after it is first offered. The next head of a queue is the present head, the entry
+behind it, or the request written in that cycle into the first free place. The checks are formed
+both for the head that stays and for the head after a pop. Both heads and their checks are
+registered, and the registered pop selects one, so a pop drives only a few registers. Each queue
+is a ring, so that a pop only moves its first place. A request accepted in cycle 0 is thus
+checked in cycle 0 and picked in cycle 1.
+
+The registered checks are formed against the slots of the next cycle, that is the busy slots and
+the fill booked now, and against the claims that stay valid. The hazard check reads the tracker
+entries as they will stand, and the credit check is prepared for every combination of picks that
+the present cycle may make on the port (none, the replay or the head of each pipe), for a fill
+offered in the next cycle, and for the beats that the port hands back now. The arbitration cycle
+then corrects the registered bits for the slots booked by the previous picks and for the offered
+fill, selects the credit case from its registers, and makes the priority pick. The
+read-modify-write of a previous pick is handled the same way: every candidate registers which of
+the present candidates' stores would hide one of its sectors, and the registered pick selects
+among them. A check that cannot be corrected in time refuses the candidate for that cycle, which
+never lets a slot be booked twice. Four checks are kept conservative for this reason. A head
+written from the request of the checking cycle asks for the credit of a whole line, a fill
+offered in the checking cycle counts as taking its beat, and the wait buffer is taken to fill by
+one entry in the checking cycle. Both pipes pick on one port in the same cycle only when the
+credit suffices for both after the largest picks that the checking cycle can make on that port.
+
+The tracker and the store-data read plans take the registered picks of the previous cycle, and a
+plan places each read one cycle closer than its booking.
+
+The arbiter ``bk_port_arb`` holds the checks (``bk_port_check``), the pick (``bk_port_pick``),
+the claims (``bk_port_claim``) and the read-modify-write tracker (``bk_port_hazard``). Their
+candidate numbering, table rows and windows are defined once in ``bk_port_pkg`` from the
+schedule constants of ``bk_pkg``.
 
 Data array
 ----------
@@ -452,11 +489,11 @@ with wires, clock tree and repair included.
      - Slack (ps)
      - Worst path
    * - ``u_port``
-     - -542
-     - arbiter round-robin pointer, through the pick, into the read-modify-write tracker
+     - -209
+     - registered pop, through the queue-head case and the pick, into the registered pick valid
    * - ``u_tag_pipe``
-     - -526
-     - arbiter round-robin pointer, through the pick and ``pick_op``, into ``t1_op``
+     - -185
+     - registered pop, through the queue-head case, the pick and ``pick_op``, into ``t1_op``
    * - ``u_data``
      - 77
      - swap control of an accumulate lane, through the alignment and the sum, into the
@@ -480,18 +517,23 @@ with wires, clock tree and repair included.
      - 18
      - saturating ERR_COUNT add (the split traffic counters have more slack)
    * - arbitration
-     - -526
+     - -185
      - as for ``u_tag_pipe``
 
 The layout estimate misses the clock by 72 ps. Most of the slack before repair is lost on
 high fan-out nets (the round-robin pointers and the pick), which the repair buffering recovers.
+The port and arbitration rows were measured in a later run, whose layout estimate meets the clock
+with 52 ps to spare. In that run the pick is decided about 1.45 ns after the clock edge, and the
+remaining 0.5 ns go to its fan-out and to the ``pick_op`` bit that drives the address pins of
+the tag macros of its pipe and ``t1_op``.
 
-The arbitration cycle is kept short as follows. The claimed slots that block each candidate
-class are registered a cycle ahead, and the claim whose holder is picked in that cycle is dropped
-at the last OR. The fill offered in the same cycle and its return credit gate the candidate
-checks last. The credit taken by the picks is registered and subtracted in the next cycle, and
-the new read-modify-write tracker entry is prepared per candidate and selected by the one-hot
-pick. In the ingress, a queue entry is written at the first free place whether or not the flit is
-taken, the held header is loaded while no request is in progress, and the checks of a first flit
-and of a later flit are formed in parallel. The response unit records accepts and store links a
-cycle after the handshake, which is safe because no return can name the id that early.
+The arbitration cycle starts from registers alone: the checks formed a cycle ahead (see
+`Checks a cycle ahead`_), the registered queue heads, the slots booked by the previous picks,
+the previous picks themselves for the credit case, and the offered fill, which the MSHR file
+holds in a register. What the picks drive is kept small: the store-data read plans, the
+read-modify-write tracker and the credit count take the picks a cycle later, and a pop only
+moves the first place of a ring. In the ingress, a queue entry is written at the first free
+place whether or not the flit is taken, the held header is loaded while no request is in
+progress, and the checks of a first flit and of a later flit are formed in parallel. The
+response unit records accepts and store links a cycle after the handshake, which is safe
+because no return can name the id that early.
