@@ -18,20 +18,20 @@ module bk_data_sched
     output foot_t                        fill_offer,
 
     // claims
-    input logic                      claim_set,
-    input logic [$clog2(CLAIMS)-1:0] claim_set_index,
-    input logic [      HOLDER_W-1:0] claim_set_holder,
-    input logic [       DELAY_W-1:0] claim_set_delay,
-    input foot_t                     claim_set_foot,
-    input logic [        CLAIMS-1:0] claim_clear,
+    input logic                       claim_set,
+    input logic  [$clog2(CLAIMS)-1:0] claim_set_index,
+    input logic  [      HOLDER_W-1:0] claim_set_holder,
+    input logic  [       DELAY_W-1:0] claim_set_delay,
+    input foot_t                      claim_set_foot,
+    input logic  [        CLAIMS-1:0] claim_clear,
 
     // table as it stands in this cycle, and the slots of the next cycle booked without this cycle's picks
     output foot_t                              busy,
     output window_t                            busy_ahead,
-    output logic  [CLAIMS-1:0]                 claim_valid,
-    output logic  [CLAIMS-1:0][HOLDER_W-1:0]   claim_holder,
-    output logic  [CLAIMS-1:0]                 claim_due,
-    output foot_t [CLAIMS-1:0]                 claim_foot
+    output logic    [CLAIMS-1:0]               claim_valid,
+    output logic    [CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
+    output logic    [CLAIMS-1:0]               claim_due,
+    output foot_t   [CLAIMS-1:0]               claim_foot
 );
 
   foot_t busy_q;
@@ -100,12 +100,12 @@ module bk_data_sched
   end
 
   // claims count down to their pick cycle and end there
-  logic [CLAIMS-1:0] claim_valid_next;
+  logic  [CLAIMS-1:0] claim_valid_next;
   foot_t [CLAIMS-1:0] claim_foot_next;
   // A claim is only placed on a free entry, so the offered footprint, holder and delay are loaded into every
   // free entry of its index whether or not the claim is placed. That keeps the late claim_set off the wide
   // loads, and a free entry is never read.
-  logic [CLAIMS-1:0] claim_load;
+  logic  [CLAIMS-1:0] claim_load;
   always_comb begin
     for (int c = 0; c < CLAIMS; c++) begin
       claim_load[c] = !claim_valid_q[c] && (32'(claim_set_index) == c);
@@ -160,9 +160,9 @@ module bk_data_sched
       busy_ahead[r] = busy_q[r][WINDOW:1] | fill_now[r][WINDOW:1];
     end
   end
-  assign claim_valid = claim_valid_q;
+  assign claim_valid  = claim_valid_q;
   assign claim_holder = claim_holder_q;
-  assign claim_foot = claim_foot_q;
+  assign claim_foot   = claim_foot_q;
   always_comb begin
     for (int c = 0; c < CLAIMS; c++) begin
       claim_due[c] = claim_valid_q[c] && (claim_count_q[c] == '0);

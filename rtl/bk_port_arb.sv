@@ -26,11 +26,11 @@ module bk_port_arb
     input  logic        [ BK_WAIT_W:0] wait_free[BK_PIPES][BK_PORTS],
 
     // queue heads of the engine ports, now and in the next cycle
-    input  logic        [BK_PORTS-1:0] head_valid  [BK_PIPES],
-    input  bk_pipe_op_t                head_op     [BK_PIPES][BK_PORTS],
-    input  bk_pipe_op_t                head_next_op[BK_PIPES][BK_PORTS][HEAD_CASES],
+    input  logic        [BK_PORTS-1:0] head_valid    [BK_PIPES],
+    input  bk_pipe_op_t                head_op       [BK_PIPES][BK_PORTS],
+    input  bk_pipe_op_t                head_next_op  [BK_PIPES][BK_PORTS][HEAD_CASES],
     input  logic        [         2:0] head_next_need[BK_PIPES][BK_PORTS][HEAD_CASES],
-    output logic        [BK_PORTS-1:0] head_pop    [BK_PIPES],
+    output logic        [BK_PORTS-1:0] head_pop      [BK_PIPES],
 
     // picks, and those of the previous cycle
     output logic        [BK_PIPES-1:0] pick_valid,
@@ -45,21 +45,21 @@ module bk_port_arb
     output logic [CREDIT_W-1:0] credit_take   [BK_PORTS],
 
     // reservation table
-    input  foot_t                                busy,
-    input  window_t                              busy_ahead,
-    input  foot_t                                fill_offer,
-    input  logic    [  CLAIMS-1:0]               claim_valid,
-    input  logic    [  CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
-    input  logic    [  CLAIMS-1:0]               claim_due,
-    input  foot_t   [  CLAIMS-1:0]               claim_foot,
-    output logic    [BK_PIPES-1:0]               book_valid,
-    output foot_t   [BK_PIPES-1:0]               book,
-    output logic                                 claim_set,
-    output logic    [$clog2(CLAIMS)-1:0]         claim_set_index,
-    output logic    [HOLDER_W-1:0]               claim_set_holder,
-    output logic    [ DELAY_W-1:0]               claim_set_delay,
-    output foot_t                                claim_set_foot,
-    output logic    [  CLAIMS-1:0]               claim_clear
+    input  foot_t                                      busy,
+    input  window_t                                    busy_ahead,
+    input  foot_t                                      fill_offer,
+    input  logic    [        CLAIMS-1:0]               claim_valid,
+    input  logic    [        CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
+    input  logic    [        CLAIMS-1:0]               claim_due,
+    input  foot_t   [        CLAIMS-1:0]               claim_foot,
+    output logic    [      BK_PIPES-1:0]               book_valid,
+    output foot_t   [      BK_PIPES-1:0]               book,
+    output logic                                       claim_set,
+    output logic    [$clog2(CLAIMS)-1:0]               claim_set_index,
+    output logic    [      HOLDER_W-1:0]               claim_set_holder,
+    output logic    [       DELAY_W-1:0]               claim_set_delay,
+    output foot_t                                      claim_set_foot,
+    output logic    [        CLAIMS-1:0]               claim_clear
 );
 
   // checks of the next cycle's candidates

@@ -25,37 +25,37 @@ module bk_port_check
     input logic        [BK_PIPES-1:0] flp_grant,
 
     // queue heads of this cycle, and of the next as they stay and after a pop
-    input bk_pipe_op_t                head_op     [BK_PIPES][BK_PORTS],
-    input bk_pipe_op_t                head_next_op[BK_PIPES][BK_PORTS][HEAD_CASES],
+    input bk_pipe_op_t                head_op       [BK_PIPES][BK_PORTS],
+    input bk_pipe_op_t                head_next_op  [BK_PIPES][BK_PORTS][HEAD_CASES],
     input logic        [         2:0] head_next_need[BK_PIPES][BK_PORTS][HEAD_CASES],
-    input logic        [BK_PORTS-1:0] head_pop    [BK_PIPES],
+    input logic        [BK_PORTS-1:0] head_pop      [BK_PIPES],
 
     // state that the next cycle starts from, without the picks of this cycle
-    input window_t                               busy_ahead,
-    input logic       [  CLAIMS-1:0]             claim_valid,
-    input logic       [  CLAIMS-1:0]             claim_due,
-    input logic       [  CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
-    input foot_t      [  CLAIMS-1:0]             claim_foot,
-    input logic       [$clog2(CLAIMS)-1:0]       claim_set_index,
-    input logic       [HOLDER_W-1:0]             claim_set_holder,
-    input rmw_entry_t [   TRACK-1:1]             ahead           [BK_PIPES],
-    input logic       [ BK_WAIT_W:0]             wait_free       [BK_PIPES][BK_PORTS],
-    input logic       [INFLIGHT-1:0]             inflight        [BK_PIPES][BK_PORTS],
-    input logic       [CREDIT_W-1:0]             credit          [BK_PORTS],
-    input logic       [BK_PORTS-1:0]             fill_ret_offer,
+    input window_t                                       busy_ahead,
+    input logic       [        CLAIMS-1:0]               claim_valid,
+    input logic       [        CLAIMS-1:0]               claim_due,
+    input logic       [        CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
+    input foot_t      [        CLAIMS-1:0]               claim_foot,
+    input logic       [$clog2(CLAIMS)-1:0]               claim_set_index,
+    input logic       [      HOLDER_W-1:0]               claim_set_holder,
+    input rmw_entry_t [         TRACK-1:1]               ahead           [BK_PIPES],
+    input logic       [       BK_WAIT_W:0]               wait_free       [BK_PIPES][BK_PORTS],
+    input logic       [      INFLIGHT-1:0]               inflight        [BK_PIPES][BK_PORTS],
+    input logic       [      CREDIT_W-1:0]               credit          [BK_PORTS],
+    input logic       [      BK_PORTS-1:0]               fill_ret_offer,
 
     // checks of the next cycle's candidates
-    output cand_mask_t                      checked_q[BK_PIPES],
-    output cand_mask_t                      slot_q   [BK_PIPES],
-    output cand_mask_t                      clear_q  [BK_PIPES],
-    output window_t                         window_q [BK_PIPES][CANDIDATES],
-    output logic       [HAZARD_LINE_W-1:0]  line_q   [BK_PIPES][CANDIDATES],
-    output logic       [   BK_SECTORS-1:0]  mask_q   [BK_PIPES][CANDIDATES],
-    output logic       [              2:0]  beats_q  [BK_PIPES][CANDIDATES],
-    output cand_mask_t                      behind_q [BK_PIPES][CANDIDATES],
-    output credit_fit_t                     credit_q [BK_PIPES][CANDIDATES],
-    output logic                            pair_q   [BK_PORTS][2][2],
-    output logic       [              1:0]  wait_q   [BK_PIPES][BK_PORTS],
+    output cand_mask_t                      checked_q   [BK_PIPES],
+    output cand_mask_t                      slot_q      [BK_PIPES],
+    output cand_mask_t                      clear_q     [BK_PIPES],
+    output window_t                         window_q    [BK_PIPES][CANDIDATES],
+    output logic        [HAZARD_LINE_W-1:0] line_q      [BK_PIPES][CANDIDATES],
+    output logic        [   BK_SECTORS-1:0] mask_q      [BK_PIPES][CANDIDATES],
+    output logic        [              2:0] beats_q     [BK_PIPES][CANDIDATES],
+    output cand_mask_t                      behind_q    [BK_PIPES][CANDIDATES],
+    output credit_fit_t                     credit_q    [BK_PIPES][CANDIDATES],
+    output logic                            pair_q      [BK_PORTS][         2][2],
+    output logic        [              1:0] wait_q      [BK_PIPES][  BK_PORTS],
     output cand_mask_t                      holder_hot_q[BK_PIPES]
 );
 
@@ -84,10 +84,10 @@ module bk_port_check
         store_mask[p][j] = '0;
       end
       for (int q = 0; q < BK_PORTS; q++) begin
-        store_now[p][C_REP+q] = rmw(rep_op[p][q].kind, rep_op[p][q].eng_op);
+        store_now[p][C_REP+q]  = rmw(rep_op[p][q].kind, rep_op[p][q].eng_op);
         store_line[p][C_REP+q] = rep_op[p][q].line[HAZARD_LINE_W-1:0];
         store_mask[p][C_REP+q] = rep_op[p][q].mask;
-        store_now[p][C_NEW+q] = rmw(head_op[p][q].kind, head_op[p][q].eng_op);
+        store_now[p][C_NEW+q]  = rmw(head_op[p][q].kind, head_op[p][q].eng_op);
         store_line[p][C_NEW+q] = head_op[p][q].line[HAZARD_LINE_W-1:0];
         store_mask[p][C_NEW+q] = head_op[p][q].mask;
       end
@@ -156,24 +156,23 @@ module bk_port_check
     end
   end
 
-  function automatic check_t check_of(input int unsigned candidate, input bk_kind_e kind,
-                                      input bk_eng_op_e eng_op, input logic [HAZARD_LINE_W-1:0] line,
-                                      input logic [BK_SECTORS-1:0] mask, input window_t blocked_slots,
-                                      input rmw_entry_t [TRACK-1:1] entries, input logic snoop_valid,
-                                      input logic [HAZARD_LINE_W-1:0] snoop_line,
-                                      input logic [BK_SECTORS-1:0] snoop_mask, input logic capture_valid,
-                                      input logic [HAZARD_LINE_W-1:0] capture_line,
-                                      input logic [BK_SECTORS-1:0] capture_mask, input logic claimed);
+  function automatic check_t check_of(
+      input int unsigned candidate, input bk_kind_e kind, input bk_eng_op_e eng_op,
+      input logic [HAZARD_LINE_W-1:0] line, input logic [BK_SECTORS-1:0] mask, input window_t blocked_slots,
+      input rmw_entry_t [TRACK-1:1] entries, input logic snoop_valid,
+      input logic [HAZARD_LINE_W-1:0] snoop_line, input logic [BK_SECTORS-1:0] snoop_mask,
+      input logic capture_valid, input logic [HAZARD_LINE_W-1:0] capture_line,
+      input logic [BK_SECTORS-1:0] capture_mask, input logic claimed);
     check_t result;
     result.window = window_of(candidate, kind, eng_op, mask);
-    result.slot = ~|(result.window & blocked_slots);
-    result.line = line;
-    result.mask = mask;
-    result.beats = engine_slot(candidate) ? beats_of(kind, mask) : '0;
+    result.slot   = ~|(result.window & blocked_slots);
+    result.line   = line;
+    result.mask   = mask;
+    result.beats  = engine_slot(candidate) ? beats_of(kind, mask) : '0;
     result.behind = '0;
 
     // no read of a sector whose read-modify-write has not written yet
-    result.clear = !claimed;
+    result.clear  = !claimed;
     if (reads_bank(kind)) begin
       for (int a = 1; a < TRACK; a++) begin
         if (entries[a].valid && (entries[a].line == line) && (|(entries[a].hazard & mask))) begin
@@ -215,13 +214,32 @@ module bk_port_check
         other_stays[p][C_REP+q] = rep_valid[p][q] && !rep_grant[p][q];
       end
       for (int i = 0; i < C_NEW; i++) begin
-        other_check[p][i] = check_of(i, op[i].kind, op[i].eng_op, op[i].line[HAZARD_LINE_W-1:0], op[i].mask,
-                                     blocked[p][i], ahead[p], snp_valid[p],
-                                     snp_op[p].line[HAZARD_LINE_W-1:0], snp_op[p].mask, cap_valid[p],
-                                     cap_op[p].line[HAZARD_LINE_W-1:0], cap_op[p].mask, 1'b0);
-        other_check[p][i].behind = behind_of(reads_bank(op[i].kind), other_check[p][i].line,
-                                             other_check[p][i].mask, store_now[p], store_line[p],
-                                             store_mask[p]);
+        other_check[p][i] = check_of(
+          i,
+          op[i].kind,
+          op[i].eng_op,
+          op[i].line[HAZARD_LINE_W-1:0],
+          op[i].mask,
+          blocked[p][i],
+          ahead[p],
+          snp_valid[p],
+          snp_op[p].line[HAZARD_LINE_W-1:0],
+          snp_op[p].mask,
+          cap_valid[p],
+          cap_op[p].line[HAZARD_LINE_W-1:0],
+          cap_op[p].mask,
+          1'b0
+        );
+        other_check[p][i].behind = behind_of(
+          reads_bank(
+            op[i].kind
+          ),
+          other_check[p][i].line,
+          other_check[p][i].mask,
+          store_now[p],
+          store_line[p],
+          store_mask[p]
+        );
       end
     end
   end
@@ -233,15 +251,32 @@ module bk_port_check
     for (int p = 0; p < BK_PIPES; p++) begin
       for (int q = 0; q < BK_PORTS; q++) begin
         for (int k = 0; k < HEAD_CASES; k++) begin
-          head_check[p][q][k] = check_of(C_NEW + q, head_next_op[p][q][k].kind, head_next_op[p][q][k].eng_op,
-                                         head_next_op[p][q][k].line[HAZARD_LINE_W-1:0],
-                                         head_next_op[p][q][k].mask, blocked[p][C_NEW+q], ahead[p],
-                                         snp_valid[p], snp_op[p].line[HAZARD_LINE_W-1:0], snp_op[p].mask,
-                                         cap_valid[p], cap_op[p].line[HAZARD_LINE_W-1:0], cap_op[p].mask,
-                                         replay_claimed[q]);
-          head_check[p][q][k].behind = behind_of(reads_bank(head_next_op[p][q][k].kind), head_check[p][q][k].line,
-                                                 head_check[p][q][k].mask, store_now[p], store_line[p],
-                                                 store_mask[p]);
+          head_check[p][q][k] = check_of(
+            C_NEW + q,
+            head_next_op[p][q][k].kind,
+            head_next_op[p][q][k].eng_op,
+            head_next_op[p][q][k].line[HAZARD_LINE_W-1:0],
+            head_next_op[p][q][k].mask,
+            blocked[p][C_NEW+q],
+            ahead[p],
+            snp_valid[p],
+            snp_op[p].line[HAZARD_LINE_W-1:0],
+            snp_op[p].mask,
+            cap_valid[p],
+            cap_op[p].line[HAZARD_LINE_W-1:0],
+            cap_op[p].mask,
+            replay_claimed[q]
+          );
+          head_check[p][q][k].behind = behind_of(
+            reads_bank(
+              head_next_op[p][q][k].kind
+            ),
+            head_check[p][q][k].line,
+            head_check[p][q][k].mask,
+            store_now[p],
+            store_line[p],
+            store_mask[p]
+          );
         end
       end
     end
@@ -274,8 +309,8 @@ module bk_port_check
             room = $signed(ROOM_W'(credit[q])) - $signed(ROOM_W'(fill_ret_offer[q])) -
                 $signed(ROOM_W'(take0)) - $signed(ROOM_W'(take1)) - $signed(ROOM_W'(f));
             for (int m = 0; m < LEVELS; m++) begin
-              level[q][(f*PICK_OUTCOMES+o0)*PICK_OUTCOMES+o1][m] =
-                  room >= $signed(ROOM_W'(m)) - $signed(ROOM_W'(CREDIT_BACKS - 1));
+              level[q][(f*PICK_OUTCOMES+o0)*PICK_OUTCOMES+o1][m] = room >=
+                  $signed(ROOM_W'(m)) - $signed(ROOM_W'(CREDIT_BACKS - 1));
             end
           end
         end
@@ -337,11 +372,11 @@ module bk_port_check
     // Both pipes on one port go together only when the credit suffices after the largest picks that this
     // cycle can make on the port, which keeps the pairs off the case selection.
     for (int q = 0; q < BK_PORTS; q++) begin
-      logic [2:0] first[2][HEAD_CASES];
+      logic [2:0] first [2][HEAD_CASES];
       logic [2:0] second[2][HEAD_CASES];
       for (int k = 0; k < HEAD_CASES; k++) begin
-        first[0][k] = other_check[0][C_REP+q].beats;
-        first[1][k] = head_next_need[0][q][k];
+        first[0][k]  = other_check[0][C_REP+q].beats;
+        first[1][k]  = head_next_need[0][q][k];
         second[0][k] = other_check[1][C_REP+q].beats;
         second[1][k] = head_next_need[1][q][k];
       end
@@ -349,8 +384,9 @@ module bk_port_check
         for (int j = 0; j < 2; j++) begin
           for (int a = 0; a < HEAD_CASES; a++) begin
             for (int b = 0; b < HEAD_CASES; b++) begin
-              pair_credit[q][v][j][a][b] = |(least_level[q] & (level_t'(need_of(4'(first[v][a]) + 4'(second[j][b])))
-                                                                   << (CREDIT_BACKS - 1)));
+              pair_credit[q][v][j][a][b] =
+                  |(least_level[q] &
+                    (level_t'(need_of(4'(first[v][a]) + 4'(second[j][b]))) << (CREDIT_BACKS - 1)));
             end
           end
         end
@@ -382,7 +418,7 @@ module bk_port_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < BK_PIPES; p++) begin
-        stays_q[p] <= '0;
+        stays_q[p]  <= '0;
         popped_q[p] <= '0;
         for (int i = 0; i < C_NEW; i++) begin
           other_q[p][i] <= '0;
@@ -401,7 +437,7 @@ module bk_port_check
       end
     end else begin
       for (int p = 0; p < BK_PIPES; p++) begin
-        stays_q[p] <= other_stays[p];
+        stays_q[p]  <= other_stays[p];
         popped_q[p] <= head_pop[p];
         for (int i = 0; i < C_NEW; i++) begin
           other_q[p][i] <= other_check[p][i];
@@ -435,12 +471,12 @@ module bk_port_check
           credit_q[p][i] = popped_q[p][i-C_NEW] ? head_credit_q[p][i-C_NEW][HEAD_POPPED] :
               head_credit_q[p][i-C_NEW][HEAD_KEPT];
         end
-        slot_q[p][i] = held.slot;
-        clear_q[p][i] = held.clear;
+        slot_q[p][i]   = held.slot;
+        clear_q[p][i]  = held.clear;
         window_q[p][i] = held.window;
-        line_q[p][i] = held.line;
-        mask_q[p][i] = held.mask;
-        beats_q[p][i] = held.beats;
+        line_q[p][i]   = held.line;
+        mask_q[p][i]   = held.mask;
+        beats_q[p][i]  = held.beats;
         behind_q[p][i] = held.behind;
       end
     end

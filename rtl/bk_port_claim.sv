@@ -13,20 +13,21 @@ module bk_port_claim
     input logic       [1:0] rep_pointer[BK_PIPES],
 
     // reservation table
-    input  foot_t                              busy,
-    input  foot_t                              fill_offer,
-    input  logic  [  CLAIMS-1:0]               claim_valid,
-    input  logic  [  CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
-    input  foot_t [  CLAIMS-1:0]               claim_foot,
-    output logic                               claim_set,
-    output logic  [$clog2(CLAIMS)-1:0]         claim_set_index,
-    output logic  [HOLDER_W-1:0]               claim_set_holder,
-    output logic  [ DELAY_W-1:0]               claim_set_delay,
-    output foot_t                              claim_set_foot,
-    output logic  [  CLAIMS-1:0]               claim_clear
+    input  foot_t                                    busy,
+    input  foot_t                                    fill_offer,
+    input  logic  [        CLAIMS-1:0]               claim_valid,
+    input  logic  [        CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
+    input  foot_t [        CLAIMS-1:0]               claim_foot,
+    output logic                                     claim_set,
+    output logic  [$clog2(CLAIMS)-1:0]               claim_set_index,
+    output logic  [      HOLDER_W-1:0]               claim_set_holder,
+    output logic  [       DELAY_W-1:0]               claim_set_delay,
+    output foot_t                                    claim_set_foot,
+    output logic  [        CLAIMS-1:0]               claim_clear
 );
 
-  function automatic logic [BK_PORTS-1:0] first_from(input logic [BK_PORTS-1:0] req, input logic [1:0] pointer);
+  function automatic logic [BK_PORTS-1:0] first_from(input logic [BK_PORTS-1:0] req,
+                                                     input logic [1:0] pointer);
     logic [BK_PORTS-1:0] grant;
     logic found;
     logic [1:0] index;

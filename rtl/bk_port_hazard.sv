@@ -28,8 +28,13 @@ module bk_port_hazard
 
   always_comb begin
     for (int p = 0; p < BK_PIPES; p++) begin
-      fresh[p] = entry_of(picked_valid[p], picked_op[p].kind, picked_op[p].eng_op,
-                          picked_op[p].line[HAZARD_LINE_W-1:0], picked_op[p].mask);
+      fresh[p] = entry_of(
+        picked_valid[p],
+        picked_op[p].kind,
+        picked_op[p].eng_op,
+        picked_op[p].line[HAZARD_LINE_W-1:0],
+        picked_op[p].mask
+      );
       ahead[p][1] = aged(fresh[p], 1);
       for (int a = 2; a < TRACK; a++) begin
         ahead[p][a] = aged(held_q[p][a-1], a);
@@ -52,8 +57,9 @@ module bk_port_hazard
 `ifndef SYNTHESIS
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_check
     a_tracker_length :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      held_q[p][TRACK-1].valid |-> ~|aged(held_q[p][TRACK-1], TRACK).hazard);
+    assert property (@(posedge clk) disable iff (!rst_n) held_q[p][TRACK-1].valid |-> ~|aged(
+        held_q[p][TRACK-1], TRACK
+    ).hazard);
   end
 `endif
 

@@ -18,12 +18,12 @@ module bk_port_ingress
 
     // queue heads, one queue per pipe
     output logic        [BK_PIPES-1:0] head_valid,
-    output bk_pipe_op_t                head_op     [BK_PIPES],
+    output bk_pipe_op_t                head_op   [BK_PIPES],
     input  logic        [BK_PIPES-1:0] head_pop,
 
     // the head of each queue in the next cycle, as it stays and after a pop
-    output bk_pipe_op_t                head_next_op[BK_PIPES][HEAD_CASES],
-    output logic        [         2:0] head_next_need[BK_PIPES][HEAD_CASES],
+    output bk_pipe_op_t       head_next_op  [BK_PIPES][HEAD_CASES],
+    output logic        [2:0] head_next_need[BK_PIPES][HEAD_CASES],
 
     // store-data buffer
     output logic                       sdb_we,
@@ -425,10 +425,9 @@ module bk_port_ingress
     end
   end
 
-  function automatic bk_pipe_op_t op_of(input logic [BK_ENG_ID_W-1:0] eng_id, input bk_eng_op_e eng_op,
-                                        input logic [BK_LINE_W-1:0] line,
-                                        input logic [BK_SECTORS-1:0] sector_mask,
-                                        input logic [SLOT_W-1:0] store_slot);
+  function automatic bk_pipe_op_t op_of(
+      input logic [BK_ENG_ID_W-1:0] eng_id, input bk_eng_op_e eng_op, input logic [BK_LINE_W-1:0] line,
+      input logic [BK_SECTORS-1:0] sector_mask, input logic [SLOT_W-1:0] store_slot);
     bk_pipe_op_t op;
     op = '0;
     op.kind = BK_KIND_REQ;
@@ -468,9 +467,13 @@ module bk_port_ingress
       behind = first_q[p] + PLACE_W'(1);
       own = 32'(pipe) == p;
       head_next_op[p][HEAD_KEPT] = (count_q[p] == '0) ? pushed : head_op[p];
-      head_next_op[p][HEAD_POPPED] = (32'(count_q[p]) == 1) ? pushed :
-          op_of(queue_q[p][behind].eng_id, queue_q[p][behind].eng_op, queue_q[p][behind].line,
-                queue_q[p][behind].mask, queue_q[p][behind].slot);
+      head_next_op[p][HEAD_POPPED] = (32'(count_q[p]) == 1) ? pushed : op_of(
+        queue_q[p][behind].eng_id,
+        queue_q[p][behind].eng_op,
+        queue_q[p][behind].line,
+        queue_q[p][behind].mask,
+        queue_q[p][behind].slot
+      );
       head_next_need[p][HEAD_KEPT] = (count_q[p] == '0) ? 3'(BK_SECTORS) : bk_popcount4(head_op[p].mask);
       head_next_need[p][HEAD_POPPED] = (32'(count_q[p]) == 1) ? 3'(BK_SECTORS) :
           bk_popcount4(queue_q[p][behind].mask);

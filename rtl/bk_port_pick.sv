@@ -28,39 +28,39 @@ module bk_port_pick
     output logic        [BK_PORTS-1:0] head_pop  [BK_PIPES],
 
     // checks made in the previous cycle
-    input cand_mask_t                     checked_q[BK_PIPES],
-    input cand_mask_t                     slot_q   [BK_PIPES],
-    input cand_mask_t                     clear_q  [BK_PIPES],
-    input window_t                        window_q [BK_PIPES][CANDIDATES],
-    input logic       [HAZARD_LINE_W-1:0] line_q   [BK_PIPES][CANDIDATES],
-    input logic       [   BK_SECTORS-1:0] mask_q   [BK_PIPES][CANDIDATES],
-    input logic       [              2:0] beats_q  [BK_PIPES][CANDIDATES],
-    input cand_mask_t                     behind_q [BK_PIPES][CANDIDATES],
-    input credit_fit_t                    credit_q [BK_PIPES][CANDIDATES],
-    input logic                           pair_q   [BK_PORTS][2][2],
-    input logic       [              1:0] wait_q   [BK_PIPES][BK_PORTS],
+    input cand_mask_t                      checked_q[BK_PIPES],
+    input cand_mask_t                      slot_q   [BK_PIPES],
+    input cand_mask_t                      clear_q  [BK_PIPES],
+    input window_t                         window_q [BK_PIPES][CANDIDATES],
+    input logic        [HAZARD_LINE_W-1:0] line_q   [BK_PIPES][CANDIDATES],
+    input logic        [   BK_SECTORS-1:0] mask_q   [BK_PIPES][CANDIDATES],
+    input logic        [              2:0] beats_q  [BK_PIPES][CANDIDATES],
+    input cand_mask_t                      behind_q [BK_PIPES][CANDIDATES],
+    input credit_fit_t                     credit_q [BK_PIPES][CANDIDATES],
+    input logic                            pair_q   [BK_PORTS][         2][2],
+    input logic        [              1:0] wait_q   [BK_PIPES][  BK_PORTS],
 
     // the fill offered now
-    input foot_t                     fill_offer,
-    input logic       [BK_PORTS-1:0] fill_ret_offer,
-    input logic       [         1:0] credit_back   [BK_PORTS],
+    input foot_t                fill_offer,
+    input logic  [BK_PORTS-1:0] fill_ret_offer,
+    input logic  [         1:0] credit_back   [BK_PORTS],
 
     // due claims
     input logic       [CLAIMS-1:0] claim_due,
     input cand_mask_t              holder_hot_q[BK_PIPES],
 
     // picks
-    output logic        [ BK_PIPES-1:0] pick_valid,
-    output bk_pipe_op_t                 pick_op     [BK_PIPES],
-    output cand_mask_t                  pick        [BK_PIPES],
-    output cand_mask_t                  cand_valid  [BK_PIPES],
-    output cand_mask_t                  refused     [BK_PIPES],
-    output foot_t       [ BK_PIPES-1:0] book,
-    output logic        [CREDIT_W-1:0]  credit_take [BK_PORTS],
-    output logic        [ BK_PIPES-1:0] picked_valid,
-    output bk_pipe_op_t                 picked_op   [BK_PIPES],
-    output logic        [          1:0] replay_pointer[BK_PIPES],
-    output logic        [INFLIGHT-1:0]  inflight    [BK_PIPES][BK_PORTS]
+    output logic        [BK_PIPES-1:0] pick_valid,
+    output bk_pipe_op_t                pick_op       [BK_PIPES],
+    output cand_mask_t                 pick          [BK_PIPES],
+    output cand_mask_t                 cand_valid    [BK_PIPES],
+    output cand_mask_t                 refused       [BK_PIPES],
+    output foot_t       [BK_PIPES-1:0] book,
+    output logic        [CREDIT_W-1:0] credit_take   [BK_PORTS],
+    output logic        [BK_PIPES-1:0] picked_valid,
+    output bk_pipe_op_t                picked_op     [BK_PIPES],
+    output logic        [         1:0] replay_pointer[BK_PIPES],
+    output logic        [INFLIGHT-1:0] inflight      [BK_PIPES][BK_PORTS]
 );
 
   localparam int unsigned MNT_SHARE = 8;
@@ -76,8 +76,8 @@ module bk_port_pick
       for (int r = 0; r < BK_PORTS; r++) begin
         logic [1:0] distance_q;
         logic [1:0] distance_r;
-        distance_q = 2'(q) - pointer;
-        distance_r = 2'(r) - pointer;
+        distance_q  = 2'(q) - pointer;
+        distance_r  = 2'(r) - pointer;
         order[q][r] = distance_r < distance_q;
       end
     end
@@ -329,7 +329,7 @@ module bk_port_pick
       mnt_grant[p] = pick[p][C_MNT];
       flp_grant[p] = pick[p][C_FLP];
       rep_grant[p] = pick[p][C_REP+:BK_PORTS];
-      head_pop[p]  = pick[p][C_NEW+:BK_PORTS];
+      head_pop[p] = pick[p][C_NEW+:BK_PORTS];
     end
   end
 
@@ -385,7 +385,7 @@ module bk_port_pick
         for (int q = 0; q < BK_PORTS; q++) begin
           if (pick[p][C_REP+q]) begin
             rep_pointer_q[p] <= 2'(q + 1);
-            rep_order_q[p] <= order_from(2'(q + 1));
+            rep_order_q[p]   <= order_from(2'(q + 1));
           end
           if (pick[p][C_NEW+q]) begin
             new_order_q[p] <= order_from(2'(q + 1));
@@ -452,7 +452,9 @@ module bk_port_pick
       a_checked_window :
       assert property (@(posedge clk) disable iff (!rst_n)
         cand_valid[p][i] && checked_q[p][i] |->
-          window_q[p][i] == window_of(i, cand_op[p][i].kind, cand_op[p][i].eng_op, cand_op[p][i].mask));
+          window_q[p][i] == window_of(
+          i, cand_op[p][i].kind, cand_op[p][i].eng_op, cand_op[p][i].mask
+      ));
       a_checked_beats :
       assert property (@(posedge clk) disable iff (!rst_n)
         cand_valid[p][i] && checked_q[p][i] |->
