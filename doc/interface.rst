@@ -355,8 +355,11 @@ ERR if any of its sectors failed. The status of a read beat is that of its secto
 the data of an ERR beat is undefined.
 
 Beats of different requests on one port may be interleaved. An engine may hold
-``eng_rsp_ready`` low for any time. This only stops new work for that port, and the
-block never holds the host or AXI channels because of it.
+``eng_rsp_ready`` low for any time. This stops new work for that port, and the block
+never holds the host or AXI channels because of it. Note that a sector granted to a
+request of that port is not acknowledged until the request completes (see `Completion
+acknowledge`_), so requests of other ports and agents that need that sector from the host
+wait for the engine as well.
 
 Request errors
 ~~~~~~~~~~~~~~
@@ -988,8 +991,11 @@ Completion bound
 ~~~~~~~~~~~~~~~~
 
 Every accepted engine request completes, with its beat carrying ``last`` valid, within
-*T*\ :sub:`c` cycles of its acceptance, counted from the cycle from which ``eng_rsp_ready``
-of its port, ``host_req_ready``, ``host_srsp_ready`` and the AXI ready inputs stay high:
+*T*\ :sub:`c` cycles of its acceptance, counted from the cycle from which ``host_req_ready``,
+``host_srsp_ready``, the AXI ready inputs and ``eng_rsp_ready`` of every engine port stay
+high. The ready inputs of every other agent that requests the same sectors must stay high
+from then on as well, because a sector granted to a request that waits for its engine is
+held until that request completes.
 
 *T*\ :sub:`c` = (⌈2 · *P* · *W* / *M*⌉ + 2 · *W* + 3) · (*A* + 1) · *R* + 1,000
 
@@ -1004,7 +1010,9 @@ of its port, ``host_req_ready``, ``host_srsp_ready`` and the AXI ready inputs st
      - 200
      - Host round trip. The longest time the host takes for one transaction on a sector,
        from the request to the last flit of its grant, once no earlier transaction on that
-       sector is open. For device-bias lines it is the read latency of device memory.
+       sector is open, and also the longest time from a write-back to its acknowledge. For
+       device-bias lines it is the longest read latency of device memory and the longest
+       time from the last W beat of a write to its B.
    * - *A*
      - 2
      - Other agents that may request the same sectors (the second instance and the host's
