@@ -919,7 +919,7 @@ module bk_tb_host
         message.datamask = 4'b0001;
         message.bad_half = 1;
       end
-      default: message.granted = 4'b0001;
+      default: message.granted = inject_granted[agent];
     endcase
     send_msg(agent, message);
   endfunction

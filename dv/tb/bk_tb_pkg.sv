@@ -187,6 +187,7 @@ package bk_tb_pkg;
   } inject_t;
 
   inject_t inject_q[AGENTS][$];
+  logic [3:0] inject_granted[AGENTS] = '{default: 4'b0001};
   bit inject_wrong_sector[AGENTS];
   logic irq_level[AGENTS];
 

@@ -605,6 +605,7 @@
 
   // first-error capture, clearing, the error count and the error interrupt
   task automatic check_errors(input int inst);
+    logic [31:0] value;
     longint line_a;
     longint line_b;
     longint count;
@@ -623,10 +624,14 @@
     reg_write(inst, REG_IRQ_ENABLE, IRQ_ERROR);
     irq_expect(inst, 1, "after enabling a pending error interrupt");
 
-    // later errors add their bits and keep the first address
+    // later errors add their bits and keep the first address; a dropped grant is one error however many sectors it names
+    inject_granted[inst] = 4'hf;
     idle_grant(inst, 100);
+    inject_granted[inst] = 4'b0001;
     count++;
-    error_expect(inst, 32'h42, line_a << 8, count, "after a grant error and a grant for an idle id");
+    error_expect(inst, 32'h42, line_a << 8, count, "after a grant error and a four-sector grant for an idle id");
+    reg_read(inst, REG_ERR_COUNT, value);
+    count = longint'(value);
     wrong_sector(inst, int'(line_b));
     count++;
     error_expect(inst, 32'h46, line_a << 8, count, "after a third error");
@@ -658,7 +663,7 @@
     reg_write(inst, REG_IRQ_STATUS, 32'h1);
     irq_expect(inst, 0, "after clearing every error");
     counter_read(inst, 11, counter);
-    if (counter != count) tb_error($sformatf("apb %0d: error counter reads %0d after %0d errors", inst, counter, count));
+    if (counter != count) tb_error($sformatf("apb %0d: error counter reads %0d, ERR_COUNT %0d", inst, counter, count));
     reg_write(inst, REG_IRQ_ENABLE, 32'h0);
   endtask
 
