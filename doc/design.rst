@@ -364,6 +364,11 @@ zero-strobe beats for the clean sectors between dirty ones. A write-back of one 
 therefore leaves every cycle. B responses are matched against one open flag per tracker
 id, and a B or R beat for an id with nothing open is dropped as error 10.
 
+The memory unit's errors 7, 9 and 10 pass through a queue of four that the register file
+drains one a cycle. R and B are taken only while at most one error is queued or about to
+be, which bounds the queue under a stream of failed beats. A refused flip needs no such
+room, because APB brings at most one command every other cycle.
+
 Bias and maintenance
 --------------------
 

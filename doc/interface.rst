@@ -866,7 +866,8 @@ leaves the sector invalid. An error on a beat that the block drops (a sector bet
 requested ones) is ignored. A write error loses the data of that write. Both are recorded
 with the line's address. ``axi_r_ready`` and ``host_rsp_ready`` can be held low by the
 fill path for a bounded time (see `Snoop latency`_), but never because an engine holds
-``eng_rsp_ready`` low.
+``eng_rsp_ready`` low. ``axi_r_ready`` and ``axi_b_ready`` are also held low for a few
+cycles while earlier errors are being recorded.
 
 Device memory is also the host's memory for the addresses of the window. Under host bias
 the host reads and writes it, and the testbench uses one backing store for both.

@@ -88,6 +88,7 @@ module bk_mem
   logic    [2:0]       err_count;
   logic                read_err_valid;
   bk_err_t             read_err;
+  logic                err_room;
 
   bk_mem_axi_rd #(
       .CFG(CFG)
@@ -95,6 +96,7 @@ module bk_mem
       .clk         (clk),
       .rst_n       (rst_n),
       .enable      (init_done),
+      .err_room    (err_room),
       .mrd_valid   (mrd_valid),
       .mrd         (mrd),
       .mrd_ready   (mrd_ready),
@@ -118,6 +120,7 @@ module bk_mem
       .clk           (clk),
       .rst_n         (rst_n),
       .enable        (init_done),
+      .err_room      (err_room),
       .mwb_valid     (mwb_valid),
       .mwb           (mwb),
       .mwb_ready     (mwb_ready),
@@ -204,6 +207,10 @@ module bk_mem
     err_valid = (err_count != '0);
     err = err_slot[err_head];
   end
+
+  // R and B wait while errors queue up, so that a stream of failed beats cannot overrun the
+  // queue. Refusals need no room of their own because APB brings at most one every other cycle.
+  assign err_room = 32'(err_count) + 32'(read_err_valid) + 32'(write_err_valid) <= 1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

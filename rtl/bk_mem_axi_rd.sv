@@ -6,6 +6,7 @@ module bk_mem_axi_rd
     input logic clk,
     input logic rst_n,
     input logic enable,
+    input logic err_room,
 
     input  logic       mrd_valid,
     input  bk_mem_rd_t mrd,
@@ -84,7 +85,7 @@ module bk_mem_axi_rd
   assign r_known = (32'(axi_r.id) < IDS) && (queue_count[r_id] != 3'd0);
   assign r_sector = burst_first[r_id][queue_head[r_id]] + beat[r_id];
   assign r_wanted = r_known && burst_mask[r_id][queue_head[r_id]][r_sector];
-  assign axi_r_ready = enable && (!hold_valid || mfill_ready);
+  assign axi_r_ready = enable && err_room && (!hold_valid || mfill_ready);
   assign r_take = axi_r_valid && axi_r_ready;
 
   // burst bookkeeping per id

@@ -6,6 +6,7 @@ module bk_mem_axi_wr
     input logic clk,
     input logic rst_n,
     input logic enable,
+    input logic err_room,
 
     input  logic       mwb_valid,
     input  bk_mem_wb_t mwb,
@@ -110,7 +111,7 @@ module bk_mem_axi_wr
   end
 
   // write responses, an id with no write open is dropped
-  assign axi_b_ready = enable;
+  assign axi_b_ready = enable && err_room;
   assign b_id = ID_W'(axi_b.id);
   assign b_known = (32'(axi_b.id) < IDS) && open_ids[b_id];
 

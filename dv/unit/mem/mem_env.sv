@@ -284,6 +284,12 @@ module mem_env
   int unsigned                     writes_done;
   int unsigned                     stray_writes;
 
+  // every R beat fails and stray B ids come often, so that the error queue has to hold the R and B
+  // channels back
+  function automatic bit error_storm();
+    return traffic_on && (cycle % 5000) >= 4600;
+  endfunction
+
   // write-back message being sent on mwb
   bit                              wb_active;
   int unsigned                     wb_id;
@@ -711,7 +717,7 @@ module mem_env
         for (int i = 0; i < READ_IDS; i++) begin
           if (bursts[i].size() != 0 && bursts[i][0].due <= cycle) ready_ids.push_back(i);
         end
-        if (traffic_on && chance(1)) begin
+        if (traffic_on && chance(error_storm() ? 20 : 1)) begin
           int unsigned id;
           id = $urandom % READ_IDS;
           if (read_pending[id] == 0 && !read_reserved[id] && bursts[id].size() == 0) begin
@@ -729,7 +735,7 @@ module mem_env
           r_valid_s = 1'b1;
           r_s.id = 7'(burst.id);
           r_s.data = random_data();
-          r_s.resp = chance(4) ? (chance(50) ? 2'b10 : 2'b11) : 2'b00;
+          r_s.resp = chance(error_storm() ? 100 : 4) ? (chance(50) ? 2'b10 : 2'b11) : 2'b00;
           r_s.last = (burst.next == burst.high);
         end
       end
@@ -865,7 +871,7 @@ module mem_env
         int unsigned id;
         id = $urandom % WRITE_IDS;
         if (traffic_on && chance(
-                1
+                error_storm() ? 60 : 1
             ) && !write_busy[id] && !write_reserved[id] && !(wb_active && wb_id == id)) begin
           write_reserved[id] = 1'b1;
           b_stray = 1'b1;
