@@ -861,10 +861,11 @@ normal non-secure data access.
      - ``id`` (7), ``resp`` (2)
 
 Up to 128 reads are in flight, one MSHR entry can have several reads outstanding under
-its id for disjoint sectors, and up to 128 writes are in flight. A read of a sector never
-starts while a write of that sector is outstanding, because the request waits for the
-tracker entry (see `Ordering`_). The subordinate therefore needs no ordering between
-reads and writes.
+its id for disjoint sectors, and up to 128 writes are in flight. A read of a requested
+sector never starts while a write of that sector is outstanding, because the request waits
+for the tracker entry (see `Ordering`_). A burst may still span a sector whose write is
+outstanding, but that beat is dropped and its value never reaches the cache. The
+subordinate therefore needs no ordering between reads and writes.
 
 A read error completes every engine request waiting for the failed sector with ERR and
 leaves the sector invalid. An error on a beat that the block drops (a sector between
