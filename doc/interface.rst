@@ -643,9 +643,14 @@ the tag pipe, and a snoop never waits for an outstanding request of the block.
      - ``error`` (for the whole snoop)
 
 A sector taken from the victim buffer by a snoop leaves the pending write-back, so it is
-written back exactly once, either in the snoop response or in the write-back. When the
-host receives ``wbpend`` it takes the data from the write-back that is on its way. A
-snoop to a device-bias line also records error 5. A snoop response is one flit when
+written back exactly once, either in the snoop response or in the write-back. A
+write-back counts as sent, and its sectors as held by the write-back tracker, once the
+block has committed the message to the request channel. Its sectors have then left the
+victim buffer, and the message is queued in the block or on the channel, so a
+snoop response with ``wbpend`` can reach the host before the write-back's first flit. When
+the host receives ``wbpend`` it takes the data from the write-back that is on its way, which
+it must accept whatever else it waits for (see `Host obligations`_). A snoop to a
+device-bias line also records error 5. A snoop response is one flit when
 ``datamask`` is 0000, and the responses to several outstanding snoops may return in any
 order. The host must give every outstanding snoop to the block a different ``id``.
 
@@ -859,17 +864,19 @@ normal non-secure data access.
      - ``id`` (7), ``resp`` (2)
 
 Up to 128 reads are in flight, one MSHR entry can have several reads outstanding under
-its id for disjoint sectors, and up to 128 writes are in flight. A read of a sector never
-starts while a write of that sector is outstanding, because the request waits for the
-tracker entry (see `Ordering`_). The subordinate therefore needs no ordering between
-reads and writes.
+its id for disjoint sectors, and up to 128 writes are in flight. A read of a requested
+sector never starts while a write of that sector is outstanding, because the request waits
+for the tracker entry (see `Ordering`_). A burst may still span a sector whose write is
+outstanding, but that beat is dropped and its value never reaches the cache. The
+subordinate therefore needs no ordering between reads and writes.
 
 A read error completes every engine request waiting for the failed sector with ERR and
 leaves the sector invalid. An error on a beat that the block drops (a sector between
 requested ones) is ignored. A write error loses the data of that write. Both are recorded
 with the line's address. ``axi_r_ready`` and ``host_rsp_ready`` can be held low by the
 fill path for a bounded time (see `Snoop latency`_), but never because an engine holds
-``eng_rsp_ready`` low.
+``eng_rsp_ready`` low. ``axi_r_ready`` and ``axi_b_ready`` are also held low for a few
+cycles while earlier errors are being recorded.
 
 Device memory is also the host's memory for the addresses of the window. Under host bias
 the host reads and writes it, and the testbench uses one backing store for both.
