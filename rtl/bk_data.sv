@@ -48,6 +48,7 @@ module bk_data
     bk_eng_op_e             eng_op;
     logic [BK_SDB_W-1:0]    sdb_slot;
     logic [BK_SNP_ID_W-1:0] tag;
+    logic                   fail;
   } access_t;
 
   function automatic logic [BK_SDB_W-1:0] slot_after(input logic [BK_SDB_W-1:0] slot, input logic [1:0] k);
@@ -110,7 +111,8 @@ module bk_data
         end
       end
       assign alternate = (stage_cmd[p][k].op == BK_BANK_SNOOP) && stage_cmd[p][k].alt_mask[access_bank[p][k]];
-      assign access_valid[p][k] = stage_valid[p][k] && (stage_cmd[p][k].hit[access_bank[p][k]] || alternate);
+      assign access_valid[p][k] = stage_valid[p][k] &&
+          (stage_cmd[p][k].hit[access_bank[p][k]] || stage_cmd[p][k].fail[access_bank[p][k]] || alternate);
       always_comb begin
         access[p][k].row = {
           SetW'(stage_cmd[p][k].set), WayW'(alternate ? stage_cmd[p][k].alt_way : stage_cmd[p][k].way)
@@ -122,6 +124,7 @@ module bk_data
         access[p][k].sdb_slot = slot_after(stage_cmd[p][k].sdb_slot, 2'(k));
         access[p][k].tag = (stage_cmd[p][k].op == BK_BANK_CAPTURE) ?
             BK_SNP_ID_W'(stage_cmd[p][k].victim) : stage_cmd[p][k].snp_id;
+        access[p][k].fail = stage_cmd[p][k].fail[access_bank[p][k]];
       end
     end
   end
@@ -257,7 +260,8 @@ module bk_data
 
     assign rmw_valid[b] = read_tag_valid[b] && (read_tag[b].op == BK_BANK_RMW);
     assign fill_merge_here[b] = fill_merge_banks[b];
-    assign merge_valid = rmw_valid[b] || fill_merge_here[b];
+    // a failed store sector frees its store-data slot and leaves the bank as it is
+    assign merge_valid = (rmw_valid[b] && !read_tag[b].fail) || fill_merge_here[b];
     assign merge_op = fill_merge_here[b] ? fill_merge_op : read_tag[b].eng_op;
     assign merge_row = fill_merge_here[b] ? fill_merge_row : read_tag[b].row;
     assign merge_old = fill_merge_here[b] ? fill_merge_old : bank_rdata[b];
@@ -308,6 +312,7 @@ module bk_data
           ret[q].eng_id  = ret[q].eng_id | read_tag[b].eng_id;
           ret[q].sector  = ret[q].sector | 2'(b);
           ret[q].is_read = ret[q].is_read | (read_tag[b].op == BK_BANK_READ);
+          if (read_tag[b].fail) ret[q].status = BK_STATUS_ERR;
           if (read_tag[b].op == BK_BANK_READ) ret[q].data = ret[q].data | bank_rdata[b];
         end
         if (free_sources[q][b]) begin
@@ -356,7 +361,10 @@ module bk_data
     ));
     a_cmd_booked :
     assert property (@(posedge clk) disable iff (!rst_n)
-        bank_cmd_valid[p] |-> ((bank_cmd[p].hit | bank_cmd[p].alt_mask) & ~bank_cmd[p].booked) == '0);
+        bank_cmd_valid[p] |-> ((bank_cmd[p].hit | bank_cmd[p].fail | bank_cmd[p].alt_mask) & ~bank_cmd[p].booked) == '0);
+    a_fail_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_cmd_valid[p] |-> (bank_cmd[p].fail & (bank_cmd[p].hit | bank_cmd[p].alt_mask)) == '0);
     a_alt_snoop :
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_cmd_valid[p] && (bank_cmd[p].alt_mask != '0) |-> bank_cmd[p].op == BK_BANK_SNOOP);

@@ -286,6 +286,7 @@ package bk_pkg;
     logic [BK_WAY_W-1:0]        way;
     logic [BK_SECTORS-1:0]      booked;
     logic [BK_SECTORS-1:0]      hit;
+    logic [BK_SECTORS-1:0]      fail;
     logic [BK_SECTORS-1:0]      alt_mask;
     logic [BK_WAY_W-1:0]        alt_way;
     logic [1:0]                 port;
