@@ -162,6 +162,7 @@ module bk_host_rsp
     fill_in.has_data = 1'b1;
     fill_in.excl = msg_header.excl[hrsp.sector];
     fill_in.status = BK_STATUS_OK;
+    fill_in.last = hrsp.last && (walk_left == '0);
     fill_in.data = {hrsp.data, half_data};
     fack_in.txn = hrsp.txn;
     fack_in.mask = hrsp.granted;
@@ -262,6 +263,7 @@ module bk_host_rsp
       fill_entry.has_data = 1'b0;
       fill_entry.excl = (walk_status == BK_STATUS_OK) && walk_excl[walk_sector];
       fill_entry.status = walk_status;
+      fill_entry.last = $onehot(walk_left) && !msg_open;
       fill_entry.data = '0;
     end
   end

@@ -139,6 +139,7 @@ module bk_mem_axi_rd
       mfill.has_data <= 1'b1;
       mfill.excl <= 1'b1;
       mfill.status <= axi_r.resp[1] ? BK_STATUS_ERR : BK_STATUS_OK;
+      mfill.last <= axi_r.last;
       mfill.data <= axi_r.data;
       err.code <= r_known ? BK_ERR_AXI_READ : BK_ERR_AXI_ID;
       err.addr <= r_known ? {id_line[r_id], 8'd0} : '0;

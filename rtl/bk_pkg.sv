@@ -379,6 +379,7 @@ package bk_pkg;
     logic                       has_data;
     logic                       excl;
     bk_status_e                 status;
+    logic                       last;
     logic [BK_SECTOR_BITS-1:0]  data;
   } bk_fill_t;
 
