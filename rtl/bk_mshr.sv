@@ -207,6 +207,7 @@ module bk_mshr
   logic [1:0] head_sector;
   logic head_error;
   logic head_host;
+  logic head_last;
   index_t head_index;
   logic head_known;
   logic head_ok;
@@ -291,6 +292,7 @@ module bk_mshr
       .head_sector     (head_sector),
       .head_error      (head_error),
       .head_host       (head_host),
+      .head_last       (head_last),
       .head_ok         (head_ok),
       .head_move       (head_move),
       .head_drop       (head_drop),
@@ -557,7 +559,7 @@ module bk_mshr
       .flip_page_busy     (flip_page_busy)
   );
 
-  // errors of dropped or failed grants
+  // errors of dropped or failed grants, an error grant counted at its last sector because it is one message
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid <= 1'b0;
@@ -569,7 +571,7 @@ module bk_mshr
         err_valid <= 1'b1;
         err.code  <= head_known ? BK_ERR_GRANT_SECTOR : BK_ERR_GRANT_IDLE;
         err.addr  <= head_known ? {entry_line[head_index], 8'h00} : '0;
-      end else if (head_move && head_host && head_error) begin
+      end else if (head_move && head_host && head_error && head_last) begin
         err_valid <= 1'b1;
         err.code  <= BK_ERR_GRANT_STATUS;
         err.addr  <= {entry_line[head_index], 8'h00};

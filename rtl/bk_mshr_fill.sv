@@ -19,6 +19,7 @@ module bk_mshr_fill
     output logic [          1:0] head_sector,
     output logic                 head_error,
     output logic                 head_host,
+    output logic                 head_last,
     input  logic                 head_ok,
     output logic                 head_move,
     output logic                 head_drop,
@@ -148,10 +149,14 @@ module bk_mshr_fill
   assign head_txn = head.txn;
   assign head_sector = head.sector;
   assign head_error = head.status == BK_STATUS_ERR;
+  assign head_last = head.last;
 
   // fill pass waiting for its booking
   logic book_valid;
+  // the last flag is only needed at the head, for the error count
+  /* verilator lint_off UNUSEDSIGNAL */
   bk_fill_t book_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic book_pipe;
   logic [BK_SET_W-1:0] book_set;
   logic [BK_WAY_W-1:0] book_way;

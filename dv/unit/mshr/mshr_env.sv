@@ -786,6 +786,8 @@ module mshr_env
         g.fill.txn = BK_MSHR_W'(entries[set][way].txn);
         g.fill.sector = 2'(s);
         g.fill.status = chance(4) ? BK_STATUS_ERR : BK_STATUS_OK;
+        // every grant here answers one sector, so it is its own message
+        g.fill.last = 1'b1;
         g.fill.data = {16{$urandom}};
         if (!host) begin
           g.fill.has_data = g.fill.status == BK_STATUS_OK;
