@@ -260,6 +260,17 @@ sectors outside ``served``. The wait buffer wakes an entry, and holds back later
 port, on the unserved sectors alone. The port's response unit counts sector completions per
 engine id, so a store still returns its one beat after its last sector.
 
+A failed fill installs its sector invalid with the install's error flag set. Each wait-buffer
+entry whose last park was for a sector marks that sector failed if it is still open, and keeps
+the mark while the entry is woken, waits for a replay slot and replays. The order lookup of a
+replay in T2 also returns its failed sectors, with an error install of the same cycle included.
+The pipe answers them in their booked slots with a bank command whose ``fail`` mask makes the
+data unit return ERR and give back the store-data slot of a store without a merge. It adds them
+to ``served`` and decides the rest of the op as usual, and an op with nothing else left is done
+without touching the line. A park for a sector takes the error installs of its own cycle and
+the cycle before, which the pipe may not have seen. A request parked only behind an older
+request of its port never carries the mark, so it misses again once the older one is done.
+
 .. list-table:: MSHR file modules
    :header-rows: 1
    :widths: 22 78
@@ -314,7 +325,9 @@ from its first to its last flit, so messages are never interleaved.
 ``bk_host_rsp`` checks every response flit against the shape that its first flit requires
 and drops a malformed message whole with error 4. A grant for an MSHR entry becomes one
 fill record per sector: sectors with data as their second half arrives, and sectors
-without data (every sector of an error grant among them) afterwards, one a cycle.
+without data (every sector of an error grant among them) afterwards, one a cycle. The last
+record of a grant carries ``last``, and the MSHR file records error 6 for an error grant when
+that record leaves its fill queue.
 Transaction ids 128 to 143 belong to the flip. Their grants and release acknowledges go to
 the flip sequencer, and the agent's own acknowledge of each flip grant is queued at the
 same time, so a flip grant is held on the channel while that queue is full. A flip grant

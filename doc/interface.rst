@@ -583,8 +583,9 @@ together equal the request's mask. In a grant with status OK:
 
 A grant with status ERR carries in ``granted`` the sectors it answers, with ``excl`` and
 ``datamask`` zero, and is one flit. The sectors stay invalid, and every engine request
-waiting for them completes with status ERR. The block records error 6 (see
-`Errors and unexpected messages`_).
+waiting for them completes them with status ERR, as for a read error of device memory (see
+`Device memory`_). The block records error 6 once for the grant, whatever the number of
+its sectors (see `Errors and unexpected messages`_).
 
 A *write-back acknowledge* (one flit, ``txn`` = the write-back's id) ends a write-back.
 Until it arrives the sectors of the write-back are held by the write-back tracker. The
@@ -862,7 +863,13 @@ tracker entry (see `Ordering`_). The subordinate therefore needs no ordering bet
 reads and writes.
 
 A read error completes every engine request waiting for the failed sector with ERR and
-leaves the sector invalid. An error on a beat that the block drops (a sector between
+leaves the sector invalid. A request waits for a sector when it found the sector
+outstanding and has not been served for it since. Its other sectors are served as usual,
+so a read returns an ERR beat for the failed sector alone and a write or add returns its
+one beat with status ERR. A request that is held back only by an older request of its own
+port to the same sector (see `Ordering`_) does not wait for the sector itself. It is served
+after the older request has completed and requests the sector again, so its outcome does
+not depend on the error. An error on a beat that the block drops (a sector between
 requested ones) is ignored. A write error loses the data of that write. Both are recorded
 with the line's address. ``axi_r_ready`` and ``host_rsp_ready`` can be held low by the
 fill path for a bounded time (see `Snoop latency`_), but never because an engine holds

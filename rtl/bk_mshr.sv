@@ -18,6 +18,7 @@ module bk_mshr
     input  logic        [BK_PIPES-1:0] wo_look_valid,
     input  bk_pipe_op_t                wo_look_op  [BK_PIPES],
     output logic        [BK_PIPES-1:0] wo_conflict,
+    output logic        [BK_SECTORS-1:0] wo_failed [BK_PIPES],
     output logic        [BK_WAIT_W:0]  wait_free   [BK_PIPES][BK_PORTS],
     output logic        [BK_PORTS-1:0] rep_valid   [BK_PIPES],
     output bk_pipe_op_t                rep_op      [BK_PIPES][BK_PORTS],
@@ -413,6 +414,7 @@ module bk_mshr
         install_data[p].line         <= pass_line;
         install_data[p].mask         <= sector_bit(pass_sector);
         install_data[p].state        <= pass_state;
+        install_data[p].error        <= pass_state == BK_I;
         install_data[p].hold_pending <= pass_deferred;
         install_data[p].release_line <= pass_release;
         release_index[p]             <= pass_index;
@@ -422,6 +424,7 @@ module bk_mshr
         install_data[p].line         <= entry_line[release_pick];
         install_data[p].mask         <= '0;
         install_data[p].state        <= BK_I;
+        install_data[p].error        <= 1'b0;
         install_data[p].hold_pending <= 1'b0;
         install_data[p].release_line <= 1'b1;
         release_index[p]             <= release_pick;
@@ -477,6 +480,7 @@ module bk_mshr
       .wo_look_valid      (wo_look_valid),
       .wo_look_op         (wo_look_op),
       .wo_conflict        (wo_conflict),
+      .wo_failed          (wo_failed),
       .wait_free          (wait_free),
       .rep_valid          (rep_valid),
       .rep_op             (rep_op),

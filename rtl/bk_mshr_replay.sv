@@ -33,6 +33,7 @@ module bk_mshr_replay
     input  logic        [BK_PIPES-1:0] wo_look_valid,
     input  bk_pipe_op_t                wo_look_op  [BK_PIPES],
     output logic        [BK_PIPES-1:0] wo_conflict,
+    output logic        [BK_SECTORS-1:0] wo_failed [BK_PIPES],
     output logic        [BK_WAIT_W:0]  wait_free   [BK_PIPES][BK_PORTS],
     output logic        [BK_PORTS-1:0] rep_valid   [BK_PIPES],
     output bk_pipe_op_t                rep_op      [BK_PIPES][BK_PORTS],
@@ -141,6 +142,7 @@ module bk_mshr_replay
   bk_pipe_op_t cand_op[BUFFERS];
   logic [BUFFERS-1:0] buffer_grant;
   logic [BUFFERS-1:0] look_conflict;
+  logic [BK_SECTORS-1:0] look_failed[BUFFERS];
   logic any_mshr_reason;
 
   // replay slots
@@ -167,6 +169,7 @@ module bk_mshr_replay
           .install_valid(install_valid[p] && !install[p].hold_pending),
           .install_line (install[p].line),
           .install_mask (install[p].mask),
+          .install_error(install[p].error),
           .done_valid   (primary_done[p]),
           .done_line    (primary_flight_line[p][PRIMARY_STAGES-1]),
           .done_mask    (sector_bit(primary_flight_sector[p][PRIMARY_STAGES-1])),
@@ -187,7 +190,8 @@ module bk_mshr_replay
           .look_mask    (wo_look_op[p].mask & ~wo_look_op[p].served),
           .look_replay  (wo_look_op[p].replay),
           .look_wait_idx(wo_look_op[p].wait_idx[bk_clog2(CFG.wait_depth)-1:0]),
-          .look_conflict(look_conflict[B])
+          .look_conflict(look_conflict[B]),
+          .look_failed  (look_failed[B])
       );
 
       assign mshr_wake_req[B] = mshr_waiting[B] && avail[p];
@@ -195,8 +199,12 @@ module bk_mshr_replay
 
     always_comb begin
       wo_conflict[p] = 1'b0;
+      wo_failed[p] = '0;
       for (int q = 0; q < BK_PORTS; q++) begin
-        if (wo_look_op[p].port == 2'(q)) wo_conflict[p] = wo_look_valid[p] && look_conflict[p*BK_PORTS+q];
+        if (wo_look_op[p].port == 2'(q)) begin
+          wo_conflict[p] = wo_look_valid[p] && look_conflict[p*BK_PORTS+q];
+          if (wo_look_valid[p]) wo_failed[p] = look_failed[p*BK_PORTS+q];
+        end
       end
     end
   end

@@ -14,6 +14,7 @@ module bk_mshr_wait
     input  logic                          install_valid,
     input  logic [         BK_LINE_W-1:0] install_line,
     input  logic [        BK_SECTORS-1:0] install_mask,
+    input  logic                          install_error,
     input  logic                          done_valid,
     input  logic [         BK_LINE_W-1:0] done_line,
     input  logic [        BK_SECTORS-1:0] done_mask,
@@ -38,7 +39,8 @@ module bk_mshr_wait
     input  logic [              BK_SECTORS-1:0] look_mask,
     input  logic                                look_replay,
     input  logic [bk_clog2(CFG.wait_depth)-1:0] look_wait_idx,
-    output logic                                look_conflict
+    output logic                                look_conflict,
+    output logic [              BK_SECTORS-1:0] look_failed
 );
 
   localparam int unsigned DEPTH = CFG.wait_depth;
@@ -56,6 +58,7 @@ module bk_mshr_wait
   logic [DEPTH-1:0] seen_victim_q;
   logic [DEPTH-1:0] seen_ways_q;
   logic [DEPTH-1:0] seen_freed_q;
+  logic [BK_SECTORS-1:0] failed_q[DEPTH];
   // older_q[i][j] is set when entry i is older than entry j, and ahead_q[j][i] when the older entry i
   // holds the same line and an overlapping sector
   logic [DEPTH-1:0][DEPTH-1:0] older_q;
@@ -67,6 +70,7 @@ module bk_mshr_wait
   logic [DEPTH-1:0] sector_hit;
   logic [DEPTH-1:0] ways_hit;
   logic [DEPTH-1:0] same_line;
+  logic [BK_SECTORS-1:0] error_hit[DEPTH];
 
   function automatic logic sector_event(input logic [BK_LINE_W-1:0] line, input logic [BK_SECTORS-1:0] mask,
                                         input logic event_valid, input logic [BK_LINE_W-1:0] event_line,
@@ -82,6 +86,11 @@ module bk_mshr_wait
           sector_event(op_q[i].line, open_mask[i], done_valid, done_line, done_mask);
       ways_hit[i] = release_valid && (op_q[i].line[SET_BITS-1:0] == release_set);
       same_line[i] = (op_q[i].line == park.op.line) && ((open_mask[i] & park_open) != '0);
+      error_hit[i] = '0;
+      if (install_valid && install_error && valid_q[i] && (reason_q[i] == BK_WAIT_SECTOR) &&
+          (op_q[i].line == install_line)) begin
+        error_hit[i] = open_mask[i] & install_mask;
+      end
     end
   end
 
@@ -89,6 +98,7 @@ module bk_mshr_wait
   logic last_install_valid;
   logic [BK_LINE_W-1:0] last_install_line;
   logic [BK_SECTORS-1:0] last_install_mask;
+  logic last_install_error;
   logic last_done_valid;
   logic [BK_LINE_W-1:0] last_done_line;
   logic [BK_SECTORS-1:0] last_done_mask;
@@ -100,12 +110,14 @@ module bk_mshr_wait
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_install_valid <= 1'b0;
+      last_install_error <= 1'b0;
       last_done_valid    <= 1'b0;
       last_release_valid <= 1'b0;
       last_victim_free   <= 1'b0;
       last_entry_freed   <= 1'b0;
     end else begin
       last_install_valid <= install_valid;
+      last_install_error <= install_error;
       last_done_valid    <= done_valid;
       last_release_valid <= release_valid;
       last_victim_free   <= victim_free;
@@ -126,6 +138,7 @@ module bk_mshr_wait
   logic park_victim;
   logic park_ways;
   logic park_freed;
+  logic [BK_SECTORS-1:0] park_failed;
 
   always_comb begin
     park_sector = sector_event(park.op.line, park_open, install_valid, install_line, install_mask) ||
@@ -136,6 +149,14 @@ module bk_mshr_wait
     park_ways = (release_valid && (park.op.line[SET_BITS-1:0] == release_set)) ||
         (last_release_valid && (park.op.line[SET_BITS-1:0] == last_release_set));
     park_freed = entry_freed || last_entry_freed;
+    park_failed = '0;
+    if (park.reason == BK_WAIT_SECTOR) begin
+      if (install_valid && install_error && (install_line == park.op.line)) park_failed = install_mask;
+      if (last_install_valid && last_install_error && (last_install_line == park.op.line)) begin
+        park_failed = park_failed | last_install_mask;
+      end
+      park_failed = park_failed & park_open;
+    end
   end
 
   // park decode
@@ -216,11 +237,16 @@ module bk_mshr_wait
       seen_victim_q <= '0;
       seen_ways_q   <= '0;
       seen_freed_q  <= '0;
+      for (int i = 0; i < DEPTH; i++) failed_q[i] <= '0;
       older_q       <= '0;
       ahead_q       <= '0;
       for (int i = 0; i < DEPTH; i++) reason_q[i] <= BK_WAIT_SECTOR;
     end else begin
       for (int i = 0; i < DEPTH; i++) begin
+        // a failed fill fails the sectors of every entry parked on them until the entry parks again, so
+        // that an entry woken or already replaying still sees the error at T2
+        failed_q[i] <= failed_q[i] | error_hit[i];
+
         // parked entries wake, entries in flight remember
         if (flight_q[i]) begin
           seen_sector_q[i] <= seen_sector_q[i] | sector_hit[i];
@@ -252,6 +278,7 @@ module bk_mshr_wait
       if (update) begin
         flight_q[park_index] <= 1'b0;
         reason_q[park_index] <= park.reason;
+        failed_q[park_index] <= park_failed;
         for (int k = 0; k < DEPTH; k++) begin
           ahead_q[k][park_index] <= ahead_q[k][park_index] && same_line[k];
           ahead_q[park_index][k] <= ahead_q[park_index][k] && same_line[k];
@@ -279,6 +306,7 @@ module bk_mshr_wait
         seen_victim_q[insert_index] <= 1'b0;
         seen_ways_q[insert_index] <= 1'b0;
         seen_freed_q[insert_index] <= 1'b0;
+        failed_q[insert_index] <= park_failed;
         ready_q[insert_index] <= ready_at_park(park.reason, park_sector, park_victim, park_ways, park_freed);
         for (int k = 0; k < DEPTH; k++) begin
           older_q[k][insert_index] <= valid_q[k] && !remove_mask[k];
@@ -327,6 +355,12 @@ module bk_mshr_wait
     end else begin
       free_count <= free_count - (BK_WAIT_W + 1)'(insert && insert_room) + (BK_WAIT_W + 1)'(remove);
     end
+  end
+
+  // failed sectors of a replay at T2, with this cycle's error install
+  always_comb begin
+    look_failed = '0;
+    if (look_replay) look_failed = (failed_q[look_index] | error_hit[look_index]) & look_mask;
   end
 
   // order lookup: same line, overlapping sector, older than the looked-up op, not ending this cycle

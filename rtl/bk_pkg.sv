@@ -368,6 +368,7 @@ package bk_pkg;
     logic [BK_LINE_W-1:0]   line;
     logic [BK_SECTORS-1:0]  mask;
     bk_state_e              state;
+    logic                   error;
     logic                   hold_pending;
     logic                   release_line;
   } bk_install_t;

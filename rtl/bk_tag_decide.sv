@@ -26,6 +26,7 @@ module bk_tag_decide
     input logic [   BK_WAY_W-1:0] held_way,
     input logic [ BK_SECTORS-1:0] tracked,
     input logic                   order_conflict,
+    input logic [ BK_SECTORS-1:0] failed,
     input logic                   flip_match,
     input logic                   mshr_avail_new,
     input logic                   mshr_avail_replay,
@@ -174,6 +175,7 @@ module bk_tag_decide
 
   // outcome rules
   logic [BK_SECTORS-1:0] open_sectors;
+  logic [BK_SECTORS-1:0] failed_sectors;
   logic [BK_SECTORS-1:0] valid_sectors;
   logic [BK_SECTORS-1:0] hit_sectors;
   logic [BK_SECTORS-1:0] read_sectors;
@@ -199,7 +201,8 @@ module bk_tag_decide
   logic maint_evict;
 
   always_comb begin
-    open_sectors = op.mask & ~op.served;
+    failed_sectors = failed & op.mask & ~op.served;
+    open_sectors = op.mask & ~op.served & ~failed_sectors;
     valid_sectors = present ? ~sectors_in(line_state, BK_I) : '0;
     is_store = (op.eng_op != BK_OP_READ);
     hit_sectors = '0;
@@ -344,10 +347,17 @@ module bk_tag_decide
       unique case (op.kind)
         BK_KIND_REQ: begin
           bank_cmd_valid = 1'b1;
-          if (split) begin
+          // failed sectors return ERR in their booked slots whatever else the op does, and take no effect,
+          // so no older request of the port needs to go first
+          bank_cmd.fail = failed_sectors;
+          if (failed_sectors != '0) bank_cmd.op = is_store ? BK_BANK_RMW : BK_BANK_READ;
+          if (open_sectors == '0) begin
+            park_valid = 1'b1;
+            park.done  = 1'b1;
+          end else if (split) begin
             park_valid = 1'b1;
             park.park = 1'b1;
-            park.op.served = op.served | split_hits | split_misses;
+            park.op.served = op.served | failed_sectors | split_hits | split_misses;
             bank_cmd.hit = split_hits;
             if (split_hits != '0) begin
               bank_cmd.op = is_store ? BK_BANK_RMW : BK_BANK_READ;
@@ -373,6 +383,7 @@ module bk_tag_decide
           end else if (must_wait) begin
             park_valid = 1'b1;
             park.park  = 1'b1;
+            park.op.served = op.served | failed_sectors;
             if (wait_reason == BK_WAIT_VICTIM) begin
               event_victim_hits = (held | tracked) & open_sectors;
             end
@@ -536,7 +547,10 @@ module bk_tag_decide
       op_valid && op.kind == BK_KIND_REQ && split |-> (open_sectors & ~(split_hits | split_misses)) != '0);
   a_served_in_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid && op.kind == BK_KIND_REQ |-> (op.served & ~op.mask) == '0 && open_sectors != '0);
+      op_valid && op.kind == BK_KIND_REQ |-> (op.served & ~op.mask) == '0 && (open_sectors | failed_sectors) != '0);
+  a_failed_replayed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op.kind == BK_KIND_REQ && failed_sectors != '0 |-> op.replay);
 `endif
 
 endmodule

@@ -29,6 +29,7 @@ module bk_tag_pipe
     output logic                        wo_look_valid,
     output bk_pipe_op_t                 wo_look_op,
     input  logic                        wo_conflict,
+    input  logic       [BK_SECTORS-1:0] wo_failed,
 
     // resources for T3
     input logic mshr_avail_new,
@@ -401,6 +402,7 @@ module bk_tag_pipe
       .held_way           (held_way),
       .tracked            (vb_look.tracked),
       .order_conflict     (order_conflict),
+      .failed             (wo_failed),
       .flip_match         (flip_match),
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),

@@ -201,6 +201,8 @@ module bk_tag_state
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> $onehot(write_ways));
   a_install_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> install.set[0] == 1'(PIPE));
+  a_error_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) install_valid && install.error |-> install.state == BK_I);
   a_install_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       install_valid |-> install.line[SET_BITS-1:0] == install.set[SET_BITS-1:0]);

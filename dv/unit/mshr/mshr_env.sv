@@ -36,6 +36,7 @@ module mshr_env
   logic          [      BK_PIPES-1:0] wo_look_valid;
   bk_pipe_op_t                        wo_look_op        [BK_PIPES];
   logic          [      BK_PIPES-1:0] wo_conflict;
+  logic          [    BK_SECTORS-1:0] wo_failed         [BK_PIPES];
   logic          [       BK_WAIT_W:0] wait_free         [BK_PIPES] [BK_PORTS];
   logic          [      BK_PORTS-1:0] rep_valid         [BK_PIPES];
   bk_pipe_op_t                        rep_op            [BK_PIPES] [BK_PORTS];
@@ -87,6 +88,7 @@ module mshr_env
       .wo_look_valid    (wo_look_valid),
       .wo_look_op       (wo_look_op),
       .wo_conflict      (wo_conflict),
+      .wo_failed        (wo_failed),
       .wait_free        (wait_free),
       .rep_valid        (rep_valid),
       .rep_op           (rep_op),
@@ -220,6 +222,7 @@ module mshr_env
     int ways_event;
     int woken_at;
     int ready_since;
+    logic [BK_SECTORS-1:0] failed;
   } parked_t;
 
   parked_t buffers[BK_PIPES][BK_PORTS][$];
@@ -314,6 +317,10 @@ module mshr_env
   int count_parks[6];
   int count_replays;
   int count_error_grants;
+  int count_failed_waits;
+  int count_failed_done;
+  logic [BK_PIPES-1:0] last_install_valid;
+  bk_install_t last_install[BK_PIPES];
   int count_bogus;
   int count_capture_waits;
   int count_order_checks;
@@ -468,6 +475,7 @@ module mshr_env
     logic [BK_SECTORS-1:0] split_hits;
     logic [BK_SECTORS-1:0] split_misses;
     logic split;
+    logic [BK_SECTORS-1:0] failed;
 
     op = requests[st.rid].op;
     set = set_of_line(op.line);
@@ -498,6 +506,25 @@ module mshr_env
     order = expected || (t3_park_valid[pipe] && t3_park[pipe].park && !t3_park[pipe].op.replay &&
         !st.op.replay && t3_park[pipe].op.port == op.port && t3_park[pipe].op.line == op.line &&
         (open_of(t3_park[pipe].op) & open) != '0);
+
+    // sectors that failed while the replayed op was parked on them complete with ERR in this pass
+    failed = '0;
+    if (st.op.replay) begin
+      foreach (buffers[pipe][op.port][i]) begin
+        if (buffers[pipe][op.port][i].rid == st.rid) failed = buffers[pipe][op.port][i].failed & open;
+      end
+    end
+    if (wo_failed[pipe] !== failed) begin
+      fail($sformatf("pipe %0d wo_failed %b expected %b for %p", pipe, wo_failed[pipe], failed, op));
+    end
+    open = open & ~failed;
+    hit_sectors = hit_sectors & ~failed;
+    upgrade_sectors = upgrade_sectors & ~failed;
+    read_sectors = read_sectors & ~failed;
+    need_mshr = (read_sectors | upgrade_sectors) != '0;
+    need_new = need_mshr && !(present && ways[set][way].active);
+    for (int s = 0; s < BK_SECTORS; s++) if (failed[s]) complete_sector(st.rid, s);
+    if (failed != '0) count_failed_waits++;
 
     held_sectors = '0;
     for (int v = 0; v < VICTIMS; v++) begin
@@ -545,6 +572,13 @@ module mshr_env
     n3_park[pipe] = '0;
     n3_park[pipe].op = st.op;
     n3_miss[pipe] = '0;
+    if (open == '0) begin
+      n3_park_valid[pipe] = 1'b1;
+      n3_park[pipe].done  = 1'b1;
+      count_failed_done++;
+      return;
+    end
+    if (failed != '0) requests[st.rid].op.served = op.served | failed;
 
     // a waiting request serves the sectors that nothing blocks and parks with the rest
     blocked = open & ((present ? ways[set][way].pending : '0) | held_sectors);
@@ -558,8 +592,9 @@ module mshr_env
       n3_park[pipe].park   = 1'b1;
       n3_park[pipe].reason = reason;
       count_parks[int'(reason)]++;
+      n3_park[pipe].op.served = op.served | failed;
       if (!split) return;
-      n3_park[pipe].op.served = op.served | split_hits | split_misses;
+      n3_park[pipe].op.served = op.served | failed | split_hits | split_misses;
       requests[st.rid].op.served = n3_park[pipe].op.served;
       hit_sectors = split_hits;
       read_sectors = read_sectors & split_misses;
@@ -674,6 +709,29 @@ module mshr_env
     count_requests++;
   endtask
 
+  // error installs of this cycle and the cycle before fail the sectors that a park with the sector reason
+  // leaves open, because the pipe may not have seen them
+  function automatic logic [BK_SECTORS-1:0] park_failed(input int pipe, input bk_park_t pk);
+    logic [BK_SECTORS-1:0] result;
+    result = '0;
+    if (pk.reason != BK_WAIT_SECTOR) return result;
+    if (install_valid[pipe] && install[pipe].error && install[pipe].line == pk.op.line) result = install[pipe].mask;
+    if (last_install_valid[pipe] && last_install[pipe].error && last_install[pipe].line == pk.op.line)
+      result = result | last_install[pipe].mask;
+    return result & open_of(pk.op);
+  endfunction
+
+  // an error install fails the open sectors of every op whose last park was for a sector
+  function automatic void note_error_install(input int pipe);
+    if (!install_valid[pipe] || !install[pipe].error) return;
+    for (int q = 0; q < BK_PORTS; q++) begin
+      foreach (buffers[pipe][q][i]) begin
+        if (buffers[pipe][q][i].reason == BK_WAIT_SECTOR && buffers[pipe][q][i].op.line == install[pipe].line)
+          buffers[pipe][q][i].failed = buffers[pipe][q][i].failed | (install[pipe].mask & open_of(buffers[pipe][q][i].op));
+      end
+    end
+  endfunction
+
   // wait buffer changes for a park at T3
   task automatic take_park(input int pipe);
     bk_park_t pk;
@@ -690,7 +748,8 @@ module mshr_env
     if (pk.park && !pk.op.replay) begin
       buffers[pipe][port].push_back('{rid: t3_rid[pipe], op: requests[t3_rid[pipe]].op, reason: pk.reason,
                                     flight: 1'b0, index: -1, parked_at: cycle, sector_event: -1,
-                                    victim_event: -1, ways_event: -1, woken_at: -1, ready_since: -1});
+                                    victim_event: -1, ways_event: -1, woken_at: -1, ready_since: -1,
+                                    failed: park_failed(pipe, pk)});
       requests[t3_rid[pipe]].phase = R_PARKED;
       return;
     end
@@ -706,6 +765,7 @@ module mshr_env
     end else begin
       buffers[pipe][port][found].reason = pk.reason;
       buffers[pipe][port][found].op.served = pk.op.served;
+      buffers[pipe][port][found].failed = park_failed(pipe, pk);
       buffers[pipe][port][found].flight = 1'b0;
       buffers[pipe][port][found].woken_at = -1;
       buffers[pipe][port][found].parked_at = cycle;
@@ -902,6 +962,7 @@ module mshr_env
     e.install.line = entries[set][way].line;
     e.install.mask = 4'(1) << s;
     e.install.hold_pending = !complete;
+    e.install.error = c.status == BK_STATUS_ERR;
     if (c.status == BK_STATUS_ERR) e.install.state = BK_I;
     else if (complete && store) e.install.state = BK_M;
     else e.install.state = entries[set][way].excl[s] ? BK_E : BK_S;
@@ -1217,6 +1278,7 @@ module mshr_env
         end
       end
       if (install_valid[p]) take_install(p);
+      note_error_install(p);
     end
     foreach (expect_installs[i]) if (expect_installs[i].due < cycle) fail("install missing");
 
@@ -1320,6 +1382,8 @@ module mshr_env
     end
     for (int p = 0; p < BK_PIPES; p++) begin
       if (t3_park_valid[p]) take_park(p);
+      last_install_valid[p] = install_valid[p];
+      last_install[p] = install[p];
       t3_miss_valid[p] = n3_miss_valid[p];
       t3_miss[p] = n3_miss[p];
       t3_park_valid[p] = n3_park_valid[p];
@@ -1403,6 +1467,7 @@ module mshr_env
     trace = $test$plusargs("trace");
     cycle = 0;
     next_rid = 0;
+    last_install_valid = '0;
     rst_n = 1'b0;
     miss_valid = '0;
     park_valid = '0;
@@ -1493,6 +1558,9 @@ module mshr_env
     $display("[%0d] parks sector %0d order %0d victim %0d flip %0d mshr %0d ways %0d", SEED, count_parks[0],
              count_parks[1], count_parks[2], count_parks[3], count_parks[4], count_parks[5]);
     $display("[%0d] wake-ups in the park cycle %0d, requests served in part %0d", SEED, count_races, count_splits);
+    $display("[%0d] replays with failed sectors %0d, done by them alone %0d", SEED, count_failed_waits,
+             count_failed_done);
+    if (count_failed_waits == 0) fail("no waiting request saw its sector fail");
     if (count_splits == 0) fail("no waiting request was served in part");
     $display("[%0d] error grants %0d retried %0d unexpected grants %0d capture waits %0d order checks %0d",
              SEED, count_error_grants, count_bounces, count_bogus, count_capture_waits, count_order_checks);

@@ -43,6 +43,7 @@ module tag_pipe_env
   logic                                  wo_look_valid;
   bk_pipe_op_t                           wo_look_op;
   logic                                  wo_conflict;
+  logic             [    BK_SECTORS-1:0] wo_failed;
   logic                                  mshr_avail_new;
   logic                                  mshr_avail_replay;
   logic                                  vb_avail;
@@ -86,6 +87,7 @@ module tag_pipe_env
       .wo_look_valid     (wo_look_valid),
       .wo_look_op        (wo_look_op),
       .wo_conflict       (wo_conflict),
+      .wo_failed         (wo_failed),
       .mshr_avail_new    (mshr_avail_new),
       .mshr_avail_replay (mshr_avail_replay),
       .vb_avail          (vb_avail),
@@ -282,6 +284,9 @@ module tag_pipe_env
     return first[SET_BITS-1:0] == second[SET_BITS-1:0];
   endfunction
   int unsigned count_replay_done;
+  int unsigned count_failed;
+  int unsigned count_failed_done;
+  logic [BK_SECTORS-1:0] t2_failed;
   int unsigned count_split;
   int unsigned count_forward_victim;
   int unsigned count_forward_order;
@@ -447,6 +452,7 @@ module tag_pipe_env
     logic [BK_SECTORS-1:0] split_misses;
     logic split;
     logic line_held;
+    logic [BK_SECTORS-1:0] failed;
 
     out = empty_expect();
     out.line = op.line;
@@ -479,7 +485,13 @@ module tag_pipe_env
     case (op.kind)
       BK_KIND_REQ: begin
         out.bank_cmd_valid = 1'b1;
-        open = op.mask & ~op.served;
+        failed = t2_failed & op.mask & ~op.served;
+        open = op.mask & ~op.served & ~failed;
+        out.bank_cmd.fail = failed;
+        if (failed != '0) begin
+          out.bank_cmd.op = is_store ? BK_BANK_RMW : BK_BANK_READ;
+          count_failed++;
+        end
         hit = '0;
         upgrade = '0;
         fetch = open & ~valid_sectors;
@@ -531,13 +543,20 @@ module tag_pipe_env
 
         out.park.op = op;
         if (cycle < DIRECTED_END) directed_outcome[op.eng_id] = do_wait ? int'(reason) : SERVED;
-        if (do_wait) begin
+        // failed sectors return ERR, and an op with nothing else left is done without a look at the line
+        if (open == '0) begin
+          out.park_valid = 1'b1;
+          out.park.done = 1'b1;
+          model_waits[op.port][int'(op.wait_idx)].valid = 1'b0;
+          count_failed_done++;
+        end else if (do_wait) begin
+          out.park.op.served = op.served | failed;
           count_reason[reason]++;
           out.park_valid  = 1'b1;
           out.park.park   = 1'b1;
           out.park.reason = reason;
           if (split) begin
-            out.park.op.served = op.served | split_hits | split_misses;
+            out.park.op.served = op.served | failed | split_hits | split_misses;
             hit = split_hits;
             fetch = fetch & split_misses;
             upgrade = upgrade & split_misses;
@@ -570,7 +589,7 @@ module tag_pipe_env
           model_waits[op.port][int'(op.wait_idx)].valid = 1'b0;
           count_replay_done++;
         end
-        if (!do_wait || split) begin
+        if (open != '0 && (!do_wait || split)) begin
           if (!present) way = victim;
           out.bank_cmd.hit = hit;
           out.bank_cmd.way = BK_WAY_W'(way);
@@ -1290,6 +1309,7 @@ module tag_pipe_env
     install <= '0;
     vb_look <= '0;
     wo_conflict <= 1'b0;
+    wo_failed <= '0;
     bias_device <= 1'b0;
   endtask
 
@@ -1382,11 +1402,23 @@ module tag_pipe_env
         skip = t2_op.replay ? int'(t2_op.wait_idx) : -1;
         if (expected.park_valid && expected.park.done && expected.park.op.port == t2_op.port)
           dut_waits[t2_op.port][int'(expected.park.op.wait_idx)].valid = 1'b0;
+        // sectors that a replay in T3 served, failed ones among them, no longer order the op behind it
+        if (expected.park_valid && expected.park.park && expected.park.op.replay &&
+            expected.park.op.port == t2_op.port)
+          dut_waits[t2_op.port][int'(expected.park.op.wait_idx)].op.served = expected.park.op.served;
         wo_conflict <= order_blocked(dut_waits, t2_op, skip);
+        // sectors of a replay whose fill failed while it was parked
+        t2_failed = '0;
+        if (t2_op.replay && cycle > DIRECTED_END && chance(10)) begin
+          t2_failed = t2_op.mask & ~t2_op.served & 4'($urandom);
+        end
+        wo_failed <= t2_failed;
         if (!order_blocked(dut_waits, t2_op, skip) && order_blocked(model_waits, t2_op, skip))
           count_forward_order++;
       end else begin
         wo_conflict <= chance(50);
+        t2_failed = '0;
+        wo_failed <= 4'($urandom);
       end
       if (t2_valid && victim_lookup(dut_victims, t2_op.line) != victim_lookup(model_victims, t2_op.line))
         count_forward_victim++;
@@ -1439,6 +1471,9 @@ module tag_pipe_env
     $display("  installs %0d, installs racing T2 %0d, forwarded victims %0d, forwarded order %0d",
              count_installs, count_install_race, count_forward_victim, count_forward_order);
     if (count_split == 0) fail("no waiting request served part of its sectors");
+    $display("  replays with failed sectors %0d, of them done by the failures alone %0d", count_failed,
+             count_failed_done);
+    if (count_failed == 0 || count_failed_done == 0) fail("no replay completed failed sectors");
     finished = 1'b1;
   end
 
