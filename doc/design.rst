@@ -233,7 +233,11 @@ victim. An entry keeps per sector its phase and the primary target. Further requ
 a pending sector park in their port's wait buffer with the reason they wait. A request
 also parks when its port's wait buffer already holds an older request to one of its
 sectors, so a younger request never overtakes a parked one. A freed MSHR entry goes to a
-parked request before any new miss, rotating between ports.
+parked request before any new miss, rotating between ports. New misses are therefore offered
+an entry only while more entries are free than requests wait for one, with a margin of one
+entry per pipe for the allocations that the count does not yet include. The count of entries
+in use is kept from allocations and releases, and each wait buffer reports its number of
+waiters.
 
 The MSHR file sends a sector request once the victim of a new entry has been captured.
 When the grant or R beat arrives the MSHR file books a fill pass, the data unit writes

@@ -445,6 +445,23 @@ module bk_mshr
     end
   end
 
+  // entries in use from the next cycle on
+  logic [INDEX_W:0] entries_q;
+  logic [INDEX_W:0] entries_next;
+
+  always_comb begin
+    entries_next = entries_q;
+    for (int p = 0; p < BK_PIPES; p++) begin
+      if (alloc[p]) entries_next = entries_next + (INDEX_W + 1)'(1);
+      if (release_sent[p] && !release_kill[p]) entries_next = entries_next - (INDEX_W + 1)'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) entries_q <= '0;
+    else entries_q <= entries_next;
+  end
+
   // deferred primaries, replay slots and wait buffers
   logic primary_load;
   index_t primary_index;
@@ -475,6 +492,7 @@ module bk_mshr
       .vb_free            (vb_free),
       .flip_active        (flip_active),
       .avail              (avail),
+      .entries_next       (entries_next),
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),
       .wo_look_valid      (wo_look_valid),
@@ -592,6 +610,8 @@ module bk_mshr
     a_install_from_flop :
     assert property (@(posedge clk) disable iff (!rst_n) install_valid[p] |-> install[p].set[0] == 1'(p));
   end
+  a_entries_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(entries_q) == $countones(entry_valid));
 `endif
 
 endmodule

@@ -26,6 +26,7 @@ module bk_mshr_replay
     input logic        [BK_PIPES-1:0] vb_free,
     input logic                       flip_active,
     input logic        [BK_PIPES-1:0] avail,
+    input logic        [  INDEX_W:0] entries_next,
     output logic       [BK_PIPES-1:0] mshr_avail_new,
     output logic       [BK_PIPES-1:0] mshr_avail_replay,
 
@@ -135,7 +136,7 @@ module bk_mshr_replay
   // wait buffers, one per pipe and port
   logic [BUFFERS-1:0] buffer_park;
   logic [BUFFERS-1:0] mshr_waiting;
-  logic [BUFFERS-1:0] mshr_reason;
+  logic [bk_clog2(CFG.wait_depth):0] mshr_count[BUFFERS];
   logic [BUFFERS-1:0] mshr_wake;
   logic [BUFFERS-1:0] mshr_wake_req;
   logic [BUFFERS-1:0] cand_valid;
@@ -143,7 +144,6 @@ module bk_mshr_replay
   logic [BUFFERS-1:0] buffer_grant;
   logic [BUFFERS-1:0] look_conflict;
   logic [BK_SECTORS-1:0] look_failed[BUFFERS];
-  logic any_mshr_reason;
 
   // replay slots
   logic [BK_PORTS-1:0] slot_valid[BK_PIPES];
@@ -180,7 +180,7 @@ module bk_mshr_replay
           .flip_active  (flip_active),
           .mshr_wake    (mshr_wake[B]),
           .mshr_waiting (mshr_waiting[B]),
-          .mshr_reason  (mshr_reason[B]),
+          .mshr_count   (mshr_count[B]),
           .cand_valid   (cand_valid[B]),
           .cand_op      (cand_op[B]),
           .grant        (buffer_grant[B]),
@@ -220,15 +220,28 @@ module bk_mshr_replay
       .take (1'b1)
   );
 
+  // New misses take an entry only while more entries are free than requests wait for one, so that freed
+  // entries still go to the waiters first. The margin covers the allocation of each pipe that the count of
+  // the next cycle cannot see yet.
+  localparam int unsigned ADMIT_MARGIN = BK_PIPES;
+
+  int unsigned waiters;
+  logic room_q;
+
+  always_comb begin
+    waiters = 0;
+    for (int b = 0; b < BUFFERS; b++) waiters = waiters + 32'(mshr_count[b]);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) any_mshr_reason <= 1'b0;
-    else any_mshr_reason <= |mshr_reason;
+    if (!rst_n) room_q <= 1'b0;
+    else room_q <= 32'(N) - 32'(entries_next) > waiters + ADMIT_MARGIN;
   end
 
   always_comb begin
     for (int p = 0; p < BK_PIPES; p++) begin
       mshr_avail_replay[p] = avail[p];
-      mshr_avail_new[p] = avail[p] && !any_mshr_reason;
+      mshr_avail_new[p] = avail[p] && room_q;
     end
   end
 

@@ -25,7 +25,7 @@ module bk_mshr_wait
     input  logic                          flip_active,
     input  logic                          mshr_wake,
     output logic                          mshr_waiting,
-    output logic                          mshr_reason,
+    output logic [bk_clog2(CFG.wait_depth):0] mshr_count,
 
     // replay candidate
     output logic                                       cand_valid,
@@ -221,9 +221,9 @@ module bk_mshr_wait
       end
     end
     mshr_waiting = |mshr_parked;
-    mshr_reason  = 1'b0;
+    mshr_count   = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (valid_q[i] && (reason_q[i] == BK_WAIT_MSHR)) mshr_reason = 1'b1;
+      if (valid_q[i] && (reason_q[i] == BK_WAIT_MSHR)) mshr_count = mshr_count + (INDEX_W + 1)'(1);
     end
   end
 

@@ -265,7 +265,9 @@ module mshr_env
   bk_park_t n3_park[BK_PIPES];
   int n3_rid[BK_PIPES];
   logic busy_expect;
-  logic mshr_reason_q;
+  logic room_q;
+  int free_seen;
+  int waiters_seen;
   stage_t primary_t3[BK_PIPES][3];
   logic [BK_PIPES-1:0] primary_done_valid;
   logic [BK_LINE_W-1:0] primary_done_line[BK_PIPES];
@@ -318,6 +320,7 @@ module mshr_env
   int count_replays;
   int count_error_grants;
   int count_failed_waits;
+  int count_admit_waiting;
   int count_failed_done;
   logic [BK_PIPES-1:0] last_install_valid;
   bk_install_t last_install[BK_PIPES];
@@ -1362,24 +1365,33 @@ module mshr_env
         decide_request(p, t2[p]);
       end
     end
-    // requests parked for an entry keep new misses away from the free entries
+    // new misses get an entry only while more are free than requests wait for one, less one per pipe
     for (int p = 0; p < BK_PIPES; p++) begin
-      if (mshr_avail_new[p] !== (mshr_avail_replay[p] && !mshr_reason_q)) begin
+      if (mshr_avail_new[p] !== (mshr_avail_replay[p] && room_q)) begin
         fail($sformatf(
-             "pipe %0d mshr_avail_new %0b with avail_replay %0b and requests waiting %0b",
+             "pipe %0d mshr_avail_new %0b with avail_replay %0b, %0d entries free and %0d requests waiting",
              p,
              mshr_avail_new[p],
              mshr_avail_replay[p],
-             mshr_reason_q
+             free_seen,
+             waiters_seen
              ));
       end
     end
-    mshr_reason_q = 1'b0;
+    waiters_seen = 0;
     for (int p = 0; p < BK_PIPES; p++) begin
       for (int q = 0; q < BK_PORTS; q++) begin
-        foreach (buffers[p][q][i]) if (buffers[p][q][i].reason == BK_WAIT_MSHR) mshr_reason_q = 1'b1;
+        foreach (buffers[p][q][i]) if (buffers[p][q][i].reason == BK_WAIT_MSHR) waiters_seen++;
       end
     end
+    free_seen = CFG.mshrs;
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (valid_from[s][w] <= cycle + 1 && valid_until[s][w] > cycle + 1) free_seen--;
+      end
+    end
+    room_q = free_seen > waiters_seen + BK_PIPES;
+    if (room_q && waiters_seen != 0) count_admit_waiting++;
     for (int p = 0; p < BK_PIPES; p++) begin
       if (t3_park_valid[p]) take_park(p);
       last_install_valid[p] = install_valid[p];
@@ -1487,7 +1499,9 @@ module mshr_env
     vb_free_next = '0;
     flip_active = 1'b0;
     busy_expect = 1'b0;
-    mshr_reason_q = 1'b0;
+    room_q = 1'b1;
+    free_seen = 0;
+    waiters_seen = 0;
     flip_page = '0;
     flip_next = 300;
     credit = '1;
@@ -1561,6 +1575,8 @@ module mshr_env
     $display("[%0d] replays with failed sectors %0d, done by them alone %0d", SEED, count_failed_waits,
              count_failed_done);
     if (count_failed_waits == 0) fail("no waiting request saw its sector fail");
+    $display("[%0d] cycles with new misses admitted while requests waited for an entry %0d", SEED,
+             count_admit_waiting);
     if (count_splits == 0) fail("no waiting request was served in part");
     $display("[%0d] error grants %0d retried %0d unexpected grants %0d capture waits %0d order checks %0d",
              SEED, count_error_grants, count_bounces, count_bogus, count_capture_waits, count_order_checks);
