@@ -239,7 +239,10 @@ entry per pipe for the allocations that the count does not yet include. The coun
 in use is kept from allocations and releases, and each wait buffer reports its number of
 waiters.
 
-The MSHR file sends a sector request once the victim of a new entry has been captured.
+The MSHR file sends a sector request once the victim of a new entry has been captured. A new
+entry with no capture to wait for loads the request register in its allocation cycle when no
+picked entry needs the register, and otherwise waits for the round-robin send pick, which
+sees it three cycles later.
 When the grant or R beat arrives the MSHR file books a fill pass, the data unit writes
 the bank and completes the primary target in that pass, and the state is installed in
 f+13. The acknowledge then goes to the host agent. When the primary's port has no

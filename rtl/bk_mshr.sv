@@ -170,6 +170,29 @@ module bk_mshr
       .pick_index(ack_pick)
   );
 
+  // A new entry goes straight to the request register when no picked entry needs it, because the send
+  // pick sees the entry three cycles after its allocation. The other pipe's new entry goes through the pick.
+  logic fast_valid;
+  logic fast_pipe;
+  logic fast_load;
+  logic [BK_SECTORS-1:0][1:0] fast_kind;
+
+  always_comb begin
+    fast_valid = 1'b0;
+    fast_pipe  = 1'b0;
+    for (int p = BK_PIPES - 1; p >= 0; p--) begin
+      if (alloc[p] && !miss[p].wait_capture) begin
+        fast_valid = 1'b1;
+        fast_pipe  = 1'(p);
+      end
+    end
+    for (int s = 0; s < BK_SECTORS; s++) begin
+      if (miss[fast_pipe].rd_shared[s]) fast_kind[s] = 2'd0;
+      else if (miss[fast_pipe].rd_own[s]) fast_kind[s] = 2'd1;
+      else fast_kind[s] = 2'd2;
+    end
+  end
+
   bk_mshr_send #(
       .INDEX_W(INDEX_W)
   ) u_send (
@@ -185,6 +208,13 @@ module bk_mshr
       .send_load(send_load),
       .send_open(send_open),
       .send_held(send_held),
+      .fast_valid(fast_valid),
+      .fast_index(offer_index[fast_pipe]),
+      .fast_open(miss[fast_pipe].target_mask),
+      .fast_kind(fast_kind),
+      .fast_line(miss[fast_pipe].line),
+      .fast_device(miss[fast_pipe].device),
+      .fast_load(fast_load),
       .ack_pick_valid(ack_pick_valid && (entry_ack[ack_pick] != '0)),
       .ack_pick_index(ack_pick),
       .ack_pick_mask(entry_ack[ack_pick]),
@@ -523,6 +553,8 @@ module bk_mshr
       .miss               (miss),
       .alloc              (alloc),
       .offer_index        (offer_index),
+      .fast_load          (fast_load),
+      .fast_pipe          (fast_pipe),
       .merge_hit          (merge_hit),
       .cap_done_valid     (cap_done_valid),
       .cap_done_victim    (cap_done_victim),

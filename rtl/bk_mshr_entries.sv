@@ -13,6 +13,8 @@ module bk_mshr_entries
     input  bk_miss_t                        miss        [BK_PIPES],
     input  logic     [BK_PIPES-1:0]         alloc,
     input  logic     [ INDEX_W-1:0]         offer_index [BK_PIPES],
+    input  logic                            fast_load,
+    input  logic                            fast_pipe,
     output logic     [BK_PIPES-1:0][N-1:0]  merge_hit,
     input  logic                            cap_done_valid,
     input  logic     [BK_VICTIM_W-1:0]      cap_done_victim,
@@ -203,6 +205,10 @@ module bk_mshr_entries
           releasing_next[i] = 1'b0;
           pending_next[i] = miss[p].target_mask;
           requested_next[i] = '0;
+          if (fast_load && fast_pipe == 1'(p)) begin
+            send_next[i] = 1'b0;
+            requested_next[i] = miss[p].target_mask;
+          end
           filled_next[i] = '0;
           error_wait_next[i] = '0;
           has_target_next[i] = miss[p].target_mask;

@@ -18,6 +18,15 @@ module bk_mshr_send
     output logic [BK_SECTORS-1:0]      send_open,
     output logic [BK_SECTORS-1:0]      send_held,
 
+    // entry allocated in this cycle, sent at once when no picked entry needs the register
+    input  logic                       fast_valid,
+    input  logic [   INDEX_W-1:0]      fast_index,
+    input  logic [BK_SECTORS-1:0]      fast_open,
+    input  logic [BK_SECTORS-1:0][1:0] fast_kind,
+    input  logic [ BK_LINE_W-1:0]      fast_line,
+    input  logic                       fast_device,
+    output logic                       fast_load,
+
     // entry picked for its acknowledge
     input  logic                  ack_pick_valid,
     input  logic [   INDEX_W-1:0] ack_pick_index,
@@ -102,12 +111,16 @@ module bk_mshr_send
   end
 
   assign send_load = pick_valid && (!send_valid || send_last);
+  assign fast_load = fast_valid && !pick_valid && (!send_valid || send_last) &&
+      !(ack_valid && ack_index == fast_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       send_valid <= 1'b0;
     end else if (send_load) begin
       send_valid <= send_open != '0;
+    end else if (fast_load) begin
+      send_valid <= 1'b1;
     end else if (send_last) begin
       send_valid <= 1'b0;
     end
@@ -122,6 +135,15 @@ module bk_mshr_send
         send_shared[s]  <= send_open[s] && (pick_kind[s] == KIND_SHARED);
         send_own[s]     <= send_open[s] && (pick_kind[s] == KIND_OWN);
         send_upgrade[s] <= send_open[s] && (pick_kind[s] == KIND_UPGRADE);
+      end
+    end else if (fast_load) begin
+      send_index  <= fast_index;
+      send_line   <= fast_line;
+      send_device <= fast_device;
+      for (int s = 0; s < BK_SECTORS; s++) begin
+        send_shared[s]  <= fast_open[s] && (fast_kind[s] == KIND_SHARED);
+        send_own[s]     <= fast_open[s] && (fast_kind[s] == KIND_OWN);
+        send_upgrade[s] <= fast_open[s] && (fast_kind[s] == KIND_UPGRADE);
       end
     end else if (send_valid && !send_device && own_ready) begin
       if (send_shared != '0) send_shared <= '0;
@@ -158,6 +180,8 @@ module bk_mshr_send
   assert property (@(posedge clk) disable iff (!rst_n) mrd_valid && !mrd_ready |=> mrd_valid && $stable(mrd));
   a_ack_stable :
   assert property (@(posedge clk) disable iff (!rst_n) ack_valid && !ack_ready |=> ack_valid && $stable(ack));
+  a_fast_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_valid |-> fast_open != '0);
   a_ack_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> ack_mask != '0);
 `endif
