@@ -863,13 +863,13 @@ tracker entry (see `Ordering`_). The subordinate therefore needs no ordering bet
 reads and writes.
 
 A read error completes every engine request waiting for the failed sector with ERR and
-leaves the sector invalid. A request waits for a sector when it found the sector
-outstanding and has not been served for it since. Its other sectors are served as usual,
-so a read returns an ERR beat for the failed sector alone and a write or add returns its
-one beat with status ERR. A request that is held back only by an older request of its own
-port to the same sector (see `Ordering`_) does not wait for the sector itself. It is served
-after the older request has completed and requests the sector again, so its outcome does
-not depend on the error. An error on a beat that the block drops (a sector between
+leaves the sector invalid. A request waits for a sector when it still needs the sector and
+was last held back because a sector of the same line was outstanding. Its other sectors are
+served as usual, so a read returns an ERR beat for the failed sector alone and a write or
+add returns its one beat with status ERR. A request that is held back only by an older
+request of its own port to the same sector (see `Ordering`_) does not wait for the sector
+itself. It is served after the older request has completed and requests the sector again,
+so its outcome does not depend on the error. An error on a beat that the block drops (a sector between
 requested ones) is ignored. A write error loses the data of that write. Both are recorded
 with the line's address. ``axi_r_ready`` and ``host_rsp_ready`` can be held low by the
 fill path for a bounded time (see `Snoop latency`_), but never because an engine holds
