@@ -24,37 +24,38 @@ module bk_port_check
     input bk_pipe_op_t                flp_op   [BK_PIPES],
     input logic        [BK_PIPES-1:0] flp_grant,
 
-    // queue heads of the next cycle, as they stay and after a pop
-    input bk_pipe_op_t                head_next_op[BK_PIPES][BK_PORTS][HEAD_CASES],
+    // queue heads of this cycle, and of the next as they stay and after a pop
+    input bk_pipe_op_t                head_op       [BK_PIPES][BK_PORTS],
+    input bk_pipe_op_t                head_next_op  [BK_PIPES][BK_PORTS][HEAD_CASES],
     input logic        [         2:0] head_next_need[BK_PIPES][BK_PORTS][HEAD_CASES],
-    input logic        [BK_PORTS-1:0] head_pop    [BK_PIPES],
+    input logic        [BK_PORTS-1:0] head_pop      [BK_PIPES],
 
     // state that the next cycle starts from, without the picks of this cycle
-    input window_t                               busy_ahead,
-    input logic       [  CLAIMS-1:0]             claim_valid,
-    input logic       [  CLAIMS-1:0]             claim_due,
-    input logic       [  CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
-    input foot_t      [  CLAIMS-1:0]             claim_foot,
-    input logic       [$clog2(CLAIMS)-1:0]       claim_set_index,
-    input logic       [HOLDER_W-1:0]             claim_set_holder,
-    input rmw_entry_t [   TRACK-1:1]             ahead           [BK_PIPES],
-    input logic       [ BK_WAIT_W:0]             wait_free       [BK_PIPES][BK_PORTS],
-    input logic       [INFLIGHT-1:0]             inflight        [BK_PIPES][BK_PORTS],
-    input logic       [CREDIT_W-1:0]             credit          [BK_PORTS],
-    input logic       [BK_PORTS-1:0]             fill_ret_offer,
+    input window_t                                       busy_ahead,
+    input logic       [        CLAIMS-1:0]               claim_valid,
+    input logic       [        CLAIMS-1:0]               claim_due,
+    input logic       [        CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
+    input foot_t      [        CLAIMS-1:0]               claim_foot,
+    input logic       [$clog2(CLAIMS)-1:0]               claim_set_index,
+    input logic       [      HOLDER_W-1:0]               claim_set_holder,
+    input rmw_entry_t [         TRACK-1:1]               ahead           [BK_PIPES],
+    input logic       [       BK_WAIT_W:0]               wait_free       [BK_PIPES][BK_PORTS],
+    input logic       [      INFLIGHT-1:0]               inflight        [BK_PIPES][BK_PORTS],
+    input logic       [      CREDIT_W-1:0]               credit          [BK_PORTS],
+    input logic       [      BK_PORTS-1:0]               fill_ret_offer,
 
     // checks of the next cycle's candidates
-    output cand_mask_t                      checked_q[BK_PIPES],
-    output cand_mask_t                      slot_q   [BK_PIPES],
-    output cand_mask_t                      clear_q  [BK_PIPES],
-    output cand_mask_t                      reads_q  [BK_PIPES],
-    output window_t                         window_q [BK_PIPES][CANDIDATES],
-    output logic       [HAZARD_LINE_W-1:0]  line_q   [BK_PIPES][CANDIDATES],
-    output logic       [   BK_SECTORS-1:0]  mask_q   [BK_PIPES][CANDIDATES],
-    output logic       [              2:0]  beats_q  [BK_PIPES][CANDIDATES],
-    output credit_fit_t                     credit_q [BK_PIPES][CANDIDATES],
-    output credit_fit_t                     pair_q   [BK_PORTS][2][2],
-    output logic       [              1:0]  wait_q   [BK_PIPES][BK_PORTS],
+    output cand_mask_t                      checked_q   [BK_PIPES],
+    output cand_mask_t                      slot_q      [BK_PIPES],
+    output cand_mask_t                      clear_q     [BK_PIPES],
+    output window_t                         window_q    [BK_PIPES][CANDIDATES],
+    output logic        [HAZARD_LINE_W-1:0] line_q      [BK_PIPES][CANDIDATES],
+    output logic        [   BK_SECTORS-1:0] mask_q      [BK_PIPES][CANDIDATES],
+    output logic        [              2:0] beats_q     [BK_PIPES][CANDIDATES],
+    output cand_mask_t                      behind_q    [BK_PIPES][CANDIDATES],
+    output credit_fit_t                     credit_q    [BK_PIPES][CANDIDATES],
+    output logic                            pair_q      [BK_PORTS][         2][2],
+    output logic        [              1:0] wait_q      [BK_PIPES][  BK_PORTS],
     output cand_mask_t                      holder_hot_q[BK_PIPES]
 );
 
@@ -63,12 +64,48 @@ module bk_port_check
   typedef struct packed {
     logic slot;
     logic clear;
-    logic reads;
     window_t window;
     logic [HAZARD_LINE_W-1:0] line;
     logic [BK_SECTORS-1:0] mask;
     logic [2:0] beats;
+    cand_mask_t behind;
   } check_t;
+
+  // stores among this cycle's candidates, each of which adds a tracker entry when picked
+  cand_mask_t store_now[BK_PIPES];
+  logic [HAZARD_LINE_W-1:0] store_line[BK_PIPES][CANDIDATES];
+  logic [BK_SECTORS-1:0] store_mask[BK_PIPES][CANDIDATES];
+
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      store_now[p] = '0;
+      for (int j = 0; j < CANDIDATES; j++) begin
+        store_line[p][j] = '0;
+        store_mask[p][j] = '0;
+      end
+      for (int q = 0; q < BK_PORTS; q++) begin
+        store_now[p][C_REP+q]  = rmw(rep_op[p][q].kind, rep_op[p][q].eng_op);
+        store_line[p][C_REP+q] = rep_op[p][q].line[HAZARD_LINE_W-1:0];
+        store_mask[p][C_REP+q] = rep_op[p][q].mask;
+        store_now[p][C_NEW+q]  = rmw(head_op[p][q].kind, head_op[p][q].eng_op);
+        store_line[p][C_NEW+q] = head_op[p][q].line[HAZARD_LINE_W-1:0];
+        store_mask[p][C_NEW+q] = head_op[p][q].mask;
+      end
+    end
+  end
+
+  // A read that a store picked in this cycle would hide, found here rather than against the store's tracker
+  // entry in the next cycle, so that the arbitration cycle only looks up the registered pick.
+  function automatic cand_mask_t behind_of(input logic reads, input logic [HAZARD_LINE_W-1:0] line,
+                                           input logic [BK_SECTORS-1:0] mask, input cand_mask_t stores,
+                                           input logic [HAZARD_LINE_W-1:0] lines[CANDIDATES],
+                                           input logic [BK_SECTORS-1:0] masks[CANDIDATES]);
+    cand_mask_t result;
+    for (int j = 0; j < CANDIDATES; j++) begin
+      result[j] = reads && stores[j] && (lines[j] == line) && (|(masks[j] & mask));
+    end
+    return result;
+  endfunction
 
   // claims still valid in the next cycle
   window_t claimed_next[CLAIMS];
@@ -119,25 +156,24 @@ module bk_port_check
     end
   end
 
-  function automatic check_t check_of(input int unsigned candidate, input bk_kind_e kind,
-                                      input bk_eng_op_e eng_op, input logic [HAZARD_LINE_W-1:0] line,
-                                      input logic [BK_SECTORS-1:0] mask, input window_t blocked_slots,
-                                      input rmw_entry_t [TRACK-1:1] entries, input logic snoop_valid,
-                                      input logic [HAZARD_LINE_W-1:0] snoop_line,
-                                      input logic [BK_SECTORS-1:0] snoop_mask, input logic capture_valid,
-                                      input logic [HAZARD_LINE_W-1:0] capture_line,
-                                      input logic [BK_SECTORS-1:0] capture_mask, input logic claimed);
+  function automatic check_t check_of(
+      input int unsigned candidate, input bk_kind_e kind, input bk_eng_op_e eng_op,
+      input logic [HAZARD_LINE_W-1:0] line, input logic [BK_SECTORS-1:0] mask, input window_t blocked_slots,
+      input rmw_entry_t [TRACK-1:1] entries, input logic snoop_valid,
+      input logic [HAZARD_LINE_W-1:0] snoop_line, input logic [BK_SECTORS-1:0] snoop_mask,
+      input logic capture_valid, input logic [HAZARD_LINE_W-1:0] capture_line,
+      input logic [BK_SECTORS-1:0] capture_mask, input logic claimed);
     check_t result;
     result.window = window_of(candidate, kind, eng_op, mask);
-    result.slot = ~|(result.window & blocked_slots);
-    result.reads = reads_bank(kind);
-    result.line = line;
-    result.mask = mask;
-    result.beats = engine_slot(candidate) ? beats_of(kind, mask) : '0;
+    result.slot   = ~|(result.window & blocked_slots);
+    result.line   = line;
+    result.mask   = mask;
+    result.beats  = engine_slot(candidate) ? beats_of(kind, mask) : '0;
+    result.behind = '0;
 
     // no read of a sector whose read-modify-write has not written yet
-    result.clear = !claimed;
-    if (result.reads) begin
+    result.clear  = !claimed;
+    if (reads_bank(kind)) begin
       for (int a = 1; a < TRACK; a++) begin
         if (entries[a].valid && (entries[a].line == line) && (|(entries[a].hazard & mask))) begin
           result.clear = 1'b0;
@@ -178,10 +214,32 @@ module bk_port_check
         other_stays[p][C_REP+q] = rep_valid[p][q] && !rep_grant[p][q];
       end
       for (int i = 0; i < C_NEW; i++) begin
-        other_check[p][i] = check_of(i, op[i].kind, op[i].eng_op, op[i].line[HAZARD_LINE_W-1:0], op[i].mask,
-                                     blocked[p][i], ahead[p], snp_valid[p],
-                                     snp_op[p].line[HAZARD_LINE_W-1:0], snp_op[p].mask, cap_valid[p],
-                                     cap_op[p].line[HAZARD_LINE_W-1:0], cap_op[p].mask, 1'b0);
+        other_check[p][i] = check_of(
+          i,
+          op[i].kind,
+          op[i].eng_op,
+          op[i].line[HAZARD_LINE_W-1:0],
+          op[i].mask,
+          blocked[p][i],
+          ahead[p],
+          snp_valid[p],
+          snp_op[p].line[HAZARD_LINE_W-1:0],
+          snp_op[p].mask,
+          cap_valid[p],
+          cap_op[p].line[HAZARD_LINE_W-1:0],
+          cap_op[p].mask,
+          1'b0
+        );
+        other_check[p][i].behind = behind_of(
+          reads_bank(
+            op[i].kind
+          ),
+          other_check[p][i].line,
+          other_check[p][i].mask,
+          store_now[p],
+          store_line[p],
+          store_mask[p]
+        );
       end
     end
   end
@@ -193,12 +251,32 @@ module bk_port_check
     for (int p = 0; p < BK_PIPES; p++) begin
       for (int q = 0; q < BK_PORTS; q++) begin
         for (int k = 0; k < HEAD_CASES; k++) begin
-          head_check[p][q][k] = check_of(C_NEW + q, head_next_op[p][q][k].kind, head_next_op[p][q][k].eng_op,
-                                         head_next_op[p][q][k].line[HAZARD_LINE_W-1:0],
-                                         head_next_op[p][q][k].mask, blocked[p][C_NEW+q], ahead[p],
-                                         snp_valid[p], snp_op[p].line[HAZARD_LINE_W-1:0], snp_op[p].mask,
-                                         cap_valid[p], cap_op[p].line[HAZARD_LINE_W-1:0], cap_op[p].mask,
-                                         replay_claimed[q]);
+          head_check[p][q][k] = check_of(
+            C_NEW + q,
+            head_next_op[p][q][k].kind,
+            head_next_op[p][q][k].eng_op,
+            head_next_op[p][q][k].line[HAZARD_LINE_W-1:0],
+            head_next_op[p][q][k].mask,
+            blocked[p][C_NEW+q],
+            ahead[p],
+            snp_valid[p],
+            snp_op[p].line[HAZARD_LINE_W-1:0],
+            snp_op[p].mask,
+            cap_valid[p],
+            cap_op[p].line[HAZARD_LINE_W-1:0],
+            cap_op[p].mask,
+            replay_claimed[q]
+          );
+          head_check[p][q][k].behind = behind_of(
+            reads_bank(
+              head_next_op[p][q][k].kind
+            ),
+            head_check[p][q][k].line,
+            head_check[p][q][k].mask,
+            store_now[p],
+            store_line[p],
+            store_mask[p]
+          );
         end
       end
     end
@@ -216,6 +294,7 @@ module bk_port_check
   typedef logic [LEVELS-1:0] level_t;
 
   level_t level[BK_PORTS][CREDIT_CASES];
+  level_t least_level[BK_PORTS];
 
   always_comb begin
     for (int q = 0; q < BK_PORTS; q++) begin
@@ -230,11 +309,23 @@ module bk_port_check
             room = $signed(ROOM_W'(credit[q])) - $signed(ROOM_W'(fill_ret_offer[q])) -
                 $signed(ROOM_W'(take0)) - $signed(ROOM_W'(take1)) - $signed(ROOM_W'(f));
             for (int m = 0; m < LEVELS; m++) begin
-              level[q][(f*PICK_OUTCOMES+o0)*PICK_OUTCOMES+o1][m] =
-                  room >= $signed(ROOM_W'(m)) - $signed(ROOM_W'(CREDIT_BACKS - 1));
+              level[q][(f*PICK_OUTCOMES+o0)*PICK_OUTCOMES+o1][m] = room >=
+                  $signed(ROOM_W'(m)) - $signed(ROOM_W'(CREDIT_BACKS - 1));
             end
           end
         end
+      end
+    end
+    for (int q = 0; q < BK_PORTS; q++) begin
+      logic [2:0] most0;
+      logic [2:0] most1;
+      logic signed [ROOM_W-1:0] room;
+      most0 = (beats_q[0][C_REP+q] > beats_q[0][C_NEW+q]) ? beats_q[0][C_REP+q] : beats_q[0][C_NEW+q];
+      most1 = (beats_q[1][C_REP+q] > beats_q[1][C_NEW+q]) ? beats_q[1][C_REP+q] : beats_q[1][C_NEW+q];
+      room = $signed(ROOM_W'(credit[q])) - $signed(ROOM_W'(fill_ret_offer[q])) - $signed(ROOM_W'(most0)) -
+          $signed(ROOM_W'(most1)) - $signed(ROOM_W'(1));
+      for (int m = 0; m < LEVELS; m++) begin
+        least_level[q][m] = room >= $signed(ROOM_W'(m)) - $signed(ROOM_W'(CREDIT_BACKS - 1));
       end
     end
   end
@@ -260,7 +351,7 @@ module bk_port_check
   // the next cycle.
   credit_fit_t other_credit[BK_PIPES][C_NEW];
   credit_fit_t head_credit[BK_PIPES][BK_PORTS][HEAD_CASES];
-  credit_fit_t pair_credit[BK_PORTS][2][2][HEAD_CASES][HEAD_CASES];
+  logic pair_credit[BK_PORTS][2][2][HEAD_CASES][HEAD_CASES];
   logic [1:0] next_wait[BK_PIPES][BK_PORTS];
 
   always_comb begin
@@ -278,13 +369,14 @@ module bk_port_check
       end
     end
 
-    // both pipes on one port
+    // Both pipes on one port go together only when the credit suffices after the largest picks that this
+    // cycle can make on the port, which keeps the pairs off the case selection.
     for (int q = 0; q < BK_PORTS; q++) begin
-      logic [2:0] first[2][HEAD_CASES];
+      logic [2:0] first [2][HEAD_CASES];
       logic [2:0] second[2][HEAD_CASES];
       for (int k = 0; k < HEAD_CASES; k++) begin
-        first[0][k] = other_check[0][C_REP+q].beats;
-        first[1][k] = head_next_need[0][q][k];
+        first[0][k]  = other_check[0][C_REP+q].beats;
+        first[1][k]  = head_next_need[0][q][k];
         second[0][k] = other_check[1][C_REP+q].beats;
         second[1][k] = head_next_need[1][q][k];
       end
@@ -292,7 +384,9 @@ module bk_port_check
         for (int j = 0; j < 2; j++) begin
           for (int a = 0; a < HEAD_CASES; a++) begin
             for (int b = 0; b < HEAD_CASES; b++) begin
-              pair_credit[q][v][j][a][b] = fits(level[q], need_of(4'(first[v][a]) + 4'(second[j][b])));
+              pair_credit[q][v][j][a][b] =
+                  |(least_level[q] &
+                    (level_t'(need_of(4'(first[v][a]) + 4'(second[j][b]))) << (CREDIT_BACKS - 1)));
             end
           end
         end
@@ -318,13 +412,13 @@ module bk_port_check
   credit_fit_t other_credit_q[BK_PIPES][C_NEW];
   check_t head_q[BK_PIPES][BK_PORTS][HEAD_CASES];
   credit_fit_t head_credit_q[BK_PIPES][BK_PORTS][HEAD_CASES];
-  credit_fit_t pair_credit_q[BK_PORTS][2][2][HEAD_CASES][HEAD_CASES];
+  logic pair_credit_q[BK_PORTS][2][2][HEAD_CASES][HEAD_CASES];
   logic [BK_PORTS-1:0] popped_q[BK_PIPES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < BK_PIPES; p++) begin
-        stays_q[p] <= '0;
+        stays_q[p]  <= '0;
         popped_q[p] <= '0;
         for (int i = 0; i < C_NEW; i++) begin
           other_q[p][i] <= '0;
@@ -343,7 +437,7 @@ module bk_port_check
       end
     end else begin
       for (int p = 0; p < BK_PIPES; p++) begin
-        stays_q[p] <= other_stays[p];
+        stays_q[p]  <= other_stays[p];
         popped_q[p] <= head_pop[p];
         for (int i = 0; i < C_NEW; i++) begin
           other_q[p][i] <= other_check[p][i];
@@ -377,20 +471,20 @@ module bk_port_check
           credit_q[p][i] = popped_q[p][i-C_NEW] ? head_credit_q[p][i-C_NEW][HEAD_POPPED] :
               head_credit_q[p][i-C_NEW][HEAD_KEPT];
         end
-        slot_q[p][i] = held.slot;
-        clear_q[p][i] = held.clear;
-        reads_q[p][i] = held.reads;
+        slot_q[p][i]   = held.slot;
+        clear_q[p][i]  = held.clear;
         window_q[p][i] = held.window;
-        line_q[p][i] = held.line;
-        mask_q[p][i] = held.mask;
-        beats_q[p][i] = held.beats;
+        line_q[p][i]   = held.line;
+        mask_q[p][i]   = held.mask;
+        beats_q[p][i]  = held.beats;
+        behind_q[p][i] = held.behind;
       end
     end
     for (int q = 0; q < BK_PORTS; q++) begin
       for (int v = 0; v < 2; v++) begin
         for (int j = 0; j < 2; j++) begin
-          credit_fit_t first_kept;
-          credit_fit_t first_popped;
+          logic first_kept;
+          logic first_popped;
           first_kept = popped_q[1][q] ? pair_credit_q[q][v][j][HEAD_KEPT][HEAD_POPPED] :
               pair_credit_q[q][v][j][HEAD_KEPT][HEAD_KEPT];
           first_popped = popped_q[1][q] ? pair_credit_q[q][v][j][HEAD_POPPED][HEAD_POPPED] :
