@@ -548,6 +548,9 @@ module bk_tag_decide
   a_served_in_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && op.kind == BK_KIND_REQ |-> (op.served & ~op.mask) == '0 && (open_sectors | failed_sectors) != '0);
+  a_no_hit_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op.kind == BK_KIND_REQ |-> (bank_cmd.hit & (present ? line_pending : '0)) == '0);
   a_failed_replayed :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && op.kind == BK_KIND_REQ && failed_sectors != '0 |-> op.replay);
