@@ -306,6 +306,14 @@ module bk_mshr_entries
     ));
     a_alloc_free :
     assert property (@(posedge clk) disable iff (!rst_n) alloc[p] |-> !entry_valid[offer_index[p]]);
+    // a freed entry has no sector outstanding and no merge into it in that cycle, apart from the sector that
+    // its last fill installs now
+    a_free_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_done[p] && !release_kill[p] |-> !merge_hit[p][release_index[p]] &&
+        (entry_pending[release_index[p]] & ~((filled_valid && filled_index == release_index[p]) ?
+        (BK_SECTORS'(1) << filled_sector) : '0)) == '0 && entry_deferred[release_index[p]] == '0 &&
+        entry_ack[release_index[p]] == '0);
   end
   for (genvar i = 0; i < N; i++) begin : g_entry
     a_requested_pending :
