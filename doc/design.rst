@@ -272,9 +272,16 @@ victim. An entry keeps per sector its phase and the primary target. Further requ
 a pending sector park in their port's wait buffer with the reason they wait. A request
 also parks when its port's wait buffer already holds an older request to one of its
 sectors, so a younger request never overtakes a parked one. A freed MSHR entry goes to a
-parked request before any new miss, rotating between ports.
+parked request before any new miss, rotating between ports. New misses are therefore offered
+an entry only while more entries are free than requests wait for one, with a margin of one
+entry per pipe for the allocations that the count does not yet include. The count of entries
+in use is kept from allocations and releases, and each wait buffer reports its number of
+waiters.
 
-The MSHR file sends a sector request once the victim of a new entry has been captured.
+The MSHR file sends a sector request once the victim of a new entry has been captured. A new
+entry with no capture to wait for loads the request register in its allocation cycle when no
+picked entry needs the register, and otherwise waits for the round-robin send pick, which
+sees it three cycles later.
 When the grant or R beat arrives the MSHR file books a fill pass, the data unit writes
 the bank and completes the primary target in that pass, and the state is installed in
 f+13. The acknowledge then goes to the host agent. When the primary's port has no
@@ -298,6 +305,17 @@ pass books the same bank, return and store-data slots as the first one and acces
 sectors outside ``served``. The wait buffer wakes an entry, and holds back later requests of its
 port, on the unserved sectors alone. The port's response unit counts sector completions per
 engine id, so a store still returns its one beat after its last sector.
+
+A failed fill installs its sector invalid with the install's error flag set. Each wait-buffer
+entry whose last park was for a sector marks that sector failed if it is still open, and keeps
+the mark while the entry is woken, waits for a replay slot and replays. The order lookup of a
+replay in T2 also returns its failed sectors, with an error install of the same cycle included.
+The pipe answers them in their booked slots with a bank command whose ``fail`` mask makes the
+data unit return ERR and give back the store-data slot of a store without a merge. It adds them
+to ``served`` and decides the rest of the op as usual, and an op with nothing else left is done
+without touching the line. A park for a sector takes the error installs of its own cycle and
+the cycle before, which the pipe may not have seen. A request parked only behind an older
+request of its port never carries the mark, so it misses again once the older one is done.
 
 .. list-table:: MSHR file modules
    :header-rows: 1
@@ -353,7 +371,9 @@ from its first to its last flit, so messages are never interleaved.
 ``bk_host_rsp`` checks every response flit against the shape that its first flit requires
 and drops a malformed message whole with error 4. A grant for an MSHR entry becomes one
 fill record per sector: sectors with data as their second half arrives, and sectors
-without data (every sector of an error grant among them) afterwards, one a cycle.
+without data (every sector of an error grant among them) afterwards, one a cycle. The last
+record of a grant carries ``last``, and the MSHR file records error 6 for an error grant when
+that record leaves its fill queue.
 Transaction ids 128 to 143 belong to the flip. Their grants and release acknowledges go to
 the flip sequencer, and the agent's own acknowledge of each flip grant is queued at the
 same time, so a flip grant is held on the channel while that queue is full. A flip grant

@@ -18,6 +18,7 @@ module bk_mshr
     input  logic        [BK_PIPES-1:0] wo_look_valid,
     input  bk_pipe_op_t                wo_look_op  [BK_PIPES],
     output logic        [BK_PIPES-1:0] wo_conflict,
+    output logic        [BK_SECTORS-1:0] wo_failed [BK_PIPES],
     output logic        [BK_WAIT_W:0]  wait_free   [BK_PIPES][BK_PORTS],
     output logic        [BK_PORTS-1:0] rep_valid   [BK_PIPES],
     output bk_pipe_op_t                rep_op      [BK_PIPES][BK_PORTS],
@@ -169,6 +170,29 @@ module bk_mshr
       .pick_index(ack_pick)
   );
 
+  // A new entry goes straight to the request register when no picked entry needs it, because the send
+  // pick sees the entry three cycles after its allocation. The other pipe's new entry goes through the pick.
+  logic fast_valid;
+  logic fast_pipe;
+  logic fast_load;
+  logic [BK_SECTORS-1:0][1:0] fast_kind;
+
+  always_comb begin
+    fast_valid = 1'b0;
+    fast_pipe  = 1'b0;
+    for (int p = BK_PIPES - 1; p >= 0; p--) begin
+      if (alloc[p] && !miss[p].wait_capture) begin
+        fast_valid = 1'b1;
+        fast_pipe  = 1'(p);
+      end
+    end
+    for (int s = 0; s < BK_SECTORS; s++) begin
+      if (miss[fast_pipe].rd_shared[s]) fast_kind[s] = 2'd0;
+      else if (miss[fast_pipe].rd_own[s]) fast_kind[s] = 2'd1;
+      else fast_kind[s] = 2'd2;
+    end
+  end
+
   bk_mshr_send #(
       .INDEX_W(INDEX_W)
   ) u_send (
@@ -184,6 +208,13 @@ module bk_mshr
       .send_load(send_load),
       .send_open(send_open),
       .send_held(send_held),
+      .fast_valid(fast_valid),
+      .fast_index(offer_index[fast_pipe]),
+      .fast_open(miss[fast_pipe].target_mask),
+      .fast_kind(fast_kind),
+      .fast_line(miss[fast_pipe].line),
+      .fast_device(miss[fast_pipe].device),
+      .fast_load(fast_load),
       .ack_pick_valid(ack_pick_valid && (entry_ack[ack_pick] != '0)),
       .ack_pick_index(ack_pick),
       .ack_pick_mask(entry_ack[ack_pick]),
@@ -207,6 +238,7 @@ module bk_mshr
   logic [1:0] head_sector;
   logic head_error;
   logic head_host;
+  logic head_last;
   index_t head_index;
   logic head_known;
   logic head_ok;
@@ -291,6 +323,7 @@ module bk_mshr
       .head_sector     (head_sector),
       .head_error      (head_error),
       .head_host       (head_host),
+      .head_last       (head_last),
       .head_ok         (head_ok),
       .head_move       (head_move),
       .head_drop       (head_drop),
@@ -411,6 +444,7 @@ module bk_mshr
         install_data[p].line         <= pass_line;
         install_data[p].mask         <= sector_bit(pass_sector);
         install_data[p].state        <= pass_state;
+        install_data[p].error        <= pass_state == BK_I;
         install_data[p].hold_pending <= pass_deferred;
         install_data[p].release_line <= pass_release;
         release_index[p]             <= pass_index;
@@ -420,6 +454,7 @@ module bk_mshr
         install_data[p].line         <= entry_line[release_pick];
         install_data[p].mask         <= '0;
         install_data[p].state        <= BK_I;
+        install_data[p].error        <= 1'b0;
         install_data[p].hold_pending <= 1'b0;
         install_data[p].release_line <= 1'b1;
         release_index[p]             <= release_pick;
@@ -438,6 +473,23 @@ module bk_mshr
       install[p] = install_data[p];
       install[p].release_line = release_q[p] && !release_kill[p];
     end
+  end
+
+  // entries in use from the next cycle on
+  logic [INDEX_W:0] entries_q;
+  logic [INDEX_W:0] entries_next;
+
+  always_comb begin
+    entries_next = entries_q;
+    for (int p = 0; p < BK_PIPES; p++) begin
+      if (alloc[p]) entries_next = entries_next + (INDEX_W + 1)'(1);
+      if (release_sent[p] && !release_kill[p]) entries_next = entries_next - (INDEX_W + 1)'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) entries_q <= '0;
+    else entries_q <= entries_next;
   end
 
   // deferred primaries, replay slots and wait buffers
@@ -470,11 +522,13 @@ module bk_mshr
       .vb_free            (vb_free),
       .flip_active        (flip_active),
       .avail              (avail),
+      .entries_next       (entries_next),
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),
       .wo_look_valid      (wo_look_valid),
       .wo_look_op         (wo_look_op),
       .wo_conflict        (wo_conflict),
+      .wo_failed          (wo_failed),
       .wait_free          (wait_free),
       .rep_valid          (rep_valid),
       .rep_op             (rep_op),
@@ -499,6 +553,8 @@ module bk_mshr
       .miss               (miss),
       .alloc              (alloc),
       .offer_index        (offer_index),
+      .fast_load          (fast_load),
+      .fast_pipe          (fast_pipe),
       .merge_hit          (merge_hit),
       .cap_done_valid     (cap_done_valid),
       .cap_done_victim    (cap_done_victim),
@@ -557,7 +613,7 @@ module bk_mshr
       .flip_page_busy     (flip_page_busy)
   );
 
-  // errors of dropped or failed grants
+  // errors of dropped or failed grants, an error grant counted at its last sector because it is one message
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid <= 1'b0;
@@ -569,7 +625,7 @@ module bk_mshr
         err_valid <= 1'b1;
         err.code  <= head_known ? BK_ERR_GRANT_SECTOR : BK_ERR_GRANT_IDLE;
         err.addr  <= head_known ? {entry_line[head_index], 8'h00} : '0;
-      end else if (head_move && head_host && head_error) begin
+      end else if (head_move && head_host && head_error && head_last) begin
         err_valid <= 1'b1;
         err.code  <= BK_ERR_GRANT_STATUS;
         err.addr  <= {entry_line[head_index], 8'h00};
@@ -586,6 +642,8 @@ module bk_mshr
     a_install_from_flop :
     assert property (@(posedge clk) disable iff (!rst_n) install_valid[p] |-> install[p].set[0] == 1'(p));
   end
+  a_entries_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(entries_q) == $countones(entry_valid));
 `endif
 
 endmodule
