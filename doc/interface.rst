@@ -757,9 +757,12 @@ Errors and unexpected messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An unexpected message from the host is dropped whole (every flit of it is consumed),
-recorded in ERR_STATUS with its code and counted. A grant that is dropped leaves the
-sectors it names as they were, so the requests waiting for them stay outstanding until
-the host sends a correct grant or the block is reset.
+recorded in ERR_STATUS with its code and counted once. A grant is checked sector by
+sector. A sector that is not outstanding under the grant's ``txn`` is dropped, the other
+sectors of the grant are installed, and the message records one error 1 or 2 however many
+of its sectors were dropped (and no error 6 besides). A dropped sector is left as it was,
+so the requests waiting for it stay outstanding until the host sends a correct grant or
+the block is reset.
 
 .. list-table::
    :header-rows: 1

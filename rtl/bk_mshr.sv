@@ -244,6 +244,7 @@ module bk_mshr
   logic head_ok;
   logic head_move;
   logic head_drop;
+  logic head_dropped;
   logic retry_pick_valid;
   index_t retry_pick;
   logic [N-1:0] retry_req;
@@ -613,7 +614,17 @@ module bk_mshr
       .flip_page_busy     (flip_page_busy)
   );
 
-  // errors of dropped or failed grants, an error grant counted at its last sector because it is one message
+  // A grant is one message, so it records one error however many of its sectors are dropped or failed.
+  // head_dropped marks a grant whose earlier record was dropped, up to its last record.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_dropped <= 1'b0;
+    end else if ((head_move || head_drop) && head_host) begin
+      head_dropped <= !head_last && (head_dropped || head_drop);
+    end
+  end
+
+  // errors of dropped or failed grants
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid <= 1'b0;
@@ -621,11 +632,11 @@ module bk_mshr
     end else begin
       err_valid <= 1'b0;
       err       <= '0;
-      if (head_drop && head_host) begin
+      if (head_drop && head_host && !head_dropped) begin
         err_valid <= 1'b1;
         err.code  <= head_known ? BK_ERR_GRANT_SECTOR : BK_ERR_GRANT_IDLE;
         err.addr  <= head_known ? {entry_line[head_index], 8'h00} : '0;
-      end else if (head_move && head_host && head_error && head_last) begin
+      end else if (head_move && head_host && head_error && head_last && !head_dropped) begin
         err_valid <= 1'b1;
         err.code  <= BK_ERR_GRANT_STATUS;
         err.addr  <= {entry_line[head_index], 8'h00};

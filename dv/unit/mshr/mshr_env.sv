@@ -1086,6 +1086,7 @@ module mshr_env
       g.fill.status = BK_STATUS_OK;
       g.fill.has_data = 1'b1;
       g.fill.sector = 2'(rnd(4));
+      g.fill.last = 1'b1;
       g.fill.txn = BK_MSHR_W'(CFG.mshrs + rnd(128 - CFG.mshrs));
       if (CFG.mshrs < 128) begin
         host_out.push_back(g);
@@ -1109,6 +1110,7 @@ module mshr_env
           g.fill.txn = BK_MSHR_W'(entries[set][way].txn);
           g.fill.sector = bk_nth_sector(entries[set][way].booked & entries[set][way].pending, 2'd0);
           g.fill.has_data = 1'b1;
+          g.fill.last = 1'b1;
           host_out.push_back(g);
           expect_errs.push_back('{code: BK_ERR_GRANT_SECTOR, addr: {entries[set][way].line, 8'h00}});
           count_bogus++;
