@@ -232,6 +232,68 @@ module bk_port_arb
     assert property (@(posedge clk) disable iff (!rst_n)
       cap_valid[p] && !cap_grant[p] |=> cap_valid[p] && (cap_op[p] == cap_op_seen[p]));
   end
+
+  // Every bank read of a pick, claimed or not, must land after the merge write of each earlier pick of its
+  // sector. This is checked from a history of its own rather than from the tracker.
+  localparam int unsigned ORDER_DEPTH = BK_RMW_LAT + BK_SECTORS - 1;
+
+  logic [ ORDER_DEPTH:1] history_rmw [BK_PIPES];
+  logic [ BK_LINE_W-1:0] history_line[BK_PIPES] [ORDER_DEPTH:1];
+  logic [BK_SECTORS-1:0] history_mask[BK_PIPES] [ORDER_DEPTH:1];
+
+  logic [  BK_PIPES-1:0] merge_now;
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) merge_now[p] = pick_valid[p] && rmw(pick_op[p].kind, pick_op[p].eng_op);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < BK_PIPES; p++) history_rmw[p] <= '0;
+    end else begin
+      for (int p = 0; p < BK_PIPES; p++) begin
+        history_rmw[p] <= {history_rmw[p][ORDER_DEPTH-1:1], merge_now[p]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      history_line[p][1] <= pick_op[p].line;
+      history_mask[p][1] <= pick_op[p].mask;
+      for (int a = 2; a <= ORDER_DEPTH; a++) begin
+        history_line[p][a] <= history_line[p][a-1];
+        history_mask[p][a] <= history_mask[p][a-1];
+      end
+    end
+  end
+
+  function automatic logic read_too_early(
+      input logic [BK_LINE_W-1:0] line, input logic [BK_SECTORS-1:0] mask, input logic [ORDER_DEPTH:1] merges,
+      input logic [BK_LINE_W-1:0] lines[ORDER_DEPTH:1], input logic [BK_SECTORS-1:0] masks[ORDER_DEPTH:1]);
+    logic early;
+    early = 1'b0;
+    for (int a = 1; a <= ORDER_DEPTH; a++) begin
+      if (merges[a] && (lines[a] == line)) begin
+        for (int s = 0; s < BK_SECTORS; s++) begin
+          int unsigned read_at;
+          int unsigned write_at;
+          read_at  = a + BK_BANK_OFS + 32'(bk_sector_rank(mask, 2'(s)));
+          write_at = BK_BANK_OFS + BK_RMW_LAT + 32'(bk_sector_rank(masks[a], 2'(s)));
+          if (mask[s] && masks[a][s] && (read_at <= write_at)) early = 1'b1;
+        end
+      end
+    end
+    return early;
+  endfunction
+
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_order
+    logic reads;
+    assign reads = pick_valid[p] && reads_bank(pick_op[p].kind);
+    a_read_after_merge :
+    assert property (@(posedge clk) disable iff (!rst_n) reads |-> !read_too_early(
+        pick_op[p].line, pick_op[p].mask, history_rmw[p], history_line[p], history_mask[p]
+    ));
+  end
 `endif
 
 endmodule
