@@ -3,8 +3,8 @@ module tb_port;
 
   logic clk;
   logic rst_n;
-  logic [2:0] done;
-  int errors[3];
+  logic [3:0] done;
+  int errors[4];
 
   initial begin
     clk = 1'b0;
@@ -44,6 +44,13 @@ module tb_port;
       .errors(errors[2])
   );
 
+  sched_env u_sched (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done[3]),
+      .errors(errors[3])
+  );
+
   initial begin
     fork
       wait (&done);
@@ -52,8 +59,8 @@ module tb_port;
         $fatal(1, "timeout");
       end
     join_any
-    if (errors[0] + errors[1] + errors[2] != 0) begin
-      $error("%0d errors", errors[0] + errors[1] + errors[2]);
+    if (errors[0] + errors[1] + errors[2] + errors[3] != 0) begin
+      $error("%0d errors", errors[0] + errors[1] + errors[2] + errors[3]);
       $finish;
     end
     $display("PASS");

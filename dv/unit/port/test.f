@@ -14,4 +14,5 @@ rtl/bk_port_rsp.sv
 rtl/bk_port.sv
 dv/unit/port/port_env.sv
 dv/unit/port/arb_env.sv
+dv/unit/port/sched_env.sv
 dv/unit/port/tb_port.sv
