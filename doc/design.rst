@@ -117,9 +117,12 @@ store data to the bank in c+4+*k*. The arbiter never books beyond c+11.
 
 A fill pass booked in cycle f reads the bank in f+7 when it needs the old data (a grant
 without data for a store), reads the store data of its primary in f+7, writes the bank in
-f+13 and returns the primary's beat in f+14. Fill bookings land at f+7 or later, so they
-never collide with an earlier pick. Fills win over picks for the same slot in the same
-cycle. The table spans 32 cycles, so that claims fit behind the picks.
+f+13 and returns the primary's beat in f+14. The fill is booked only when these slots are
+free in the table, which holds every pick up to f-1 and every claim. A read-modify-write
+picked in f-4 to f-1 can hold the bank in f+7 with its merge write, and the fill then waits
+in the fill path. The picks and claims of cycle f keep clear of the offered fill whether it
+is booked or not, so fills win over picks for the same slot in the same cycle. The table
+spans 32 cycles, so that claims fit behind the picks.
 
 A snoop, capture, replay or probe that is refused because a slot is booked claims its
 slots at a later cycle, which no lower class may book, and is picked then. A snoop's
@@ -128,6 +131,11 @@ claim also binds fills. The fill waits in the MSHR file's fill path, which in tu
 few cycles under any traffic. A claim placed in cycle c reaches the checks in c+1, so its
 delay is at least ``BK_RMW_LAT`` + ``BK_SECTORS`` + 1 cycles (10 with the present constants),
 past every slot that a pick of c+1 can book, and at most 7 more.
+
+A read-modify-write is not picked while a snoop or capture of one of its sectors is offered.
+A merge picked before that holds the snoop back through the hazard check, which places no
+claim. A snoop that holds a claim therefore meets no pending merge of its sectors when the
+claim comes due, and it reads the merged data.
 
 Checks a cycle ahead
 ~~~~~~~~~~~~~~~~~~~~
