@@ -218,7 +218,7 @@ module bk_tb_host
     snoop_fifo[agent].push_back(message);
     snoop_fifo_index[agent].push_back(id);
     host_snoops[agent]++;
-    tx[tx_id].snoops_out++;
+    if (tx_id >= 0) tx[tx_id].snoops_out++;
   endfunction
 
   // transactions
@@ -742,6 +742,12 @@ module bk_tb_host
       tb_error($sformatf("host: agent %0d answers snoop %0d that is not open", agent, head.id));
       return;
     end
+    // a snoop outside every transaction goes back to the test that asked for it
+    if (record.tx < 0) begin
+      raw_snoop_rsp[agent].push_back(head);
+      snoop_out[agent][head.id].busy = 0;
+      return;
+    end
     if (head.mask != record.mask)
       tb_error(
           $sformatf(
@@ -1016,6 +1022,12 @@ module bk_tb_host
 
       // transactions
       while (third_q.size() > 0) add_third(third_q.pop_front(), 0);
+      for (int a = 0; a < AGENTS; a++)
+      while (raw_snoop_q[a].size() > 0) begin
+        bk_snp_t raw;
+        raw = raw_snoop_q[a].pop_front();
+        send_snoop(a, -1, raw.op, raw.line, raw.mask);
+      end
       for (int a = 0; a < AGENTS; a++) while (inject_q[a].size() > 0) inject(a, inject_q[a].pop_front());
       random_third();
       if (schedule_dirty || waiting.size() > 0) begin

@@ -183,6 +183,9 @@ package bk_tb_pkg;
   } inject_t;
 
   inject_t inject_q[AGENTS][$];
+  // snoops sent outside the host's ordering, and their responses
+  bk_snp_t raw_snoop_q[AGENTS][$];
+  bk_srsp_flit_t raw_snoop_rsp[AGENTS][$];
   bit inject_wrong_sector[AGENTS];
   logic irq_level[AGENTS];
 
