@@ -460,6 +460,36 @@
     mem_b_latency = 120;
   endtask
 
+  task automatic bias_raw_snoop(input int inst, input int line, input bk_snp_op_e op, input logic [3:0] mask);
+    bk_snp_t message;
+    bk_srsp_flit_t answer;
+    longint snoops_before;
+    longint snoops_after;
+    bias_counter(inst, 7, snoops_before);
+    message = '0;
+    message.agent = BK_AGENT_W'(inst);
+    message.op = op;
+    message.line = line_of(line);
+    message.mask = mask;
+    raw_snoop_rsp[inst].delete();
+    raw_snoop_q[inst].push_back(message);
+    while (raw_snoop_q[inst].size() != 0) @(posedge clk);
+    wait_idle(wd_bound);
+    if (raw_snoop_rsp[inst].size() != 1) begin
+      tb_error($sformatf("agent %0d: %0d answers to a snoop of device-bias line 0x%010h", inst,
+                         raw_snoop_rsp[inst].size(), line));
+      return;
+    end
+    answer = raw_snoop_rsp[inst].pop_front();
+    if (!answer.error || answer.mask != mask || answer.kept_s != 0 || answer.datamask != 0 || answer.wbpend != 0)
+      tb_error($sformatf("agent %0d: snoop of device-bias line 0x%010h answered with error %0d mask %b kept %b data %b pending %b",
+                         inst, line, answer.error, answer.mask, answer.kept_s, answer.datamask, answer.wbpend));
+    bias_expect_errors(inst, 32'h1 << 5, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "snoop of a device-bias line");
+    bias_counter(inst, 7, snoops_after);
+    if (snoops_after != snoops_before + 1)
+      tb_error($sformatf("agent %0d: snoop counter moved by %0d over one snoop", inst, snoops_after - snoops_before));
+  endtask
+
   // the host keeps device-bias sectors for their owner and answers the other instance with an error grant
   task automatic test_flip_device_owner();
     bias_enable_window(0);
@@ -494,6 +524,13 @@
         tb_error($sformatf("the owner of device-bias page 0x%04h was snooped", page));
       bias_expect_errors(1, 32'h1 << 6, {line_of(line), 8'h00}, {line_of(line), 8'h00}, "error grant");
       bias_expect_errors(0, 0, 0, 0, "error grant to the other instance");
+
+      // a snoop the host must not send, to a clean device-bias line of the owner
+      push(2, request(BK_OP_READ, bias_line(page, 10), 0, 256));
+      wait_idle(wd_bound);
+      bias_raw_snoop(0, bias_line(page, 10), (round % 2 == 0) ? BK_SNP_INV : BK_SNP_SHARED, 4'(4'b0101 << round % 2));
+      push(3, request(BK_OP_READ, bias_line(page, 10), 0, 256));
+      wait_idle(wd_bound);
 
       // a flip to device bias of the same page on the other instance is answered with error grants
       bias_counter(1, 10, flips_before);
