@@ -126,8 +126,9 @@ Directed tests
      - bias flips to device bias and back with misses outstanding to the page and engine
        traffic to it during the flip
    * - ``flip_device_owner``
-     - device-bias owner kept by the host, other agent answered with an error grant,
-       release at the flip back
+     - device-bias owner kept by the host, other agent answered with an error grant (also
+       for its own flip of the page), release at the flip back, and a snoop to a clean
+       device-bias line answered with the error bit and error 5
    * - ``flip_device_data``
      - newest data in device memory before the no-data grant, write-back acknowledge
        after the data is in device memory
