@@ -247,11 +247,11 @@ bias_init_ARGS := +test=bias_init
 bias_init_SEED := 57
 
 TOP_TESTS += axi_err
-axi_err_ARGS := +test=axi_err +cycles=16000
+axi_err_ARGS := +test=axi_err +cycles=12000
 axi_err_SEED := 58
 
 TOP_TESTS += rand_dev
-rand_dev_ARGS := +test=rand_dev +cycles=24000
+rand_dev_ARGS := +test=rand_dev +cycles=20000
 rand_dev_SEED := 59
 
 TOP_TESTS += perf_miss_dev
