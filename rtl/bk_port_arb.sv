@@ -26,11 +26,11 @@ module bk_port_arb
     input  logic        [ BK_WAIT_W:0] wait_free[BK_PIPES][BK_PORTS],
 
     // queue heads of the engine ports, now and in the next cycle
-    input  logic        [BK_PORTS-1:0] head_valid  [BK_PIPES],
-    input  bk_pipe_op_t                head_op     [BK_PIPES][BK_PORTS],
-    input  bk_pipe_op_t                head_next_op[BK_PIPES][BK_PORTS][HEAD_CASES],
+    input  logic        [BK_PORTS-1:0] head_valid    [BK_PIPES],
+    input  bk_pipe_op_t                head_op       [BK_PIPES][BK_PORTS],
+    input  bk_pipe_op_t                head_next_op  [BK_PIPES][BK_PORTS][HEAD_CASES],
     input  logic        [         2:0] head_next_need[BK_PIPES][BK_PORTS][HEAD_CASES],
-    output logic        [BK_PORTS-1:0] head_pop    [BK_PIPES],
+    output logic        [BK_PORTS-1:0] head_pop      [BK_PIPES],
 
     // picks, and those of the previous cycle
     output logic        [BK_PIPES-1:0] pick_valid,
@@ -45,34 +45,34 @@ module bk_port_arb
     output logic [CREDIT_W-1:0] credit_take   [BK_PORTS],
 
     // reservation table
-    input  foot_t                                busy,
-    input  window_t                              busy_ahead,
-    input  foot_t                                fill_offer,
-    input  logic    [  CLAIMS-1:0]               claim_valid,
-    input  logic    [  CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
-    input  logic    [  CLAIMS-1:0]               claim_due,
-    input  foot_t   [  CLAIMS-1:0]               claim_foot,
-    output logic    [BK_PIPES-1:0]               book_valid,
-    output foot_t   [BK_PIPES-1:0]               book,
-    output logic                                 claim_set,
-    output logic    [$clog2(CLAIMS)-1:0]         claim_set_index,
-    output logic    [HOLDER_W-1:0]               claim_set_holder,
-    output logic    [ DELAY_W-1:0]               claim_set_delay,
-    output foot_t                                claim_set_foot,
-    output logic    [  CLAIMS-1:0]               claim_clear
+    input  foot_t                                      busy,
+    input  window_t                                    busy_ahead,
+    input  foot_t                                      fill_offer,
+    input  logic    [        CLAIMS-1:0]               claim_valid,
+    input  logic    [        CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
+    input  logic    [        CLAIMS-1:0]               claim_due,
+    input  foot_t   [        CLAIMS-1:0]               claim_foot,
+    output logic    [      BK_PIPES-1:0]               book_valid,
+    output foot_t   [      BK_PIPES-1:0]               book,
+    output logic                                       claim_set,
+    output logic    [$clog2(CLAIMS)-1:0]               claim_set_index,
+    output logic    [      HOLDER_W-1:0]               claim_set_holder,
+    output logic    [       DELAY_W-1:0]               claim_set_delay,
+    output foot_t                                      claim_set_foot,
+    output logic    [        CLAIMS-1:0]               claim_clear
 );
 
   // checks of the next cycle's candidates
   cand_mask_t checked_q[BK_PIPES];
   cand_mask_t slot_q[BK_PIPES];
   cand_mask_t clear_q[BK_PIPES];
-  cand_mask_t reads_q[BK_PIPES];
   window_t window_q[BK_PIPES][CANDIDATES];
   logic [HAZARD_LINE_W-1:0] line_q[BK_PIPES][CANDIDATES];
   logic [BK_SECTORS-1:0] mask_q[BK_PIPES][CANDIDATES];
   logic [2:0] beats_q[BK_PIPES][CANDIDATES];
+  cand_mask_t behind_q[BK_PIPES][CANDIDATES];
   credit_fit_t credit_q[BK_PIPES][CANDIDATES];
-  credit_fit_t pair_q[BK_PORTS][2][2];
+  logic pair_q[BK_PORTS][2][2];
   logic [1:0] wait_q[BK_PIPES][BK_PORTS];
   cand_mask_t holder_hot_q[BK_PIPES];
 
@@ -82,7 +82,6 @@ module bk_port_arb
   cand_mask_t refused[BK_PIPES];
   logic [1:0] rep_pointer[BK_PIPES];
   logic [INFLIGHT-1:0] inflight[BK_PIPES][BK_PORTS];
-  rmw_entry_t fresh[BK_PIPES];
   rmw_entry_t [TRACK-1:1] ahead[BK_PIPES];
 
   bk_port_check #(
@@ -105,6 +104,7 @@ module bk_port_arb
       .flp_valid       (flp_valid),
       .flp_op          (flp_op),
       .flp_grant       (flp_grant),
+      .head_op         (head_op),
       .head_next_op    (head_next_op),
       .head_next_need  (head_next_need),
       .head_pop        (head_pop),
@@ -123,11 +123,11 @@ module bk_port_arb
       .checked_q       (checked_q),
       .slot_q          (slot_q),
       .clear_q         (clear_q),
-      .reads_q         (reads_q),
       .window_q        (window_q),
       .line_q          (line_q),
       .mask_q          (mask_q),
       .beats_q         (beats_q),
+      .behind_q        (behind_q),
       .credit_q        (credit_q),
       .pair_q          (pair_q),
       .wait_q          (wait_q),
@@ -160,16 +160,15 @@ module bk_port_arb
       .checked_q     (checked_q),
       .slot_q        (slot_q),
       .clear_q       (clear_q),
-      .reads_q       (reads_q),
       .window_q      (window_q),
       .line_q        (line_q),
       .mask_q        (mask_q),
       .beats_q       (beats_q),
+      .behind_q      (behind_q),
       .credit_q      (credit_q),
       .pair_q        (pair_q),
       .wait_q        (wait_q),
       .holder_hot_q  (holder_hot_q),
-      .fresh         (fresh),
       .fill_offer    (fill_offer),
       .fill_ret_offer(fill_ret_offer),
       .credit_back   (credit_back),
@@ -215,7 +214,6 @@ module bk_port_arb
       .rst_n       (rst_n),
       .picked_valid(picked_valid),
       .picked_op   (picked_op),
-      .fresh       (fresh),
       .ahead       (ahead)
   );
 
