@@ -639,9 +639,9 @@ the tag pipe, and a snoop never waits for an outstanding request of the block.
      - I
      - ``wbpend``
    * - line cached under device bias
-     - I
-     - I
-     - ``error`` (for the whole snoop)
+     - unchanged
+     - unchanged
+     - ``error`` (for the whole snoop), reported I
 
 A sector taken from the victim buffer by a snoop leaves the pending write-back, so it is
 written back exactly once, either in the snoop response or in the write-back. A
@@ -651,7 +651,8 @@ victim buffer, and the message is queued in the block or on the channel, so a
 snoop response with ``wbpend`` can reach the host before the write-back's first flit. When
 the host receives ``wbpend`` it takes the data from the write-back that is on its way, which
 it must accept whatever else it waits for (see `Host obligations`_). A snoop to a
-device-bias line also records error 5. A snoop response is one flit when
+device-bias line also records error 5 and leaves the line as it was, dirty sectors
+included, because the page belongs to this agent alone. A snoop response is one flit when
 ``datamask`` is 0000, and the responses to several outstanding snoops may return in any
 order. The host must give every outstanding snoop to the block a different ``id``.
 
