@@ -202,7 +202,6 @@ module bk_cache
   logic [BK_PIPES-1:0]       maint_hold_valid;
   logic [BK_LINE_W-1:0]      maint_hold_line [BK_PIPES];
   logic                      maint_hold_wait;
-  logic                      park_flip_wait;
 
   // events and errors
   bk_evt_t                      evt          [BK_EVT_SOURCES];
@@ -381,7 +380,8 @@ module bk_cache
       .cap_done_valid   (cap_done_valid),
       .cap_done_victim  (cap_done_victim),
       .vb_free          (vb_free),
-      .flip_active      (park_flip_wait),
+      .flip_active      (flip_active),
+      .hold_wait        (maint_hold_wait),
       .flip_page        (flip_page),
       .flip_page_busy   (mshr_page_busy),
       .evt              (evt[3]),
@@ -604,10 +604,6 @@ module bk_cache
       .hold_wait      (maint_hold_wait),
       .evict_entries  (evict_entries)
   );
-
-  // requests parked on the walker's held lines share the flip wait reason and wake when neither is
-  // active. the mshr file reads its page-busy report only during a flip, where this changes nothing.
-  assign park_flip_wait = flip_active || maint_hold_wait;
 
 `ifndef SYNTHESIS
   closed_before_init :

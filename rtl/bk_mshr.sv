@@ -57,6 +57,7 @@ module bk_mshr
     input  logic [BK_VICTIM_W-1:0]    cap_done_victim,
     input  logic [BK_PIPES-1:0]       vb_free,
     input  logic                      flip_active,
+    input  logic                      hold_wait,
     input  logic [BK_PAGE_LINE_W-1:0] flip_page,
     output logic                      flip_page_busy,
 
@@ -469,6 +470,7 @@ module bk_mshr
       .release_sent       (release_sent),
       .vb_free            (vb_free),
       .flip_active        (flip_active),
+      .hold_wait          (hold_wait),
       .avail              (avail),
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),

@@ -22,6 +22,7 @@ module bk_mshr_wait
     input  logic [bk_clog2(CFG.sets)-1:0] release_set,
     input  logic                          victim_free,
     input  logic                          flip_active,
+    input  logic                          hold_wait,
     input  logic                          mshr_wake,
     output logic                          mshr_waiting,
     output logic                          mshr_reason,
@@ -179,6 +180,7 @@ module bk_mshr_wait
       BK_WAIT_SECTOR: return sector_seen;
       BK_WAIT_VICTIM: return victim_seen;
       BK_WAIT_FLIP:   return !flip_active;
+      BK_WAIT_HOLD:   return !hold_wait;
       BK_WAIT_WAYS:   return ways_seen;
       BK_WAIT_MSHR:   return freed_seen;
       default:        return 1'b0;
@@ -232,6 +234,7 @@ module bk_mshr_wait
             BK_WAIT_SECTOR: ready_q[i] <= sector_hit[i];
             BK_WAIT_VICTIM: ready_q[i] <= victim_free;
             BK_WAIT_FLIP:   ready_q[i] <= !flip_active;
+            BK_WAIT_HOLD:   ready_q[i] <= !hold_wait;
             BK_WAIT_WAYS:   ready_q[i] <= ways_hit[i];
             BK_WAIT_MSHR:   ready_q[i] <= mshr_wake && mshr_oldest[i];
             default:        ready_q[i] <= 1'b1;

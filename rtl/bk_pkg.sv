@@ -349,7 +349,8 @@ package bk_pkg;
     BK_WAIT_VICTIM  = 3'd2,
     BK_WAIT_FLIP    = 3'd3,
     BK_WAIT_MSHR    = 3'd4,
-    BK_WAIT_WAYS    = 3'd5
+    BK_WAIT_WAYS    = 3'd5,
+    BK_WAIT_HOLD    = 3'd6
   } bk_wait_e;
 
   // tag pipe to wait buffer at T3: park an operation, or end a replay

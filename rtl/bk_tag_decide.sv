@@ -27,6 +27,7 @@ module bk_tag_decide
     input logic [ BK_SECTORS-1:0] tracked,
     input logic                   order_conflict,
     input logic                   flip_match,
+    input logic                   hold_match,
     input logic                   mshr_avail_new,
     input logic                   mshr_avail_replay,
     input logic                   vb_avail,
@@ -224,6 +225,8 @@ module bk_tag_decide
       wait_reason = BK_WAIT_VICTIM;
     end else if (flip_match) begin
       wait_reason = BK_WAIT_FLIP;
+    end else if (hold_match) begin
+      wait_reason = BK_WAIT_HOLD;
     end else if (need_new && !(op.replay ? mshr_avail_replay : mshr_avail_new)) begin
       wait_reason = BK_WAIT_MSHR;
     end else if (!present && !plru_victim_valid) begin
@@ -239,7 +242,7 @@ module bk_tag_decide
     blocked_sectors = open_sectors & ((present ? line_pending : '0) | held | tracked);
     split_hits = hit_sectors & ~blocked_sectors;
     split_misses = line_active ? ((read_sectors | upgrade_sectors) & ~blocked_sectors) : '0;
-    split = must_wait && present && !order_conflict && !flip_match && ((split_hits | split_misses) != '0);
+    split = must_wait && present && !order_conflict && !flip_match && !hold_match && ((split_hits | split_misses) != '0);
 
     maint_ways = way_in_range & live;
     maint_evictable = maint_ways & ~way_active;

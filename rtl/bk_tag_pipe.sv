@@ -333,6 +333,7 @@ module bk_tag_pipe
   // the walker's held line and the other active lines of the range in its set wait like a flipped
   // page. a probe in T3 holds them a cycle before the walker does.
   logic t2_active_in_range;
+  logic hold_match;
   logic [WAYS-1:0] t2_held_ways;
   tag_t t2_held_tag;
   logic t3_probe_hold;
@@ -349,8 +350,8 @@ module bk_tag_pipe
 
   assign t2_active_in_range = |(t2_tag_equal & t2_in_range & t2_active);
 
-  assign flip_match = (flip_active && (t2_op.line[BK_LINE_W-1:4] == flip_page))
-      || (hold_valid && ((t2_op.line == hold_line)
+  assign flip_match = flip_active && (t2_op.line[BK_LINE_W-1:4] == flip_page);
+  assign hold_match = (hold_valid && ((t2_op.line == hold_line)
                          || (t2_active_in_range && (hold_line[SET_BITS-1:0] == t2_full_set))))
       || (t3_probe_hold && ((t3_probe_hold_line == t2_op.line)
                             || (t2_active_in_range && (t3_probe_hold_line[SET_BITS-1:0] == t2_full_set))));
@@ -402,6 +403,7 @@ module bk_tag_pipe
       .tracked            (vb_look.tracked),
       .order_conflict     (order_conflict),
       .flip_match         (flip_match),
+      .hold_match         (hold_match),
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),
       .vb_avail           (vb_avail),

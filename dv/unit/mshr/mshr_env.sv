@@ -118,6 +118,7 @@ module mshr_env
       .cap_done_victim  (cap_done_victim),
       .vb_free          (vb_free),
       .flip_active      (flip_active),
+      .hold_wait        (1'b0),
       .flip_page        (flip_page),
       .flip_page_busy   (flip_page_busy),
       .evt              (evt),

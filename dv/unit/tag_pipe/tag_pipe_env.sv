@@ -510,7 +510,7 @@ module tag_pipe_env
         else if (((look.held | look.tracked) & open) != '0) reason = BK_WAIT_VICTIM;
         else if (flip_active && op.line[BK_LINE_W-1:4] == flip_page) reason = BK_WAIT_FLIP;
         else if (line_held) begin
-          reason = BK_WAIT_FLIP;
+          reason = BK_WAIT_HOLD;
           count_hold_park++;
           if (op.line != hold_line && op.line != expected.probe_hold_line) count_hold_set++;
           if (!hold_valid || !(op.line == hold_line || (active_in_range && same_set(op.line, hold_line))))
@@ -1422,9 +1422,10 @@ module tag_pipe_env
     end
 
     $display("pipe %0d sets %0d ways %0d: %0d errors", PIPE, CFG.sets, CFG.ways, errors);
-    $display("  waits order %0d sector %0d victim %0d flip %0d mshr %0d ways %0d",
+    $display("  waits order %0d sector %0d victim %0d flip %0d hold %0d mshr %0d ways %0d",
              count_reason[BK_WAIT_ORDER], count_reason[BK_WAIT_SECTOR], count_reason[BK_WAIT_VICTIM],
-             count_reason[BK_WAIT_FLIP], count_reason[BK_WAIT_MSHR], count_reason[BK_WAIT_WAYS]);
+             count_reason[BK_WAIT_FLIP], count_reason[BK_WAIT_HOLD], count_reason[BK_WAIT_MSHR],
+             count_reason[BK_WAIT_WAYS]);
     $display("  hit sectors %0d, new entries %0d, merges %0d, upgrades %0d, replays done %0d, split %0d",
              count_hits, count_alloc, count_merge, count_upgrade, count_replay_done, count_split);
     $display("  dirty victims %0d, clean victims %0d, probe evictions %0d, probes busy %0d",
