@@ -113,7 +113,6 @@ module bk_cache
   logic             [BK_PIPES-1:0]  probe_res_valid;
   bk_probe_res_t                    probe_res          [BK_PIPES];
   logic             [BK_PIPES-1:0]  probe_hold;
-  logic             [BK_LINE_W-1:0] probe_hold_line    [BK_PIPES];
   logic             [BK_PIPES-1:0]  install_valid;
   bk_install_t                      install            [BK_PIPES];
 
@@ -200,7 +199,7 @@ module bk_cache
   logic                      maint_busy;
   logic                      maint_done;
   logic [BK_PIPES-1:0]       maint_hold_valid;
-  logic [BK_LINE_W-1:0]      maint_hold_line [BK_PIPES];
+  logic [bk_clog2(CFG.sets)-1:0] maint_hold_set [BK_PIPES];
   logic                      maint_hold_wait;
 
   // events and errors
@@ -278,7 +277,7 @@ module bk_cache
         .maint_lo          (maint_lo),
         .maint_hi          (maint_hi),
         .hold_valid        (maint_hold_valid[pipe]),
-        .hold_line         (maint_hold_line[pipe]),
+        .hold_set          (maint_hold_set[pipe]),
         .vb_look_line      (vb_look_line[pipe]),
         .vb_look           (vb_look[pipe]),
         .wo_look_valid     (wo_look_valid[pipe]),
@@ -303,7 +302,6 @@ module bk_cache
         .probe_res_valid   (probe_res_valid[pipe]),
         .probe_res         (probe_res[pipe]),
         .probe_hold        (probe_hold[pipe]),
-        .probe_hold_line   (probe_hold_line[pipe]),
         .install_valid     (install_valid[pipe]),
         .install           (install[pipe]),
         .evt               (tag_evt[pipe])
@@ -598,9 +596,8 @@ module bk_cache
       .probe_res_valid(probe_res_valid),
       .probe_res      (probe_res),
       .probe_hold     (probe_hold),
-      .probe_hold_line(probe_hold_line),
       .hold_valid     (maint_hold_valid),
-      .hold_line      (maint_hold_line),
+      .hold_set       (maint_hold_set),
       .hold_wait      (maint_hold_wait),
       .evict_entries  (evict_entries)
   );

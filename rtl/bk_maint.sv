@@ -15,17 +15,16 @@ module bk_maint
 
     // probes through the arbiter, one set at a time per pipe
     output logic          [BK_PIPES-1:0] mnt_valid,
-    output bk_pipe_op_t                  mnt_op          [BK_PIPES],
+    output bk_pipe_op_t                  mnt_op         [BK_PIPES],
     input  logic          [BK_PIPES-1:0] mnt_grant,
     input  logic          [BK_PIPES-1:0] probe_res_valid,
-    input  bk_probe_res_t                probe_res       [BK_PIPES],
+    input  bk_probe_res_t                probe_res      [BK_PIPES],
     input  logic          [BK_PIPES-1:0] probe_hold,
-    input  logic          [BK_LINE_W-1:0] probe_hold_line [BK_PIPES],
 
-    // line of the range whose new requests wait, per pipe
-    output logic [BK_PIPES-1:0]  hold_valid,
-    output logic [BK_LINE_W-1:0] hold_line  [BK_PIPES],
-    output logic                 hold_wait,
+    // set whose lines of the range wait, per pipe
+    output logic [          BK_PIPES-1:0] hold_valid,
+    output logic [bk_clog2(CFG.sets)-1:0] hold_set  [BK_PIPES],
+    output logic                          hold_wait,
 
     // victim and tracker entries in use
     input logic [ENTRIES-1:0] evict_entries
@@ -43,20 +42,20 @@ module bk_maint
     MAINT_DRAIN
   } maint_state_e;
 
-  maint_state_e           state;
-  bk_maint_op_e           op;
-  logic   [INDEX_W-1:0]   index       [BK_PIPES];
-  logic   [BK_PIPES-1:0]  outstanding;
-  logic   [BK_PIPES-1:0]  finished;
-  logic   [3:0]           backoff     [BK_PIPES];
-  logic   [ENTRIES-1:0]   waiting;
-  logic   [ENTRIES-1:0]   waiting_next;
-  logic   [ENTRIES-1:0]   entries_q;
-  logic   [ENTRIES-1:0]   handed_over;
-  logic   [BK_PIPES-1:0]  answered;
-  logic   [BK_PIPES-1:0]  hold_drop;
-  logic                   hold_dropped;
-  logic   [BK_PIPES-1:0][SET_W-1:0] set;
+  maint_state_e                           state;
+  bk_maint_op_e                           op;
+  logic         [ INDEX_W-1:0]            index        [BK_PIPES];
+  logic         [BK_PIPES-1:0]            outstanding;
+  logic         [BK_PIPES-1:0]            finished;
+  logic         [         3:0]            backoff      [BK_PIPES];
+  logic         [ ENTRIES-1:0]            waiting;
+  logic         [ ENTRIES-1:0]            waiting_next;
+  logic         [ ENTRIES-1:0]            entries_q;
+  logic         [ ENTRIES-1:0]            handed_over;
+  logic         [BK_PIPES-1:0]            answered;
+  logic                                   hold_dropped;
+  logic         [BK_PIPES-1:0][SET_W-1:0] set;
+  logic         [BK_PIPES-1:0]            hold_drop;
 
   assign busy = (state != MAINT_IDLE);
 
@@ -108,28 +107,24 @@ module bk_maint
       end
     end
 
-    // a probe refused for want of a victim entry keeps the hold, because the held line may be the
-    // dirty line that waits for the entry. the hold ends when a probe finds nothing busy.
-    assign hold_drop[pipe] = hold_valid[pipe] && answered[pipe]
-                             && (probe_hold[pipe] ? (probe_hold_line[pipe] != hold_line[pipe]) : !probe_res[pipe].busy);
+    // the hold starts at the first busy probe of a set and covers every line of the range in that set
+    // until a probe finds none left, so no new miss can keep the set busy
+    assign hold_drop[pipe] = hold_valid[pipe] && answered[pipe] && !probe_res[pipe].busy && !probe_res[pipe].more;
+
+    assign hold_set[pipe] = set[pipe];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_valid[pipe] <= 1'b0;
-        hold_line[pipe] <= '0;
       end else if (answered[pipe]) begin
-        if (probe_hold[pipe]) begin
-          hold_valid[pipe] <= 1'b1;
-          hold_line[pipe] <= probe_hold_line[pipe];
-        end else if (!probe_res[pipe].busy) begin
-          hold_valid[pipe] <= 1'b0;
-        end
+        if (probe_hold[pipe]) hold_valid[pipe] <= 1'b1;
+        else if (hold_drop[pipe]) hold_valid[pipe] <= 1'b0;
       end
     end
   end
 
   // the wait level drops for one cycle on every release, or a hold in the other pipe would keep the
-  // released line's requests parked
+  // released set's requests parked
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) hold_dropped <= 1'b0;
     else hold_dropped <= |hold_drop;
@@ -163,7 +158,7 @@ module bk_maint
 
         MAINT_WALK: begin
           if (finished == '1) begin
-            state <= MAINT_DRAIN;
+            state   <= MAINT_DRAIN;
             waiting <= evict_entries;
           end
         end
@@ -172,7 +167,7 @@ module bk_maint
           waiting <= waiting_next;
           if (waiting_next == '0) begin
             state <= MAINT_IDLE;
-            done <= 1'b1;
+            done  <= 1'b1;
           end
         end
 
@@ -192,9 +187,13 @@ module bk_maint
   for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_check
     probe_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mnt_valid[pipe] && !mnt_grant[pipe] |=> mnt_valid[pipe] && $stable(set[pipe]));
-    hold_in_own_pipe :
-    assert property (@(posedge clk) disable iff (!rst_n) hold_valid[pipe] |-> hold_line[pipe][0] == 1'(pipe));
+        mnt_valid[pipe] && !mnt_grant[pipe] |=> mnt_valid[pipe] && $stable(
+        set[pipe]
+    ));
+    set_kept_while_held :
+    assert property (@(posedge clk) disable iff (!rst_n) hold_valid[pipe] && !hold_drop[pipe] |=> $stable(
+        set[pipe]
+    ));
     hold_only_on_answer :
     assert property (@(posedge clk) disable iff (!rst_n) probe_hold[pipe] |-> probe_res_valid[pipe]);
   end

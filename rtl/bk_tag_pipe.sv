@@ -21,7 +21,7 @@ module bk_tag_pipe
     input logic [     BK_LINE_W-1:0] maint_lo,
     input logic [     BK_LINE_W-1:0] maint_hi,
     input logic                      hold_valid,
-    input logic [     BK_LINE_W-1:0] hold_line,
+    input logic [bk_clog2(CFG.sets)-1:0] hold_set,
 
     // lookups at T2
     output logic        [BK_LINE_W-1:0] vb_look_line,
@@ -52,7 +52,6 @@ module bk_tag_pipe
     output logic             probe_res_valid,
     output bk_probe_res_t    probe_res,
     output logic                 probe_hold,
-    output logic [BK_LINE_W-1:0] probe_hold_line,
 
     // fill installs and line release from the MSHR file
     input logic        install_valid,
@@ -330,31 +329,19 @@ module bk_tag_pipe
       && !t2_op.replay && t3_park.op.port == t2_op.port && t3_park.op.line == t2_op.line
       && (t3_park.op.mask & ~t3_park.op.served & t2_op.mask & ~t2_op.served) != '0);
 
-  // the walker's held line and the other active lines of the range in its set wait like a flipped
-  // page. a probe in T3 holds them a cycle before the walker does.
-  logic t2_active_in_range;
-  logic hold_match;
-  logic [WAYS-1:0] t2_held_ways;
-  tag_t t2_held_tag;
+  // every line of the range in a held set waits, present or not, also behind a probe in T3 that
+  // starts the hold a cycle before the walker does
+  logic t2_line_in_range;
   logic t3_probe_hold;
-  logic [BK_LINE_W-1:0] t3_probe_hold_line;
+  logic hold_match;
 
-  always_comb begin
-    t2_held_ways = t2_in_range & t2_active;
-    t2_held_ways = t2_held_ways & (~t2_held_ways + WAYS'(1));
-    t2_held_tag = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (t2_held_ways[w]) t2_held_tag = t2_held_tag | t2_tags[w];
-    end
+  always_ff @(posedge clk) begin
+    t2_line_in_range <= in_maint_range(t1_op.line, maint_lo, maint_hi);
   end
 
-  assign t2_active_in_range = |(t2_tag_equal & t2_in_range & t2_active);
-
   assign flip_match = flip_active && (t2_op.line[BK_LINE_W-1:4] == flip_page);
-  assign hold_match = (hold_valid && ((t2_op.line == hold_line)
-                         || (t2_active_in_range && (hold_line[SET_BITS-1:0] == t2_full_set))))
-      || (t3_probe_hold && ((t3_probe_hold_line == t2_op.line)
-                            || (t2_active_in_range && (t3_probe_hold_line[SET_BITS-1:0] == t2_full_set))));
+  assign hold_match = t2_line_in_range
+      && ((hold_valid && (hold_set == t2_full_set)) || (t3_probe_hold && (t3_line[SET_BITS-1:0] == t2_full_set)));
 
   // decision
   logic [WAYS-2:0] plru_next;
@@ -483,7 +470,7 @@ module bk_tag_pipe
       t3_victim_take_valid  <= d_victim_take_valid;
       t3_snp_res_valid      <= d_snp_res_valid;
       t3_probe_res_valid    <= d_probe_res_valid;
-      t3_probe_hold         <= t2_valid && (t2_op.kind == BK_KIND_MAINT) && (t2_held_ways != '0);
+      t3_probe_hold         <= t2_valid && (t2_op.kind == BK_KIND_MAINT) && ((t2_in_range & t2_active) != '0);
       line_write_valid      <= d_line_write_valid;
       tag_write_valid       <= d_tag_write_valid;
       tag_write_prev_valid  <= tag_write_valid;
@@ -502,7 +489,6 @@ module bk_tag_pipe
     t3_victim_take  <= d_victim_take;
     t3_snp_res      <= d_snp_res;
     t3_probe_res    <= d_probe_res;
-    t3_probe_hold_line <= {t2_held_tag, t2_full_set};
     t3_tags         <= t2_tags;
     plru_write_set  <= t2_set;
     plru_write_bits <= plru_next;
@@ -531,7 +517,6 @@ module bk_tag_pipe
   assign probe_res_valid = t3_probe_res_valid;
   assign probe_res = t3_probe_res;
   assign probe_hold = t3_probe_hold;
-  assign probe_hold_line = t3_probe_hold_line;
   // counts of the op in T3
   always_comb begin
     evt = '0;

@@ -43,9 +43,8 @@ module tb_maint;
   logic          [      BK_PIPES-1:0]   probe_res_valid;
   bk_probe_res_t                        probe_res       [BK_PIPES];
   logic          [      BK_PIPES-1:0]   probe_hold;
-  logic          [     BK_LINE_W-1:0]   probe_hold_line [BK_PIPES];
   logic          [      BK_PIPES-1:0]   hold_valid;
-  logic          [     BK_LINE_W-1:0]   hold_line       [BK_PIPES];
+  logic          [         SET_W-1:0]   hold_set        [BK_PIPES];
   logic                                 hold_wait;
   logic          [       ENTRIES-1:0]   evict_entries;
   logic          [       ENTRIES-1:0]   entries_model;
@@ -65,9 +64,8 @@ module tb_maint;
       .probe_res_valid(probe_res_valid),
       .probe_res      (probe_res),
       .probe_hold     (probe_hold),
-      .probe_hold_line(probe_hold_line),
       .hold_valid     (hold_valid),
-      .hold_line      (hold_line),
+      .hold_set       (hold_set),
       .hold_wait      (hold_wait),
       .evict_entries  (evict_entries)
   );
@@ -99,17 +97,29 @@ module tb_maint;
   int unsigned               hold_answers;
   int unsigned               held_requests;
   int unsigned               blocked_answers;
+  int unsigned               arrivals;
+  int unsigned               held_arrivals;
   logic        [BK_PIPES-1:0] hold_valid_prev;
-  logic        [BK_LINE_W-1:0] hold_line_prev  [BK_PIPES];
+  logic        [SET_W-1:0]   hold_set_prev   [BK_PIPES];
+  // the hold that the answers given so far call for
+  bit                        hold_model      [BK_PIPES];
+  logic        [SET_W-1:0]   hold_model_set  [BK_PIPES];
 
   function automatic logic [SET_W-1:0] pipe_set(input int pipe, input int unsigned index);
     return SET_W'(index * BK_PIPES + pipe);
   endfunction
 
-  function automatic bit line_held(input int set, input int slot);
+  function automatic bit set_passed(input int set);
     int pipe;
     pipe = set % BK_PIPES;
-    return hold_valid[pipe] && hold_line[pipe] == lines[set][slot].line;
+    return pipe_finished[pipe] || set / BK_PIPES < next_index[pipe];
+  endfunction
+
+  // every line of the bench lies in the range, so a hold parks the whole set
+  function automatic bit set_held(input int set);
+    int pipe;
+    pipe = set % BK_PIPES;
+    return hold_valid[pipe] && hold_set[pipe] == SET_W'(set);
   endfunction
 
   task automatic populate();
@@ -157,7 +167,6 @@ module tb_maint;
     probe_res[pipe] <= '{op: walk_op, set: BK_SET_W'(set), line: BK_LINE_W'(set), more: remaining,
                          busy: held >= 0 || blocked};
     probe_hold[pipe] <= held >= 0;
-    probe_hold_line[pipe] <= held >= 0 ? lines[set][held].line : '0;
     if (held >= 0) hold_answers++;
     if (!(held >= 0 || blocked) && !remaining) begin
       next_index[pipe]++;
@@ -166,12 +175,25 @@ module tb_maint;
   endtask
 
   // lines that are not parked keep missing, and their requests re-arm the retirement more often than
-  // it can come. only the parking of the held line lets its entry retire.
+  // it can come. absent lines of a set that is not parked are brought in by new misses, as a port
+  // streaming over more lines of the range than the set has ways would. only the parking of the whole
+  // held set lets its entries retire.
   task automatic age_lines();
     for (int set = 0; set < SETS; set++) begin
       for (int slot = 0; slot < LINES; slot++) begin
+        if (!lines[set][slot].present) begin
+          if (parking && set_held(set)) begin
+            held_arrivals++;
+          end else if (!set_passed(set) && chance(2)) begin
+            lines[set][slot].present = 1'b1;
+            lines[set][slot].active = 1'b1;
+            lines[set][slot].retire = 40;
+            arrivals++;
+          end
+          continue;
+        end
         if (!lines[set][slot].active) continue;
-        if (parking && line_held(set, slot)) begin
+        if (parking && set_held(set)) begin
           held_requests++;
         end else if (chance(20)) begin
           lines[set][slot].retire = 40;
@@ -192,7 +214,6 @@ module tb_maint;
     evict_entries <= '0;
     for (int pipe = 0; pipe < BK_PIPES; pipe++) begin
       probe_res[pipe] <= '0;
-      probe_hold_line[pipe] <= '0;
       countdown[pipe] = 0;
       next_index[pipe] = 0;
       pipe_finished[pipe] = 1'b0;
@@ -273,24 +294,27 @@ module tb_maint;
       bit dropped;
       dropped = 1'b0;
       for (int pipe = 0; pipe < BK_PIPES; pipe++) begin
-        if (hold_valid_prev[pipe] && (!hold_valid[pipe] || hold_line[pipe] != hold_line_prev[pipe])) dropped = 1'b1;
-        // a held line evicted by the answer on the bus is released at the next edge
-        if (hold_valid[pipe] && !(probe_res_valid[pipe] && probe_res[pipe].op != BK_MAINT_FLIP)) begin
-          bit found;
-          found = 1'b0;
-          for (int slot = 0; slot < LINES; slot++) begin
-            if (lines[hold_line[pipe][SET_W-1:0]][slot].present &&
-                lines[hold_line[pipe][SET_W-1:0]][slot].line == hold_line[pipe])
-              found = 1'b1;
+        if (hold_valid_prev[pipe] && (!hold_valid[pipe] || hold_set[pipe] != hold_set_prev[pipe])) dropped = 1'b1;
+        // a hold starts with the first answer holding a line and ends only with an answer that finds
+        // nothing busy and nothing more of the range in the set
+        if (hold_valid[pipe] != hold_model[pipe])
+          fail($sformatf("pipe %0d hold %b, the answers call for %b", pipe, hold_valid[pipe], hold_model[pipe]));
+        else if (hold_valid[pipe] && hold_set[pipe] != hold_model_set[pipe])
+          fail($sformatf("pipe %0d holds set %0d, the answers call for set %0d", pipe, hold_set[pipe],
+                         hold_model_set[pipe]));
+        if (probe_res_valid[pipe] && probe_res[pipe].op == walk_op && busy) begin
+          if (!hold_model[pipe] && probe_hold[pipe]) begin
+            hold_model[pipe] = 1'b1;
+            hold_model_set[pipe] = probe_set[pipe];
+          end else if (!probe_res[pipe].busy && !probe_res[pipe].more) begin
+            hold_model[pipe] = 1'b0;
           end
-          if (!found) fail($sformatf("pipe %0d holds line %h, which is not cached", pipe, hold_line[pipe]));
-          if (hold_line[pipe][0] != 1'(pipe)) fail($sformatf("pipe %0d holds a line of the other pipe", pipe));
         end
       end
       if (dropped && hold_wait) fail("wait level high in the cycle after a held line was released");
       if (!dropped && hold_wait != (hold_valid != '0)) fail($sformatf("wait level %b with holds %b", hold_wait, hold_valid));
       hold_valid_prev = hold_valid;
-      hold_line_prev = hold_line;
+      hold_set_prev = hold_set;
 
       // the walker's snapshot of the entries in use is taken in the cycle after the last answer
       if (busy && !snapshot_taken && pipe_finished[0] && pipe_finished[1] && countdown[0] == 0 &&
@@ -314,6 +338,7 @@ module tb_maint;
       end
     end else begin
       hold_valid_prev = '0;
+      hold_model = '{default: 1'b0};
     end
   end
 
@@ -352,6 +377,8 @@ module tb_maint;
     int unsigned holds_seen;
 
     hold_answers = 0;
+    arrivals = 0;
+    held_arrivals = 0;
     handovers = 0;
     held_requests = 0;
     blocked_answers = 0;
@@ -376,8 +403,11 @@ module tb_maint;
 
     $display("answers holding a line %0d, blocked %0d, cycles a held line took no request %0d", hold_answers,
              blocked_answers, held_requests);
+    $display("lines brought in by new misses %0d, cycles an absent line of a held set stayed out %0d", arrivals,
+             held_arrivals);
     $display("write-backs handed from a waited victim entry to a tracker entry %0d", handovers);
     if (hold_answers == 0 || held_requests == 0 || blocked_answers == 0) fail("no line was held or blocked");
+    if (arrivals == 0 || held_arrivals == 0) fail("no line arrived during a walk, or none was kept out by a hold");
     if (handovers == 0) fail("no waited victim entry handed its line over");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");

@@ -35,9 +35,8 @@ module tag_pipe_env
   logic             [     BK_LINE_W-1:0] maint_lo;
   logic             [     BK_LINE_W-1:0] maint_hi;
   logic                                  hold_valid;
-  logic             [     BK_LINE_W-1:0] hold_line;
+  logic             [      SET_BITS-1:0] hold_set;
   logic                                  probe_hold;
-  logic             [     BK_LINE_W-1:0] probe_hold_line;
   logic             [     BK_LINE_W-1:0] vb_look_line;
   bk_vb_look_t                           vb_look;
   logic                                  wo_look_valid;
@@ -80,7 +79,7 @@ module tag_pipe_env
       .maint_lo          (maint_lo),
       .maint_hi          (maint_hi),
       .hold_valid        (hold_valid),
-      .hold_line         (hold_line),
+      .hold_set          (hold_set),
       .vb_look_line      (vb_look_line),
       .vb_look           (vb_look),
       .wo_look_valid     (wo_look_valid),
@@ -105,7 +104,6 @@ module tag_pipe_env
       .probe_res_valid   (probe_res_valid),
       .probe_res         (probe_res),
       .probe_hold        (probe_hold),
-      .probe_hold_line   (probe_hold_line),
       .install_valid     (install_valid),
       .install           (install),
       .evt               (evt)
@@ -206,7 +204,6 @@ module tag_pipe_env
     logic                   probe_res_valid;
     bk_probe_res_t          probe_res;
     logic                   probe_hold;
-    logic [BK_LINE_W-1:0]   probe_hold_line;
     bk_evt_t                evt;
     logic [31:0]            written_set;
     logic [31:0]            written_way;
@@ -242,7 +239,6 @@ module tag_pipe_env
     result.probe_res_valid = 1'b0;
     result.probe_res = '0;
     result.probe_hold = 1'b0;
-    result.probe_hold_line = '0;
     result.evt = '0;
     result.written_set = '1;
     result.written_way = '0;
@@ -277,6 +273,7 @@ module tag_pipe_env
   int unsigned count_hold_park;
   int unsigned count_hold_forward;
   int unsigned count_hold_set;
+  int unsigned count_hold_absent;
 
   function automatic logic same_set(input logic [BK_LINE_W-1:0] first, input logic [BK_LINE_W-1:0] second);
     return first[SET_BITS-1:0] == second[SET_BITS-1:0];
@@ -440,7 +437,7 @@ module tag_pipe_env
     logic do_wait;
     bk_wait_e reason;
     bk_vb_look_t look;
-    logic active_in_range;
+    logic op_in_range;
     logic [BK_SECTORS-1:0] open;
     logic [BK_SECTORS-1:0] blocked;
     logic [BK_SECTORS-1:0] split_hits;
@@ -459,7 +456,7 @@ module tag_pipe_env
         way = w;
       end
     end
-    active_in_range = present && model_active[set][way] && op.line >= maint_lo && op.line <= maint_hi;
+    op_in_range = op.line >= maint_lo && op.line <= maint_hi;
     valid_sectors = '0;
     if (present) valid_sectors = ~state_mask(set, way, BK_I);
     is_store = op.eng_op != BK_OP_READ;
@@ -498,10 +495,9 @@ module tag_pipe_env
         if (!present && victim >= 0) dirty = state_mask(set, victim, BK_M);
         need_entry = !present && dirty != '0;
 
-        // the walker's held line and the other active lines of the range in its set, also for a probe in T3
-        line_held = (hold_valid && (op.line == hold_line || (active_in_range && same_set(op.line, hold_line)))) ||
-            (expected.probe_hold && (op.line == expected.probe_hold_line ||
-                                     (active_in_range && same_set(op.line, expected.probe_hold_line))));
+        // every line of the range in the walker's held set, present or not, also for a probe in T3
+        line_held = op_in_range && ((hold_valid && op.line[SET_BITS-1:0] == hold_set) ||
+                                    (expected.probe_hold && same_set(op.line, expected.line)));
 
         do_wait = 1'b1;
         reason = BK_WAIT_SECTOR;
@@ -512,9 +508,9 @@ module tag_pipe_env
         else if (line_held) begin
           reason = BK_WAIT_HOLD;
           count_hold_park++;
-          if (op.line != hold_line && op.line != expected.probe_hold_line) count_hold_set++;
-          if (!hold_valid || !(op.line == hold_line || (active_in_range && same_set(op.line, hold_line))))
-            count_hold_forward++;
+          if (present && !model_active[set][way]) count_hold_set++;
+          if (!present) count_hold_absent++;
+          if (!hold_valid || op.line[SET_BITS-1:0] != hold_set) count_hold_forward++;
         end
         else if (alloc_new && !(op.replay ? mshr_avail_replay : mshr_avail_new)) reason = BK_WAIT_MSHR;
         else if (!present && victim < 0) reason = BK_WAIT_WAYS;
@@ -785,7 +781,6 @@ module tag_pipe_env
         for (int w = WAYS - 1; w >= 0; w--) begin
           if (in_range[w] && model_active[set][w]) begin
             out.probe_hold = 1'b1;
-            out.probe_hold_line = model_line[set][w];
           end
         end
         if (out.probe_hold) count_probe_hold++;
@@ -862,8 +857,6 @@ module tag_pipe_env
     if (want.probe_res_valid && probe_res !== want.probe_res)
       fail($sformatf("probe_res %p expected %p", probe_res, want.probe_res));
     if (probe_hold !== want.probe_hold) fail($sformatf("probe_hold %b", probe_hold));
-    if (want.probe_hold && probe_hold_line !== want.probe_hold_line)
-      fail($sformatf("probe_hold_line %h expected %h", probe_hold_line, want.probe_hold_line));
     if (evt !== want.evt) fail($sformatf("evt %p expected %p", evt, want.evt));
   endtask
 
@@ -1317,7 +1310,7 @@ module tag_pipe_env
     flip_active <= 1'b0;
     flip_page <= '0;
     hold_valid <= 1'b0;
-    hold_line <= '0;
+    hold_set <= '0;
     mshr_avail_new <= 1'b0;
     mshr_avail_replay <= 1'b0;
     vb_avail <= 1'b0;
@@ -1399,7 +1392,7 @@ module tag_pipe_env
       end
       if (cycle > DIRECTED_END && cycle % 16 == 0) begin
         hold_valid <= chance(50);
-        hold_line  <= (t1_valid && chance(50)) ? t1_op.line : random_line();
+        hold_set   <= SET_BITS'((t1_valid && chance(50)) ? t1_op.line : random_line());
       end
       #1;
 
@@ -1430,9 +1423,10 @@ module tag_pipe_env
              count_hits, count_alloc, count_merge, count_upgrade, count_replay_done, count_split);
     $display("  dirty victims %0d, clean victims %0d, probe evictions %0d, probes busy %0d",
              count_dirty_victim, count_clean_victim, count_probe_evict, count_probe_busy);
-    $display("  probes holding a line %0d, requests parked on a held line %0d (%0d on a probe in T3, %0d on another line of the set)",
-             count_probe_hold, count_hold_park, count_hold_forward, count_hold_set);
-    if (count_probe_hold == 0 || count_hold_park == 0) fail("no probe held a line or no request parked on one");
+    $display("  probes holding a set %0d, requests parked on a held set %0d (%0d on a probe in T3, %0d present and inactive, %0d absent)",
+             count_probe_hold, count_hold_park, count_hold_forward, count_hold_set, count_hold_absent);
+    if (count_probe_hold == 0 || count_hold_park == 0 || count_hold_absent == 0)
+      fail("no probe held a set, or no request parked on one, or none to an absent line");
     $display("  snoops with data %0d, from victims %0d, from the array %0d, wbpend %0d, device errors %0d",
              count_snoop_data, count_snoop_victim, count_snoop_array, count_wbpend, count_snoop_error);
     $display("  snoop-invalidates of S with an upgrade pending %0d, snoops of other pending sectors %0d",
