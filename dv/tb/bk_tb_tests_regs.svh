@@ -999,6 +999,44 @@
       expect_present(0, int'(first) + 3 + 7 * i, 0, 1, "after a walk of an empty range");
     end
 
+    // ports 1 to 3 stream single-sector read misses over 32 lines of the last set of the range that
+    // the walker visits, more lines than the set has ways, from before the command until the walk ends.
+    // port 0 reads lines of that set now and then. the walk must end, and the engine watchdog holds every
+    // read to the completion bound.
+    begin
+      longint stream_start;
+      longint stream_line;
+      int streamed;
+      int probes;
+      bit started;
+      stream_line = first + (CFG.sets - 1 - first % CFG.sets);
+      stream_start = cycle;
+      streamed = 0;
+      probes = 0;
+      started = 0;
+      while ((!started || maint_irq_cycle[0] < 0) && cycle - stream_start < 20 * wd_bound) begin
+        for (int port = 1; port < BK_PORTS; port++) begin
+          if (dir_q[port].size() < 4) begin
+            push(port, request(BK_OP_READ, int'(stream_line) + CFG.sets * (streamed % 32), 64 * (streamed % 4), 64));
+            streamed++;
+          end
+        end
+        if ((cycle - stream_start) % 50 == 0 && dir_q[0].size() < 4) begin
+          push(0, request(BK_OP_READ, int'(stream_line) + CFG.sets * (probes % 32), 64 * ((probes + 2) % 4), 64));
+          probes++;
+        end
+        if (!started && cycle - stream_start >= 400) begin
+          maint_start(0, first, last, command);
+          started = 1;
+        end
+        @(posedge clk);
+      end
+      $display("agent 0: %0d reads streamed into one set of the range, %0d reads from port 0, %0d cycles after the command",
+               streamed, probes, cycle - stream_start - 400);
+      maint_wait(0, 0, 32'h2);
+      wait_idle(wd_bound);
+    end
+
     flip_page(0, MAINT_PAGE, 0, 4 * wd_bound);
     reg_write(0, REG_WINDOW_LO, 32'h0);
   endtask
