@@ -423,31 +423,35 @@ done is raised, so that a status read never finds the flip neither busy nor done
 The range walker sends maintenance probes to every set through its pipe, one set at a time in
 each pipe. A probe evicts the first line of the set that lies in the range and is not active,
 and reports whether more lines of the range remain. A probe that finds an active line in the
-range, or that cannot get a victim entry for a dirty line, answers busy, and the walker
-retries the set eight cycles later.
+range, or that cannot get a victim entry for a dirty line, answers busy, and the walker retries
+the set eight cycles later.
 
-A busy probe also reports the lowest active line of the range in its set, and the walker
-holds that line until a later probe of the set answers without anything busy. The held line
-of each pipe goes back to the tag pipe, where it is matched in T2 like the page of a flip, so
-new requests to it park with the flip wait reason and can no longer add sectors to its MSHR
-entry. The line held by a probe that is in T3 is matched as well, so a request picked right
-after the probe parks too. Requests to the other lines of the range in the held set park
-while those lines are active, so none of their entries can grow either. Such a line that
-retires is evicted by the next probe of the set, unless a new miss makes it active again first,
-in which case it is parked again and will be held in its turn. A probe that is refused for want
-of a victim entry keeps the hold, because the held line may be the dirty line that waits for
-the entry.
+The first probe of a set that finds an active line of the range starts a hold on the set, and
+the hold lasts until a probe answers with nothing busy and nothing more, which also ends the
+set. The held set of each pipe goes back to the tag pipe. There a request whose line lies in the
+range and in the held set parks with its own wait reason (``BK_WAIT_HOLD``), whether the line is
+present or not. A probe in T3 that starts a hold is matched as well, so a request picked right
+after it parks too. No new miss can then make a line of the set active, and no entry of the set
+can take new sector requests, so the probes only wait for the entries already active and evict
+the lines as they retire. Holding only the active lines would not do, because a port that streams
+misses over more lines of the set than it has ways keeps making new lines active. A probe that
+is refused for want of a victim entry keeps the hold, because the held set may hold the dirty line
+that waits for the entry. The line range compare of the request is made in T1 and registered.
 
-Requests parked on a held line wake when the MSHR file's flip level falls. That level is the
-OR of the flip sequencer's ``flip_active`` and the walker's ``hold_wait``, which is high while
-any line is held but low for one cycle after every release. The pulse lets a line released in
-one pipe wake its requests while the other pipe still holds a line. Requests of a line that
-is still held only replay and park again. While a flip is busy, every request parked with the
-flip reason waits for its end, whichever of the two parked it.
+Requests parked on a hold wake when the walker's ``hold_wait`` level falls. It is high while
+either pipe holds a set and low for one cycle after every release, so a set released in one pipe
+wakes its requests while the other pipe still holds one, and those of the other set only replay
+and park again. The park of a request reaches the wait buffer at T3, one cycle after its T2 match,
+which is the cycle of the low level, so a request that matched the hold in the cycle before the
+release is woken at once. Flips have their own level (``flip_active``) and reason, so a request
+parked on a flip never waits for a hold and one parked on a hold never waits for a flip.
 
 Once every set has been passed, the walker takes a snapshot of the victim and tracker entries
-in use and reports done when each of them has been freed, which covers every write-back that
-the walk started.
+in use. A victim entry takes its tracker entry at least a cycle before it is freed, so while a
+victim entry of the snapshot is in use every newly taken tracker entry is added to the snapshot. The walker reports done when each entry of
+the snapshot has been freed. This covers every write-back that the walk started and every one
+that was in progress when the command was given. It may also cover some write-backs started
+after the walk, but does not wait for all of them.
 
 Registers
 ---------

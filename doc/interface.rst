@@ -926,12 +926,19 @@ The maintenance walker evicts every cached line whose line address lies in
   data without a write-back, so device memory keeps its older value.
 
 A line in the range whose MSHR entry is active when the walker reaches it is handled
-after the entry has retired. New requests to that line wait in the meantime. The command
-is done when every set has been visited and no victim buffer or write-back tracker entry
-holds a line of the range, so every dirty sector that the walker found has reached the
-host or device memory. Lines that engines bring in after the walker has passed their set
-may stay cached. Maintenance shares the tag pipes with engine traffic and neither starves
-the other.
+after the entry has retired. While the walker waits for such a line, every new request to
+a line of the range in the same set waits, whether that line is cached or not, until the
+walker has evicted every line of the range from the set. Lines that engines bring in after
+the walker has passed their set may stay cached. Maintenance shares the tag pipes with
+engine traffic and neither starves the other.
+
+The command is done when every set has been visited and every victim buffer and
+write-back tracker entry that was in use at that point has been freed, together with the
+tracker entries to which those victim entries hand their write-backs. Every dirty sector
+that the walker found, and every write-back that was in progress when the command was
+given, has then reached the host (its write-back acknowledge has arrived) or device
+memory (its B response has arrived). A line that engines bring in after the walker has passed its set can be evicted again
+before done is set, and its write-back may still be open when done is set.
 
 A start address above the end address is an empty range, and the command completes
 without evicting anything. A command while maintenance is busy is ignored and sets
@@ -981,8 +988,7 @@ the freedom the block has, is as follows.
      - The flip waits for them. Requests to the page accepted during the flip wait and
        then run under the new bias.
    * - maintenance and engine traffic
-     - Lines brought in after the walker passed their set may stay. A line with an active
-       MSHR entry is evicted after the entry retires.
+     - see `Maintenance`_
 
 Completion bound
 ~~~~~~~~~~~~~~~~
