@@ -607,6 +607,16 @@ module bk_cache
   assert property (@(posedge clk) !init_done |-> eng_req_ready == '0 && !host_rsp_ready && !host_snp_ready);
   status_only_before_init :
   assert property (@(posedge clk) !init_done && apb_pready |-> !apb_pwrite && apb_paddr[11:2] == 10'h002);
+
+  // a request parks on a hold one cycle after its match, so its set is still held or the wait level is
+  // in its low cycle after the release, and the request cannot miss its wake
+  for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_hold_checks
+    hold_park_woken :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        park_valid[pipe] && park[pipe].park && park[pipe].reason == BK_WAIT_HOLD |->
+        (maint_hold_valid[pipe] && maint_hold_set[pipe] == park[pipe].op.line[bk_clog2(CFG.sets)-1:0])
+        || !maint_hold_wait);
+  end
 `endif
 
 endmodule
