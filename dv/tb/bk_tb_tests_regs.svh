@@ -1037,6 +1037,29 @@
       wait_idle(wd_bound);
     end
 
+    // a flush of one dirty device-bias line in the last set that pipe 1 visits, with slow write
+    // responses. the line's victim entry hands its write-back to a tracker entry after the walk has
+    // passed every set, and the interrupt must wait for the B response.
+    if (!invalidate) begin
+      int b_latency;
+      int line;
+      line = page_line(7, 15);
+      flip_page(0, 7, 1, 4 * wd_bound);
+      push(0, request(BK_OP_WRITE, line, 0, 256));
+      wait_idle(wd_bound);
+      b_latency = mem_b_latency;
+      mem_b_latency = 600;
+      since = cycle;
+      maint_start(0, line, line, command);
+      maint_wait(0, 20 * wd_bound, 32'h2);
+      mem_b_latency = b_latency;
+      if (writes_for(0, line, since) != 1)
+        tb_error($sformatf("agent 0: device line 0x%010h in the last set written %0d times by a flush", line,
+                           writes_for(0, line, since)));
+      wait_idle(wd_bound);
+      flip_page(0, 7, 0, 4 * wd_bound);
+    end
+
     flip_page(0, MAINT_PAGE, 0, 4 * wd_bound);
     reg_write(0, REG_WINDOW_LO, 32'h0);
   endtask
