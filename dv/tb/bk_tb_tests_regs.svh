@@ -255,6 +255,8 @@
 
   longint wb_open[AGENTS][int];
   longint aw_open[AGENTS][int];
+  longint wb_open_at[AGENTS][int];
+  longint aw_open_at[AGENTS][int];
   logic [7:0] ar_len[AGENTS][int][$];
   longint snoop_line[AGENTS][int];
   int eng_flits_left[ENGINES];
@@ -263,8 +265,11 @@
   int r_beat[AGENTS][int];
   bit r_burst_err[AGENTS][int];
 
-  // the walk range under check, and the cycle and outcome of the interrupt that ended it
+  // the walk range under check, the cycle of its command, whether engines write into the range during
+  // the walk, and the cycle and outcome of the interrupt that ended it
   bit maint_watch[AGENTS];
+  bit maint_traffic[AGENTS];
+  longint maint_cmd_cycle[AGENTS];
   longint maint_first[AGENTS];
   longint maint_last[AGENTS];
   longint maint_irq_cycle[AGENTS];
@@ -298,6 +303,8 @@
       seen_aw_log[a].delete();
       wb_open[a].delete();
       aw_open[a].delete();
+      wb_open_at[a].delete();
+      aw_open_at[a].delete();
       ar_len[a].delete();
       snoop_line[a].delete();
       req_in_msg[a] = 0;
@@ -305,6 +312,7 @@
       r_beat[a].delete();
       r_burst_err[a].delete();
       maint_watch[a] = 0;
+      maint_traffic[a] = 0;
     end
     seen_req_log.delete();
     for (int key = 0; key < ENGINES; key++) eng_flits_left[key] = 0;
@@ -345,6 +353,7 @@
         BK_HREQ_WRITEBACK: begin
           seen_wb_sectors[a] += longint'(bk_popcount4(flit.mask));
           wb_open[a][int'(flit.txn)] = longint'(flit.line);
+          wb_open_at[a][int'(flit.txn)] = cycle;
         end
         default: ;
       endcase
@@ -396,14 +405,20 @@
     r_burst_err[a][id] = 0;
   endfunction
 
+  // under engine writes into the range a line brought in after the walker passed its set can be evicted
+  // again and still be on its way, so then only the write-backs in progress at the command must be done
+  function automatic bit must_be_done(input int a, input longint line, input longint opened);
+    return in_range(a, line) && (!maint_traffic[a] || opened < maint_cmd_cycle[a]);
+  endfunction
+
   function automatic void maint_irq_rose(input int a);
     maint_irq_cycle[a] = cycle;
     foreach (wb_open[a][txn])
-      if (in_range(a, wb_open[a][txn]))
+      if (must_be_done(a, wb_open[a][txn], wb_open_at[a][txn]))
         tb_error($sformatf("agent %0d: maintenance interrupt while the write-back %0d of line 0x%010h is open", a,
                            txn, wb_open[a][txn]));
     foreach (aw_open[a][id])
-      if (in_range(a, aw_open[a][id]))
+      if (must_be_done(a, aw_open[a][id], aw_open_at[a][id]))
         tb_error($sformatf("agent %0d: maintenance interrupt while the AXI write %0d of line 0x%010h is open", a,
                            id, aw_open[a][id]));
   endfunction
@@ -439,6 +454,7 @@
           see_read_beat(inst, tb_top.g_inst[inst].axi_r);
         if (tb_top.g_inst[inst].axi_aw_valid && tb_top.g_inst[inst].axi_aw_ready) begin
           aw_open[inst][int'(tb_top.g_inst[inst].axi_aw.id)] = longint'(tb_top.g_inst[inst].axi_aw.addr >> 8);
+          aw_open_at[inst][int'(tb_top.g_inst[inst].axi_aw.id)] = cycle;
           seen_aw_log[inst].push_back('{line: longint'(tb_top.g_inst[inst].axi_aw.addr >> 8), at: cycle});
         end
         if (tb_top.g_inst[inst].axi_w_valid && tb_top.g_inst[inst].axi_w_ready &&
@@ -847,6 +863,7 @@
     maint_first[inst] = first;
     maint_last[inst] = last;
     maint_irq_cycle[inst] = -1;
+    maint_cmd_cycle[inst] = cycle;
     maint_watch[inst] = 1;
     reg_write(inst, REG_IRQ_ENABLE, IRQ_MAINT_DONE);
     set_range(inst, first, last);
@@ -955,6 +972,7 @@
     for (int i = 0; i < 16; i++) push(i % 4, request(BK_OP_READ, BASE_LINE + 1024 + i, 64 * (i % 4), 64));
     wait_cycles(40);
     since = cycle;
+    maint_traffic[0] = 1;
     maint_start(0, first, last, command);
     push(0, request(BK_OP_WRITE, BASE_LINE + 1024, 0, 64));
     config_new = traffic();
@@ -980,6 +998,7 @@
     reg_write(0, REG_MAINT_END_LO, 32'h0);
     reg_expect(0, REG_MAINT_END_LO, 32'(last << 8), '1, "MAINT_END_LO written while busy");
     maint_wait(0, 20 * wd_bound, 32'h6);
+    maint_traffic[0] = 0;
     stop_traffic();
     host_third_permille = 0;
     wait_idle(wd_bound);
