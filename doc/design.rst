@@ -431,27 +431,29 @@ the hold lasts until a probe answers with nothing busy and nothing more, which a
 set. The held set of each pipe goes back to the tag pipe. There a request whose line lies in the
 range and in the held set parks with its own wait reason (``BK_WAIT_HOLD``), whether the line is
 present or not. A probe in T3 that starts a hold is matched as well, so a request picked right
-after it parks too. No new miss can then make a line of the set active, and no entry of the set
-can take new sector requests, so the probes only wait for the entries already active and evict
-the lines as they retire. Holding only the active lines would not do, because a port that streams
-misses over more lines of the set than it has ways keeps making new lines active. A probe that
-is refused for want of a victim entry keeps the hold, because the held set may hold the dirty line
-that waits for the entry. The line range compare of the request is made in T1 and registered.
+after it parks too. No new miss can then make a line of the range in that set active, and none
+of its entries can take new sector requests, so the probes only wait for the entries already
+active and evict the lines as they retire. Holding only the active lines would not do, because a
+port that streams misses over more lines of the set than it has ways keeps making new lines
+active. A probe that is refused for want of a victim entry keeps the hold, because the held set
+may hold the dirty line that waits for the entry. The line range compare of the request is made
+in T1 and registered.
 
 Requests parked on a hold wake when the walker's ``hold_wait`` level falls. It is high while
 either pipe holds a set and low for one cycle after every release, so a set released in one pipe
 wakes its requests while the other pipe still holds one, and those of the other set only replay
-and park again. The park of a request reaches the wait buffer at T3, one cycle after its T2 match,
-which is the cycle of the low level, so a request that matched the hold in the cycle before the
-release is woken at once. Flips have their own level (``flip_active``) and reason, so a request
-parked on a flip never waits for a hold and one parked on a hold never waits for a flip.
+and park again. A request reaches the wait buffer at T3, one cycle after its T2 match, so one
+that matched the hold in the cycle of the releasing answer parks in the low cycle and is ready
+at once. A request in T2 after that cycle no longer matches the released set. Flips have their
+own level (``flip_active``) and reason, so a request parked on a flip never waits for a hold and
+one parked on a hold never waits for a flip.
 
-Once every set has been passed, the walker takes a snapshot of the victim and tracker entries
-in use. A victim entry takes its tracker entry at least a cycle before it is freed, so while a
-victim entry of the snapshot is in use every newly taken tracker entry is added to the snapshot. The walker reports done when each entry of
-the snapshot has been freed. This covers every write-back that the walk started and every one
-that was in progress when the command was given. It may also cover some write-backs started
-after the walk, but does not wait for all of them.
+Once every set has been passed, the walker takes a snapshot of the victim and tracker entries in
+use. A victim entry takes its tracker entry at least a cycle before it is freed, so while a
+victim entry of the snapshot is in use every newly taken tracker entry is added to the snapshot.
+The walker reports done when each entry of the snapshot has been freed. This covers every
+write-back that the walk started and every one that was in progress when the command was given.
+It may also cover some write-backs started after the walk, but does not wait for all of them.
 
 Registers
 ---------
