@@ -4,8 +4,11 @@ Design review
 The architecture was reviewed against the requirements before design work started. Each
 fault below was shown with a concrete case, and the plan was fixed. A second review of
 the fixed plan found the five cases R1 to R5, which are settled as rules in the interface
-specification. Tests marked planned do not exist yet. The Murphi models are run by
-``make model``, and their counterexamples are kept as test inputs in ``dv/tests/cases``.
+specification. A third review covered the later changes to the architecture (per-sector
+service of waiting requests, the completion bound, the walker's held line, arbitration
+checks formed a cycle ahead with the four-stage accumulate lane, and the device-memory
+read rules). Its cases F1 to F10 were checked against the RTL. The Murphi models are run
+by ``make model``, and their counterexamples are kept as test inputs in ``dv/tests/cases``.
 
 .. list-table::
    :header-rows: 1
@@ -70,7 +73,7 @@ specification. Tests marked planned do not exist yet. The Murphi models are run 
      - timing failure
      - Per-candidate checks are computed a cycle ahead, and pipe 1's pick is computed for
        every pipe 0 outcome.
-     - ``make synth`` (still missed, see the known issues)
+     - ``make synth`` (still missed before repair buffering, see the known issues)
    * - DR9
      - A store hit and a fill for a store primary on the same port both read the port's
        store-data array in one cycle.
@@ -91,7 +94,7 @@ specification. Tests marked planned do not exist yet. The Murphi models are run 
        write-back that never comes.
      - hang, data corruption
      - A flip waits until no victim or tracker entry holds a line of the page.
-     - ``mem`` (the flip waits for the eviction unit), ``flip_host_wb`` (planned)
+     - ``mem`` (the flip waits for the eviction unit), ``flip_host_wb``
    * - R1
      - After a flip to device bias, another agent asks the host for a sector of the page.
        The host would snoop the owner, which answers I with an error, and the other agent
@@ -100,7 +103,7 @@ specification. Tests marked planned do not exist yet. The Murphi models are run 
      - The host keeps device-bias ownership for the flipping agent, answers every other
        requester with an error grant and sends no snoops until the owner releases the
        line at its flip back.
-     - host protocol model (``host_flip_error_grant.case``, ``host_release_race.case``), ``mem``, ``flip_device_owner`` (planned)
+     - host protocol model (``host_flip_error_grant.case``, ``host_release_race.case``), ``mem``, ``flip_device_owner``
    * - R2
      - A no-data upgrade is granted while the newest data is still in another agent's
        cache or in flight to the host, so the first device-memory read after the flip
@@ -108,7 +111,7 @@ specification. Tests marked planned do not exist yet. The Murphi models are run 
      - data corruption
      - The host writes the newest data to device memory and waits for it before the
        grant. Write-back acknowledges inside the window follow the memory write.
-     - host protocol model (``host_flip_memory.case``), ``flip_device_data`` (planned)
+     - host protocol model (``host_flip_memory.case``), ``flip_device_data``
    * - R3
      - A deferred primary waits for a wait-buffer entry that younger requests hold, while
        the host waits for its acknowledge.
@@ -123,14 +126,14 @@ specification. Tests marked planned do not exist yet. The Murphi models are run 
      - The walker parks new requests to the line, waits for the entry to retire and
        evicts it, and reports done only when no victim or tracker entry holds a line of
        the range.
-     - ``maint_flush`` (planned); the parking of new requests is not built, see the known issues
+     - ``maint``, ``maint_flush``, ``maint_inval``
    * - R5
      - A burst of fills to one bank keeps taking the slot that a refused snoop needs, so
        the snoop response bound is missed.
      - target miss
      - A snoop's claim also binds fills. The fill waits in the fill path with
        backpressure on the host response and AXI read channels.
-     - ``perf_snoop_load`` (planned), ``port``
+     - ``perf_snoop_load``, ``port``
 
 Reading of the scatter-add target
 ---------------------------------

@@ -114,7 +114,6 @@ module bk_cache
   logic             [BK_PIPES-1:0]  probe_res_valid;
   bk_probe_res_t                    probe_res          [BK_PIPES];
   logic             [BK_PIPES-1:0]  probe_hold;
-  logic             [BK_LINE_W-1:0] probe_hold_line    [BK_PIPES];
   logic             [BK_PIPES-1:0]  install_valid;
   bk_install_t                      install            [BK_PIPES];
 
@@ -201,9 +200,8 @@ module bk_cache
   logic                      maint_busy;
   logic                      maint_done;
   logic [BK_PIPES-1:0]       maint_hold_valid;
-  logic [BK_LINE_W-1:0]      maint_hold_line [BK_PIPES];
+  logic [bk_clog2(CFG.sets)-1:0] maint_hold_set [BK_PIPES];
   logic                      maint_hold_wait;
-  logic                      park_flip_wait;
 
   // events and errors
   bk_evt_t                      evt          [BK_EVT_SOURCES];
@@ -280,7 +278,7 @@ module bk_cache
         .maint_lo          (maint_lo),
         .maint_hi          (maint_hi),
         .hold_valid        (maint_hold_valid[pipe]),
-        .hold_line         (maint_hold_line[pipe]),
+        .hold_set          (maint_hold_set[pipe]),
         .vb_look_line      (vb_look_line[pipe]),
         .vb_look           (vb_look[pipe]),
         .wo_look_valid     (wo_look_valid[pipe]),
@@ -306,7 +304,6 @@ module bk_cache
         .probe_res_valid   (probe_res_valid[pipe]),
         .probe_res         (probe_res[pipe]),
         .probe_hold        (probe_hold[pipe]),
-        .probe_hold_line   (probe_hold_line[pipe]),
         .install_valid     (install_valid[pipe]),
         .install           (install[pipe]),
         .evt               (tag_evt[pipe])
@@ -384,7 +381,8 @@ module bk_cache
       .cap_done_valid   (cap_done_valid),
       .cap_done_victim  (cap_done_victim),
       .vb_free          (vb_free),
-      .flip_active      (park_flip_wait),
+      .flip_active      (flip_active),
+      .hold_wait        (maint_hold_wait),
       .flip_page        (flip_page),
       .flip_page_busy   (mshr_page_busy),
       .evt              (evt[3]),
@@ -601,22 +599,27 @@ module bk_cache
       .probe_res_valid(probe_res_valid),
       .probe_res      (probe_res),
       .probe_hold     (probe_hold),
-      .probe_hold_line(probe_hold_line),
       .hold_valid     (maint_hold_valid),
-      .hold_line      (maint_hold_line),
+      .hold_set       (maint_hold_set),
       .hold_wait      (maint_hold_wait),
       .evict_entries  (evict_entries)
   );
-
-  // requests parked on the walker's held lines share the flip wait reason and wake when neither is
-  // active. the mshr file reads its page-busy report only during a flip, where this changes nothing.
-  assign park_flip_wait = flip_active || maint_hold_wait;
 
 `ifndef SYNTHESIS
   closed_before_init :
   assert property (@(posedge clk) !init_done |-> eng_req_ready == '0 && !host_rsp_ready && !host_snp_ready);
   status_only_before_init :
   assert property (@(posedge clk) !init_done && apb_pready |-> !apb_pwrite && apb_paddr[11:2] == 10'h002);
+
+  // a request parks on a hold one cycle after its match, so its set is still held or the wait level is
+  // in its low cycle after the release, and the request cannot miss its wake
+  for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_hold_checks
+    hold_park_woken :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        park_valid[pipe] && park[pipe].park && park[pipe].reason == BK_WAIT_HOLD |->
+        (maint_hold_valid[pipe] && maint_hold_set[pipe] == park[pipe].op.line[bk_clog2(CFG.sets)-1:0])
+        || !maint_hold_wait);
+  end
 `endif
 
 endmodule

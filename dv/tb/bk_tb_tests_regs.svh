@@ -255,6 +255,8 @@
 
   longint wb_open[AGENTS][int];
   longint aw_open[AGENTS][int];
+  longint wb_open_at[AGENTS][int];
+  longint aw_open_at[AGENTS][int];
   logic [7:0] ar_len[AGENTS][int][$];
   longint snoop_line[AGENTS][int];
   int eng_flits_left[ENGINES];
@@ -265,6 +267,8 @@
 
   // walk under check
   bit maint_watch[AGENTS];
+  bit maint_traffic[AGENTS];
+  longint maint_cmd_cycle[AGENTS];
   longint maint_first[AGENTS];
   longint maint_last[AGENTS];
   longint maint_irq_cycle[AGENTS];
@@ -298,6 +302,8 @@
       seen_aw_log[a].delete();
       wb_open[a].delete();
       aw_open[a].delete();
+      wb_open_at[a].delete();
+      aw_open_at[a].delete();
       ar_len[a].delete();
       snoop_line[a].delete();
       req_in_msg[a] = 0;
@@ -305,6 +311,7 @@
       r_beat[a].delete();
       r_burst_err[a].delete();
       maint_watch[a] = 0;
+      maint_traffic[a] = 0;
     end
     seen_req_log.delete();
     for (int key = 0; key < ENGINES; key++) eng_flits_left[key] = 0;
@@ -345,6 +352,7 @@
         BK_HREQ_WRITEBACK: begin
           seen_wb_sectors[a] += longint'(bk_popcount4(flit.mask));
           wb_open[a][int'(flit.txn)] = longint'(flit.line);
+          wb_open_at[a][int'(flit.txn)] = cycle;
         end
         default: ;
       endcase
@@ -396,14 +404,20 @@
     r_burst_err[a][id] = 0;
   endfunction
 
+  // under engine writes into the range a line brought in after the walker passed its set can be evicted
+  // again and still be on its way, so then only the write-backs in progress at the command must be done
+  function automatic bit must_be_done(input int a, input longint line, input longint opened);
+    return in_range(a, line) && (!maint_traffic[a] || opened < maint_cmd_cycle[a]);
+  endfunction
+
   function automatic void maint_irq_rose(input int a);
     maint_irq_cycle[a] = cycle;
     foreach (wb_open[a][txn])
-      if (in_range(a, wb_open[a][txn]))
+      if (must_be_done(a, wb_open[a][txn], wb_open_at[a][txn]))
         tb_error($sformatf("agent %0d: maintenance interrupt while the write-back %0d of line 0x%010h is open", a,
                            txn, wb_open[a][txn]));
     foreach (aw_open[a][id])
-      if (in_range(a, aw_open[a][id]))
+      if (must_be_done(a, aw_open[a][id], aw_open_at[a][id]))
         tb_error($sformatf("agent %0d: maintenance interrupt while the AXI write %0d of line 0x%010h is open", a,
                            id, aw_open[a][id]));
   endfunction
@@ -439,6 +453,7 @@
           see_read_beat(inst, tb_top.g_inst[inst].axi_r);
         if (tb_top.g_inst[inst].axi_aw_valid && tb_top.g_inst[inst].axi_aw_ready) begin
           aw_open[inst][int'(tb_top.g_inst[inst].axi_aw.id)] = longint'(tb_top.g_inst[inst].axi_aw.addr >> 8);
+          aw_open_at[inst][int'(tb_top.g_inst[inst].axi_aw.id)] = cycle;
           seen_aw_log[inst].push_back('{line: longint'(tb_top.g_inst[inst].axi_aw.addr >> 8), at: cycle});
         end
         if (tb_top.g_inst[inst].axi_w_valid && tb_top.g_inst[inst].axi_w_ready &&
@@ -857,6 +872,7 @@
     maint_first[inst] = first;
     maint_last[inst] = last;
     maint_irq_cycle[inst] = -1;
+    maint_cmd_cycle[inst] = cycle;
     maint_watch[inst] = 1;
     reg_write(inst, REG_IRQ_ENABLE, IRQ_MAINT_DONE);
     set_range(inst, first, last);
@@ -965,6 +981,7 @@
     for (int i = 0; i < 16; i++) push(i % 4, request(BK_OP_READ, BASE_LINE + 1024 + i, 64 * (i % 4), 64));
     wait_cycles(40);
     since = cycle;
+    maint_traffic[0] = 1;
     maint_start(0, first, last, command);
     push(0, request(BK_OP_WRITE, BASE_LINE + 1024, 0, 64));
     config_new = traffic();
@@ -990,6 +1007,7 @@
     reg_write(0, REG_MAINT_END_LO, 32'h0);
     reg_expect(0, REG_MAINT_END_LO, 32'(last << 8), '1, "MAINT_END_LO written while busy");
     maint_wait(0, 20 * wd_bound, 32'h6);
+    maint_traffic[0] = 0;
     stop_traffic();
     host_third_permille = 0;
     wait_idle(wd_bound);
@@ -1008,6 +1026,67 @@
       if (per_sector.sum() != 0)
         tb_error($sformatf("agent 0: line 0x%010h written back by a walk of an empty range", int'(first) + 3 + 7 * i));
       expect_present(0, int'(first) + 3 + 7 * i, 0, 1, "after a walk of an empty range");
+    end
+
+    // ports 1 to 3 stream single-sector read misses over 32 lines of the last set of the range that
+    // the walker visits, more lines than the set has ways, from before the command until the walk ends.
+    // port 0 reads lines of that set now and then. the walk must end, and the engine watchdog holds every
+    // read to the completion bound.
+    begin
+      longint stream_start;
+      longint stream_line;
+      int streamed;
+      int probes;
+      bit started;
+      stream_line = first + (CFG.sets - 1 - first % CFG.sets);
+      stream_start = cycle;
+      streamed = 0;
+      probes = 0;
+      started = 0;
+      while ((!started || maint_irq_cycle[0] < 0) && cycle - stream_start < 20 * wd_bound) begin
+        for (int port = 1; port < BK_PORTS; port++) begin
+          if (dir_q[port].size() < 4) begin
+            push(port, request(BK_OP_READ, int'(stream_line) + CFG.sets * (streamed % 32), 64 * (streamed % 4), 64));
+            streamed++;
+          end
+        end
+        if ((cycle - stream_start) % 50 == 0 && dir_q[0].size() < 4) begin
+          push(0, request(BK_OP_READ, int'(stream_line) + CFG.sets * (probes % 32), 64 * ((probes + 2) % 4), 64));
+          probes++;
+        end
+        if (!started && cycle - stream_start >= 400) begin
+          maint_start(0, first, last, command);
+          started = 1;
+        end
+        @(posedge clk);
+      end
+      $display("agent 0: %0d reads streamed into one set of the range, %0d reads from port 0, %0d cycles after the command",
+               streamed, probes, cycle - stream_start - 400);
+      maint_wait(0, 0, 32'h2);
+      wait_idle(wd_bound);
+    end
+
+    // a flush of one dirty device-bias line in the last set that pipe 1 visits, with slow write
+    // responses. the line's victim entry hands its write-back to a tracker entry after the walk has
+    // passed every set, and the interrupt must wait for the B response.
+    if (!invalidate) begin
+      int b_latency;
+      int line;
+      line = page_line(7, 15);
+      flip_page(0, 7, 1, 4 * wd_bound);
+      push(0, request(BK_OP_WRITE, line, 0, 256));
+      wait_idle(wd_bound);
+      b_latency = mem_b_latency;
+      mem_b_latency = 600;
+      since = cycle;
+      maint_start(0, line, line, command);
+      maint_wait(0, 20 * wd_bound, 32'h2);
+      mem_b_latency = b_latency;
+      if (writes_for(0, line, since) != 1)
+        tb_error($sformatf("agent 0: device line 0x%010h in the last set written %0d times by a flush", line,
+                           writes_for(0, line, since)));
+      wait_idle(wd_bound);
+      flip_page(0, 7, 0, 4 * wd_bound);
     end
 
     flip_page(0, MAINT_PAGE, 0, 4 * wd_bound);
