@@ -123,9 +123,9 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
      - The walker reaches a line with an active MSHR entry and skips it, or reports done
        while its write-backs are still in the victim buffer or tracker.
      - data loss
-     - The walker parks new requests to the line, waits for the entry to retire and
-       evicts it, and reports done only when no victim or tracker entry holds a line of
-       the range.
+     - The walker holds the line's set, parking new requests to lines of the range in it,
+       waits for the entry to retire and evicts the line. Done follows the victim and
+       tracker entries of the walk (F9).
      - ``maint``, ``maint_flush``, ``maint_inval``
    * - R5
      - A burst of fills to one bank keeps taking the slot that a refused snoop needs, so
@@ -134,6 +134,83 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
      - A snoop's claim also binds fills. The fill waits in the fill path with
        backpressure on the host response and AXI read channels.
      - ``perf_snoop_load``, ``port``
+   * - F1
+     - A fill that needs the old data books its bank read at f+7, where the merge write of
+       an add picked in f-4 to f-1 lands.
+     - data corruption
+     - None needed. The fill books against the whole reservation table, which holds every
+       pick up to f-1, and waits in the fill path while a slot is taken.
+     - ``port`` (fill against adds picked at f-1 to f-4, every rank), ``a_fill_free``,
+       ``a_read_after_merge``
+   * - F2
+     - A snoop refused for its bank slot claims a later cycle, and an add to its sector is
+       picked before the claim comes due.
+     - data corruption
+     - None needed for snoops and captures. A read-modify-write is not picked while a snoop
+       or capture of its sector is offered. A claimed replay can still be refused again by
+       another port's add, which delays it without harm (known issues).
+     - ``port`` (adds offered beside a claimed snoop at offsets -2 to 16)
+   * - F3
+     - It is not stated whether a sector merged as a request's own miss counts as served,
+       so a woken request could add twice or a younger request could overtake a deferred
+       primary.
+     - data corruption
+     - None needed. A merged sector joins ``served`` when the request parks, and a deferred
+       primary keeps its sector pending and wakes nobody until it completes.
+     - ``tag_pipe`` (``a_park_alone``), ``a_no_hit_pending``, ``dr10_rsp_stall``
+   * - F4
+     - A device entry released in the install of its last fill meets a merge into the same
+       entry in that cycle.
+     - data corruption, hang
+     - None needed. A merge in the fill's pass cycle blocks the early release, and a merge in
+       the install cycle withdraws it.
+     - ``mshr``, ``a_free_idle``, ``a_merge_found``
+   * - F5
+     - One port streams misses over the lines of the range in the set the walker holds, so
+       every retry of the probe finds an active line and the walk never ends.
+     - hang
+     - The walker holds the whole set, and every request to a line of the range in that set
+       parks until a probe finds nothing busy, whether the line is present or not.
+     - ``maint``, ``maint_flush`` (misses streamed into the last set)
+   * - F6
+     - An entry kept active by continual merges, or a full set whose freed way is taken by
+       another miss at every release, keeps a waiting request from an entry or a way.
+     - target miss (completion bound)
+     - Not fixed. The completion bound is not guaranteed by construction in these two
+       patterns (known issues).
+     - none yet
+   * - F7
+     - Flips and walker holds share one wake level, so a request parked by one waits for the
+       other to end.
+     - target miss (completion bound)
+     - Requests parked on a walker hold get their own wait reason, woken by the hold alone.
+       The feared missed wake cannot happen, because a park is written one cycle after its
+       match.
+     - ``maint``, ``hold_park_woken`` assertion, ``flip_race``
+   * - F8
+     - A sector granted to a request whose engine holds response ready low is not
+       acknowledged, so a request of another port or agent that needs the sector waits for
+       that engine.
+     - spec contradiction
+     - The specification's completion bound now starts once every engine port and every
+       competing agent has its ready inputs high, and *R* also bounds write-back
+       acknowledges and B.
+     - ``contention``, latency monitor of every test
+   * - F9
+     - The walker's done rule might not follow a victim entry's write-back into the tracker,
+       and the specification asked for more than any walk can give under traffic.
+     - spec contradiction
+     - Already handled for the tracker hand-over. The specification now says done follows
+       every victim and tracker entry in use when the last set was passed and the tracker
+       entries they hand over to.
+     - ``maint``, ``maint_flush`` (a dirty device-bias line in the last set, B delayed)
+   * - F10
+     - An AR burst spans a sector whose AXI write is still outstanding, although that
+       sector is not requested.
+     - spec contradiction
+     - The read-after-write promise covers requested sectors only. A beat inside the span
+       that was not requested is dropped.
+     - memory model checks in every device-bias test
 
 Reading of the scatter-add target
 ---------------------------------
