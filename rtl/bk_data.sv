@@ -222,9 +222,9 @@ module bk_data
       end
     end
 
-    // The macro enable and address take the bookings of new commands without the operation decode. A valid
-    // command has booked exactly its reserved slots, and only snoops carry an alternate mask, so a booked
-    // sector that missed or a command without a bank operation merely reads the bank in vain.
+    // The macro enable and address take the bookings without the hit and snoop decode, so a booked sector that
+    // missed merely reads the bank in vain. A new command counts only with a bank operation, because flip
+    // probes carry a full mask but book no slot. Only snoops carry an alternate mask.
     always_comb begin
       address_enable = fill_read_here;
       address_row = fill_read_row;
@@ -240,7 +240,7 @@ module bk_data
         end
       end
       for (int p = BK_PIPES - 1; p >= 0; p--) begin
-        if (bank_cmd_valid[p] && bank_cmd[p].booked[b] &&
+        if (stage_valid[p][0] && bank_cmd[p].booked[b] &&
             ((bank_cmd[p].booked & ((BK_SECTORS'(1) << b) - BK_SECTORS'(1))) == '0)) begin
           address_enable = 1'b1;
           address_row = {

@@ -211,6 +211,7 @@ module tb_data;
   int unsigned     count_fill = 0;
   int unsigned     count_fill_merge = 0;
   int unsigned     count_cmd = 0;
+  int unsigned     count_probe = 0;
 
   function automatic int at(int unsigned cycle);
     return int'(cycle % Window);
@@ -467,6 +468,22 @@ module tb_data;
     return 1'b1;
   endfunction
 
+  // Flip and maintenance probes reach the data unit with a mask but without a bank operation, and they book
+  // no slot, so they may share a cycle with any bank access.
+  function automatic void put_probe(int pipe, int row, logic [BK_SECTORS-1:0] mask);
+    bk_bank_cmd_t cmd;
+    cmd = bk_bank_cmd_t'($bits(bk_bank_cmd_t)'({random32(), random32()}));
+    cmd.op = BK_BANK_NONE;
+    cmd.set = BK_SET_W'(row / Ways);
+    cmd.way = BK_WAY_W'(row % Ways);
+    cmd.booked = mask;
+    cmd.hit = '0;
+    cmd.alt_mask = '0;
+    bank_cmd_valid[pipe] = 1'b1;
+    bank_cmd[pipe] = cmd;
+    count_probe++;
+  endfunction
+
   // fill passes
   function automatic bit try_fill(bit init, int init_bank, int init_row);
     bk_fill_cmd_t cmd;
@@ -584,7 +601,8 @@ module tb_data;
     PHASE_INIT,
     PHASE_RANDOM,
     PHASE_DRAIN,
-    PHASE_SWEEP
+    PHASE_SWEEP,
+    PHASE_PROBE
   } phase_e;
 
   task automatic cycle(phase_e phase, ref int progress);
@@ -602,12 +620,26 @@ module tb_data;
       PHASE_RANDOM: begin
         if (random_below(10) < 3) void'(try_fill(1'b0, 0, 0));
         for (int p = 0; p < BK_PIPES; p++) begin
-          if (random_below(10) < 7) void'(try_command(p, 1'b0, 0));
+          bit placed;
+          placed = 1'b0;
+          if (random_below(10) < 7) placed = try_command(p, 1'b0, 0);
+          if (!placed && random_below(4) == 0) begin
+            put_probe(p, int'(random_below(Rows)), 4'(random_below(15) + 1));
+          end
         end
       end
       PHASE_SWEEP: begin
         if (progress < Rows) begin
           if (try_command(0, 1'b1, progress)) progress++;
+        end
+      end
+      // read every row from pipe 1 beside a full-mask probe of another row on pipe 0
+      PHASE_PROBE: begin
+        if (progress < Rows) begin
+          if (try_command(1, 1'b1, progress)) begin
+            put_probe(0, (progress + 1) % Rows, '1);
+            progress++;
+          end
         end
       end
       default: ;
@@ -642,6 +674,9 @@ module tb_data;
     for (int i = 0; i < RandomCycles / 2; i++) cycle(PHASE_RANDOM, progress);
     repeat (20) cycle(PHASE_DRAIN, progress);
     progress = 0;
+    while (progress < Rows) cycle(PHASE_PROBE, progress);
+    repeat (20) cycle(PHASE_DRAIN, progress);
+    progress = 0;
     while (progress < Rows) cycle(PHASE_SWEEP, progress);
     repeat (20) cycle(PHASE_DRAIN, progress);
 
@@ -650,8 +685,9 @@ module tb_data;
     end
     if (bk_ref_fp32_mode_faults() != 0) report("the reference left round to nearest or saw FTZ/DAZ");
     $display(
-        "data: %0d commands (%0d rmw sectors), %0d fills (%0d merged), %0d rets, %0d snoop, %0d capture, %0d sdb_free checked in %0d cycles",
-        count_cmd, count_rmw, count_fill, count_fill_merge, count_ret, count_snp, count_cap, count_free, now);
+        "data: %0d commands (%0d rmw sectors), %0d probes, %0d fills (%0d merged), %0d rets, %0d snoop, %0d capture, %0d sdb_free checked in %0d cycles",
+        count_cmd, count_rmw, count_probe, count_fill, count_fill_merge, count_ret, count_snp, count_cap,
+        count_free, now);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("PASS");
     $finish;
