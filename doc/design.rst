@@ -176,10 +176,12 @@ Read data leaves the bank a cycle after the access, together with a tag that sen
 the port return, the snoop response or the victim capture. A fill pass reads or writes a
 bank only in its own slots, so the banks need no arbitration of their own. The macro
 enable and address and the read tag are taken from the bookings, without the hit checks,
-because only the operation that booked a slot can use it. A booked sector that missed,
-or a command without a bank operation, therefore reads the bank, and the data is not
-used. The alternate way of a snoop is taken wherever the alternate mask is set, since
-only snoops carry one.
+because only the operation that booked a slot can use it. A booked sector that missed
+therefore reads the bank, and the data is not used. A command counts as a booking only
+when it carries a bank operation. Flip probes reach the data unit with a full mask but
+have booked no slot, and their row would otherwise replace the access of the other pipe
+or of a fill pass. The alternate way of a snoop is taken wherever the
+alternate mask is set, since only snoops carry one.
 
 A read-modify-write merges the old sector with its store data in the merge unit of the
 bank and writes the result ``BK_RMW_LAT`` (5) cycles after its read. The merge unit has
