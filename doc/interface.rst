@@ -586,8 +586,9 @@ together equal the request's mask. In a grant with status OK:
 
 A grant with status ERR carries in ``granted`` the sectors it answers, with ``excl`` and
 ``datamask`` zero, and is one flit. The sectors stay invalid, and every engine request
-waiting for them completes with status ERR. The block records error 6 (see
-`Errors and unexpected messages`_).
+waiting for them completes them with status ERR, as for a read error of device memory (see
+`Device memory`_). The block records error 6 once for the grant, whatever the number of
+its sectors (see `Errors and unexpected messages`_).
 
 A *write-back acknowledge* (one flit, ``txn`` = the write-back's id) ends a write-back.
 Until it arrives the sectors of the write-back are held by the write-back tracker. The
@@ -643,9 +644,14 @@ the tag pipe, and a snoop never waits for an outstanding request of the block.
      - ``error`` (for the whole snoop)
 
 A sector taken from the victim buffer by a snoop leaves the pending write-back, so it is
-written back exactly once, either in the snoop response or in the write-back. When the
-host receives ``wbpend`` it takes the data from the write-back that is on its way. A
-snoop to a device-bias line also records error 5. A snoop response is one flit when
+written back exactly once, either in the snoop response or in the write-back. A
+write-back counts as sent, and its sectors as held by the write-back tracker, once the
+block has committed the message to the request channel. Its sectors have then left the
+victim buffer, and the message is queued in the block or on the channel, so a
+snoop response with ``wbpend`` can reach the host before the write-back's first flit. When
+the host receives ``wbpend`` it takes the data from the write-back that is on its way, which
+it must accept whatever else it waits for (see `Host obligations`_). A snoop to a
+device-bias line also records error 5. A snoop response is one flit when
 ``datamask`` is 0000, and the responses to several outstanding snoops may return in any
 order. The host must give every outstanding snoop to the block a different ``id``.
 
@@ -751,9 +757,12 @@ Errors and unexpected messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An unexpected message from the host is dropped whole (every flit of it is consumed),
-recorded in ERR_STATUS with its code and counted. A grant that is dropped leaves the
-sectors it names as they were, so the requests waiting for them stay outstanding until
-the host sends a correct grant or the block is reset.
+recorded in ERR_STATUS with its code and counted once. A grant is checked sector by
+sector. A sector that is not outstanding under the grant's ``txn`` is dropped, the other
+sectors of the grant are installed, and the message records one error 1 or 2 however many
+of its sectors were dropped (and no error 6 besides). A dropped sector is left as it was,
+so the requests waiting for it stay outstanding until the host sends a correct grant or
+the block is reset.
 
 .. list-table::
    :header-rows: 1
@@ -859,17 +868,25 @@ normal non-secure data access.
      - ``id`` (7), ``resp`` (2)
 
 Up to 128 reads are in flight, one MSHR entry can have several reads outstanding under
-its id for disjoint sectors, and up to 128 writes are in flight. A read of a sector never
-starts while a write of that sector is outstanding, because the request waits for the
-tracker entry (see `Ordering`_). The subordinate therefore needs no ordering between
-reads and writes.
+its id for disjoint sectors, and up to 128 writes are in flight. A read of a requested
+sector never starts while a write of that sector is outstanding, because the request waits
+for the tracker entry (see `Ordering`_). A burst may still span a sector whose write is
+outstanding, but that beat is dropped and its value never reaches the cache. The
+subordinate therefore needs no ordering between reads and writes.
 
 A read error completes every engine request waiting for the failed sector with ERR and
-leaves the sector invalid. An error on a beat that the block drops (a sector between
+leaves the sector invalid. A request waits for a sector when it still needs the sector and
+was last held back because a sector of the same line was outstanding. Its other sectors are
+served as usual, so a read returns an ERR beat for the failed sector alone and a write or
+add returns its one beat with status ERR. A request that is held back only by an older
+request of its own port to the same sector (see `Ordering`_) does not wait for the sector
+itself. It is served after the older request has completed and requests the sector again,
+so its outcome does not depend on the error. An error on a beat that the block drops (a sector between
 requested ones) is ignored. A write error loses the data of that write. Both are recorded
 with the line's address. ``axi_r_ready`` and ``host_rsp_ready`` can be held low by the
 fill path for a bounded time (see `Snoop latency`_), but never because an engine holds
-``eng_rsp_ready`` low.
+``eng_rsp_ready`` low. ``axi_r_ready`` and ``axi_b_ready`` are also held low for a few
+cycles while earlier errors are being recorded.
 
 Device memory is also the host's memory for the addresses of the window. Under host bias
 the host reads and writes it, and the testbench uses one backing store for both.

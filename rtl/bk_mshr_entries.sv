@@ -13,6 +13,8 @@ module bk_mshr_entries
     input  bk_miss_t                        miss        [BK_PIPES],
     input  logic     [BK_PIPES-1:0]         alloc,
     input  logic     [ INDEX_W-1:0]         offer_index [BK_PIPES],
+    input  logic                            fast_load,
+    input  logic                            fast_pipe,
     output logic     [BK_PIPES-1:0][N-1:0]  merge_hit,
     input  logic                            cap_done_valid,
     input  logic     [BK_VICTIM_W-1:0]      cap_done_victim,
@@ -203,6 +205,10 @@ module bk_mshr_entries
           releasing_next[i] = 1'b0;
           pending_next[i] = miss[p].target_mask;
           requested_next[i] = '0;
+          if (fast_load && fast_pipe == 1'(p)) begin
+            send_next[i] = 1'b0;
+            requested_next[i] = miss[p].target_mask;
+          end
           filled_next[i] = '0;
           error_wait_next[i] = '0;
           has_target_next[i] = miss[p].target_mask;
@@ -300,6 +306,14 @@ module bk_mshr_entries
     ));
     a_alloc_free :
     assert property (@(posedge clk) disable iff (!rst_n) alloc[p] |-> !entry_valid[offer_index[p]]);
+    // a freed entry has no sector outstanding and no merge into it in that cycle, apart from the sector that
+    // its last fill installs now
+    a_free_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_done[p] && !release_kill[p] |-> !merge_hit[p][release_index[p]] &&
+        (entry_pending[release_index[p]] & ~((filled_valid && filled_index == release_index[p]) ?
+        (BK_SECTORS'(1) << filled_sector) : '0)) == '0 && entry_deferred[release_index[p]] == '0 &&
+        entry_ack[release_index[p]] == '0);
   end
   for (genvar i = 0; i < N; i++) begin : g_entry
     a_requested_pending :

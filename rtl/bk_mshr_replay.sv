@@ -26,6 +26,7 @@ module bk_mshr_replay
     input logic        [BK_PIPES-1:0] vb_free,
     input logic                       flip_active,
     input logic        [BK_PIPES-1:0] avail,
+    input logic        [  INDEX_W:0] entries_next,
     output logic       [BK_PIPES-1:0] mshr_avail_new,
     output logic       [BK_PIPES-1:0] mshr_avail_replay,
 
@@ -33,6 +34,7 @@ module bk_mshr_replay
     input  logic        [BK_PIPES-1:0] wo_look_valid,
     input  bk_pipe_op_t                wo_look_op  [BK_PIPES],
     output logic        [BK_PIPES-1:0] wo_conflict,
+    output logic        [BK_SECTORS-1:0] wo_failed [BK_PIPES],
     output logic        [BK_WAIT_W:0]  wait_free   [BK_PIPES][BK_PORTS],
     output logic        [BK_PORTS-1:0] rep_valid   [BK_PIPES],
     output bk_pipe_op_t                rep_op      [BK_PIPES][BK_PORTS],
@@ -134,14 +136,14 @@ module bk_mshr_replay
   // wait buffers, one per pipe and port
   logic [BUFFERS-1:0] buffer_park;
   logic [BUFFERS-1:0] mshr_waiting;
-  logic [BUFFERS-1:0] mshr_reason;
+  logic [bk_clog2(CFG.wait_depth):0] mshr_count[BUFFERS];
   logic [BUFFERS-1:0] mshr_wake;
   logic [BUFFERS-1:0] mshr_wake_req;
   logic [BUFFERS-1:0] cand_valid;
   bk_pipe_op_t cand_op[BUFFERS];
   logic [BUFFERS-1:0] buffer_grant;
   logic [BUFFERS-1:0] look_conflict;
-  logic any_mshr_reason;
+  logic [BK_SECTORS-1:0] look_failed[BUFFERS];
 
   // replay slots
   logic [BK_PORTS-1:0] slot_valid[BK_PIPES];
@@ -167,6 +169,7 @@ module bk_mshr_replay
           .install_valid(install_valid[p] && !install[p].hold_pending),
           .install_line (install[p].line),
           .install_mask (install[p].mask),
+          .install_error(install[p].error),
           .done_valid   (primary_done[p]),
           .done_line    (primary_flight_line[p][PRIMARY_STAGES-1]),
           .done_mask    (sector_bit(primary_flight_sector[p][PRIMARY_STAGES-1])),
@@ -177,7 +180,7 @@ module bk_mshr_replay
           .flip_active  (flip_active),
           .mshr_wake    (mshr_wake[B]),
           .mshr_waiting (mshr_waiting[B]),
-          .mshr_reason  (mshr_reason[B]),
+          .mshr_count   (mshr_count[B]),
           .cand_valid   (cand_valid[B]),
           .cand_op      (cand_op[B]),
           .grant        (buffer_grant[B]),
@@ -187,7 +190,8 @@ module bk_mshr_replay
           .look_mask    (wo_look_op[p].mask & ~wo_look_op[p].served),
           .look_replay  (wo_look_op[p].replay),
           .look_wait_idx(wo_look_op[p].wait_idx[bk_clog2(CFG.wait_depth)-1:0]),
-          .look_conflict(look_conflict[B])
+          .look_conflict(look_conflict[B]),
+          .look_failed  (look_failed[B])
       );
 
       assign mshr_wake_req[B] = mshr_waiting[B] && avail[p];
@@ -195,8 +199,12 @@ module bk_mshr_replay
 
     always_comb begin
       wo_conflict[p] = 1'b0;
+      wo_failed[p] = '0;
       for (int q = 0; q < BK_PORTS; q++) begin
-        if (wo_look_op[p].port == 2'(q)) wo_conflict[p] = wo_look_valid[p] && look_conflict[p*BK_PORTS+q];
+        if (wo_look_op[p].port == 2'(q)) begin
+          wo_conflict[p] = wo_look_valid[p] && look_conflict[p*BK_PORTS+q];
+          if (wo_look_valid[p]) wo_failed[p] = look_failed[p*BK_PORTS+q];
+        end
       end
     end
   end
@@ -212,15 +220,28 @@ module bk_mshr_replay
       .take (1'b1)
   );
 
+  // New misses take an entry only while more entries are free than requests wait for one, so that freed
+  // entries still go to the waiters first. The margin covers the allocation of each pipe that the count of
+  // the next cycle cannot see yet.
+  localparam int unsigned ADMIT_MARGIN = BK_PIPES;
+
+  int unsigned waiters;
+  logic room_q;
+
+  always_comb begin
+    waiters = 0;
+    for (int b = 0; b < BUFFERS; b++) waiters = waiters + 32'(mshr_count[b]);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) any_mshr_reason <= 1'b0;
-    else any_mshr_reason <= |mshr_reason;
+    if (!rst_n) room_q <= 1'b0;
+    else room_q <= 32'(N) - 32'(entries_next) > waiters + ADMIT_MARGIN;
   end
 
   always_comb begin
     for (int p = 0; p < BK_PIPES; p++) begin
       mshr_avail_replay[p] = avail[p];
-      mshr_avail_new[p] = avail[p] && !any_mshr_reason;
+      mshr_avail_new[p] = avail[p] && room_q;
     end
   end
 
