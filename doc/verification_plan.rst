@@ -248,7 +248,7 @@ Cover points
 Each of these must be hit in the test suite:
 
 * every snoop outcome row of the specification, for both snoop kinds
-* every wait reason of the tag pipes (order, sector, victim, flip, MSHR, ways)
+* every wait reason of the tag pipes (order, sector, victim, flip, walker hold, MSHR, ways)
 * a deferred primary, and a fill that waited behind a snoop claim
 * a victim entry freed by snoops alone, and a capture cancelled by a snoop
 * MSHR file full, victim buffer full, tracker over half full, response buffer full
