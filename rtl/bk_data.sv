@@ -92,9 +92,10 @@ module bk_data
       end
     end
 
+    // Stage 1 loads on every command, so the bank operation decode of a new command drives no load enables.
     always_ff @(posedge clk) begin
       for (int k = 1; k < Stages; k++) begin
-        if (stage_valid[p][k-1]) begin
+        if ((k == 1) ? bank_cmd_valid[p] : stage_valid[p][k-1]) begin
           held_cmd[p][k]  <= stage_cmd[p][k-1];
           held_left[p][k] <= stage_left[p][k-1] & ~stage_first[p][k-1];
         end
@@ -378,6 +379,19 @@ module bk_data
     a_fill_address :
     assert property (@(posedge clk) disable iff (!rst_n)
         g_banks[b].fill_read_here |-> g_banks[b].address_row == fill_read_row);
+
+    // bookings that may drive the bank address
+    logic [BK_PIPES*Stages:0] bookings;
+    always_comb begin
+      bookings[BK_PIPES*Stages] = g_banks[b].fill_read_here;
+      for (int p = 0; p < BK_PIPES; p++) begin
+        for (int k = 0; k < Stages; k++) begin
+          bookings[p*Stages+k] = stage_valid[p][k] && stage_first[p][k][b];
+        end
+      end
+    end
+    a_booking_once :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bookings));
   end
 
   for (genvar q = 0; q < BK_PORTS; q++) begin : g_port_checks

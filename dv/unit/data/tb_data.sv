@@ -478,6 +478,7 @@ module tb_data;
     cmd.way = BK_WAY_W'(row % Ways);
     cmd.booked = mask;
     cmd.hit = '0;
+    cmd.fail = '0;
     cmd.alt_mask = '0;
     bank_cmd_valid[pipe] = 1'b1;
     bank_cmd[pipe] = cmd;
