@@ -522,7 +522,7 @@ with wires, clock tree and repair included.
      - -185
      - registered pop, through the queue-head case, the pick and ``pick_op``, into ``t1_op``
    * - ``u_data``
-     - 77
+     - 135
      - swap control of an accumulate lane, through the alignment and the sum, into the
        sign of the difference
    * - ``u_mshr``
