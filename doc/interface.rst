@@ -639,9 +639,9 @@ the tag pipe, and a snoop never waits for an outstanding request of the block.
      - I
      - ``wbpend``
    * - line cached under device bias
-     - I
-     - I
-     - ``error`` (for the whole snoop)
+     - unchanged
+     - unchanged
+     - ``error`` (for the whole snoop), reported I
 
 A sector taken from the victim buffer by a snoop leaves the pending write-back, so it is
 written back exactly once, either in the snoop response or in the write-back. A
@@ -651,7 +651,8 @@ victim buffer, and the message is queued in the block or on the channel, so a
 snoop response with ``wbpend`` can reach the host before the write-back's first flit. When
 the host receives ``wbpend`` it takes the data from the write-back that is on its way, which
 it must accept whatever else it waits for (see `Host obligations`_). A snoop to a
-device-bias line also records error 5. A snoop response is one flit when
+device-bias line also records error 5 and leaves the line as it was, dirty sectors
+included, because the page belongs to this agent alone. A snoop response is one flit when
 ``datamask`` is 0000, and the responses to several outstanding snoops may return in any
 order. The host must give every outstanding snoop to the block a different ``id``.
 
@@ -946,12 +947,19 @@ The maintenance walker evicts every cached line whose line address lies in
   data without a write-back, so device memory keeps its older value.
 
 A line in the range whose MSHR entry is active when the walker reaches it is handled
-after the entry has retired. New requests to that line wait in the meantime. The command
-is done when every set has been visited and no victim buffer or write-back tracker entry
-holds a line of the range, so every dirty sector that the walker found has reached the
-host or device memory. Lines that engines bring in after the walker has passed their set
-may stay cached. Maintenance shares the tag pipes with engine traffic and neither starves
-the other.
+after the entry has retired. While the walker waits for such a line, every new request to
+a line of the range in the same set waits, whether that line is cached or not, until the
+walker has evicted every line of the range from the set. Lines that engines bring in after
+the walker has passed their set may stay cached. Maintenance shares the tag pipes with
+engine traffic and neither starves the other.
+
+The command is done when every set has been visited and every victim buffer and
+write-back tracker entry that was in use at that point has been freed, together with the
+tracker entries to which those victim entries hand their write-backs. Every dirty sector
+that the walker found, and every write-back that was in progress when the command was
+given, has then reached the host (its write-back acknowledge has arrived) or device
+memory (its B response has arrived). A line that engines bring in after the walker has passed its set can be evicted again
+before done is set, and its write-back may still be open when done is set.
 
 A start address above the end address is an empty range, and the command completes
 without evicting anything. A command while maintenance is busy is ignored and sets
@@ -1001,8 +1009,7 @@ the freedom the block has, is as follows.
      - The flip waits for them. Requests to the page accepted during the flip wait and
        then run under the new bias.
    * - maintenance and engine traffic
-     - Lines brought in after the walker passed their set may stay. A line with an active
-       MSHR entry is evicted after the entry retires.
+     - see `Maintenance`_
 
 Completion bound
 ~~~~~~~~~~~~~~~~

@@ -188,6 +188,9 @@ package bk_tb_pkg;
 
   inject_t inject_q[AGENTS][$];
   logic [3:0] inject_granted[AGENTS] = '{default: 4'b0001};
+  // snoops sent outside the host's ordering, and their responses
+  bk_snp_t raw_snoop_q[AGENTS][$];
+  bk_srsp_flit_t raw_snoop_rsp[AGENTS][$];
   bit inject_wrong_sector[AGENTS];
   logic irq_level[AGENTS];
 
