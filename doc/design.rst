@@ -515,12 +515,13 @@ to zero, so the tag RAM contents do not matter.
 Timing
 ------
 
-The block is synthesized at the slow ASAP7 corner against the 1876 ps clock by ``make synth``.
-Besides the whole-design reports, synthesis writes ``units.rpt``, which holds the worst path ending in
-each unit and the worst path of the arbitration stage (from the port unit into the tag pipes' T1
-registers and tag RAM address). These slacks are taken with ideal clocks and wire loads by fan-out,
-before any repair buffering. Synthesis also estimates the miss of the whole design after layout,
-with wires, clock tree and repair included.
+The block is synthesized at the slow ASAP7 corner against the 1876 ps clock by ``make
+synth``. Besides the whole-design reports, synthesis writes ``units.rpt``, which holds the
+worst path ending in each unit and the worst path of the arbitration stage (from the port
+unit into the tag pipes' T1 registers and tag RAM address). These slacks are taken with
+ideal clocks and wire loads by fan-out, before any repair buffering. Synthesis also
+estimates the miss of the whole design after layout, with wires, clock tree and repair
+included.
 
 .. list-table:: Worst path per unit, measured by ``make synth``
    :header-rows: 1
@@ -562,11 +563,11 @@ with wires, clock tree and repair included.
      - as for ``u_tag_pipe``
 
 The layout estimate misses the clock by 72 ps. Most of the slack before repair is lost on
-high fan-out nets (the round-robin pointers and the pick), which the repair buffering recovers.
-The port and arbitration rows were measured in a later run, whose layout estimate meets the clock
-with 52 ps to spare. In that run the pick is decided about 1.45 ns after the clock edge, and the
-remaining 0.5 ns go to its fan-out and to the ``pick_op`` bit that drives the address pins of
-the tag macros of its pipe and ``t1_op``.
+high fan-out nets (the round-robin pointers and the pick), which the repair buffering
+recovers. The port and arbitration rows were measured in a later run, whose layout
+estimate meets the clock with 52 ps to spare. In that run the pick is decided about 1.45
+ns after the clock edge, and the remaining 0.5 ns go to its fan-out and to the ``pick_op``
+bit that drives the address pins of the tag macros of its pipe and ``t1_op``.
 
 The arbitration cycle starts from registers alone: the checks formed a cycle ahead (see
 `Checks a cycle ahead`_), the registered queue heads, the slots booked by the previous picks,

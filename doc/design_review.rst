@@ -103,7 +103,8 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
      - The host keeps device-bias ownership for the flipping agent, answers every other
        requester with an error grant and sends no snoops until the owner releases the
        line at its flip back.
-     - host protocol model (``host_flip_error_grant.case``, ``host_release_race.case``), ``mem``, ``flip_device_owner``
+     - host protocol model (``host_flip_error_grant.case``,
+       ``host_release_race.case``), ``mem``, ``flip_device_owner``
    * - R2
      - A no-data upgrade is granted while the newest data is still in another agent's
        cache or in flight to the host, so the first device-memory read after the flip
@@ -118,7 +119,8 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
      - hang
      - A deferred primary replays without a wait-buffer entry and is never parked. Its
        sector cannot be snooped or evicted before the acknowledge, so it always hits.
-     - ``dr10_rsp_stall``, ``tag_pipe``, ``mshr``, tag pipeline model (``pipe_deferred_primary.case``)
+     - ``dr10_rsp_stall``, ``tag_pipe``, ``mshr``, tag pipeline model
+       (``pipe_deferred_primary.case``)
    * - R4
      - The walker reaches a line with an active MSHR entry and skips it, or reports done
        while its write-backs are still in the victim buffer or tracker.

@@ -877,17 +877,17 @@ subordinate therefore needs no ordering between reads and writes.
 
 A read error completes every engine request waiting for the failed sector with ERR and
 leaves the sector invalid. A request waits for a sector when it still needs the sector and
-was last held back because a sector of the same line was outstanding. Its other sectors are
-served as usual, so a read returns an ERR beat for the failed sector alone and a write or
-add returns its one beat with status ERR. A request that is held back only by an older
+was last held back because a sector of the same line was outstanding. Its other sectors
+are served as usual, so a read returns an ERR beat for the failed sector alone and a write
+or add returns its one beat with status ERR. A request that is held back only by an older
 request of its own port to the same sector (see `Ordering`_) does not wait for the sector
 itself. It is served after the older request has completed and requests the sector again,
-so its outcome does not depend on the error. An error on a beat that the block drops (a sector between
-requested ones) is ignored. A write error loses the data of that write. Both are recorded
-with the line's address. ``axi_r_ready`` and ``host_rsp_ready`` can be held low by the
-fill path for a bounded time (see `Snoop latency`_), but never because an engine holds
-``eng_rsp_ready`` low. ``axi_r_ready`` and ``axi_b_ready`` are also held low for a few
-cycles while earlier errors are being recorded.
+so its outcome does not depend on the error. An error on a beat that the block drops (a
+sector between requested ones) is ignored. A write error loses the data of that write.
+Both are recorded with the line's address. ``axi_r_ready`` and ``host_rsp_ready`` can be
+held low by the fill path for a bounded time (see `Snoop latency`_), but never because an
+engine holds ``eng_rsp_ready`` low. ``axi_r_ready`` and ``axi_b_ready`` are also held low
+for a few cycles while earlier errors are being recorded.
 
 Device memory is also the host's memory for the addresses of the window. Under host bias
 the host reads and writes it, and the testbench uses one backing store for both.
@@ -953,13 +953,14 @@ walker has evicted every line of the range from the set. Lines that engines brin
 the walker has passed their set may stay cached. Maintenance shares the tag pipes with
 engine traffic and neither starves the other.
 
-The command is done when every set has been visited and every victim buffer and
-write-back tracker entry that was in use at that point has been freed, together with the
-tracker entries to which those victim entries hand their write-backs. Every dirty sector
-that the walker found, and every write-back that was in progress when the command was
-given, has then reached the host (its write-back acknowledge has arrived) or device
-memory (its B response has arrived). A line that engines bring in after the walker has passed its set can be evicted again
-before done is set, and its write-back may still be open when done is set.
+The command is done when every set has been visited and every victim buffer and write-back
+tracker entry that was in use at that point has been freed, together with the tracker
+entries to which those victim entries hand their write-backs. Every dirty sector that the
+walker found, and every write-back that was in progress when the command was given, has
+then reached the host (its write-back acknowledge has arrived) or device memory (its B
+response has arrived). A line that engines bring in after the walker has passed its set
+can be evicted again before done is set, and its write-back may still be open when done is
+set.
 
 A start address above the end address is an empty range, and the command completes
 without evicting anything. A command while maintenance is busy is ignored and sets
@@ -1064,11 +1065,11 @@ block. Initialization then clears the bias table in 256 cycles.
 
 While ``rst_n`` is low and during initialization no port accepts a transfer:
 ``eng_req_ready``, ``host_rsp_ready``, ``host_snp_ready``, ``axi_r_ready``,
-``axi_b_ready`` and ``apb_pready`` are low, and every valid output and ``irq`` are low. The one exception is an APB read of STATUS, which
-completes during initialization and returns ``init_done`` = 0. Other APB transfers
-started during initialization wait and complete after it. The ports start accepting no
-sooner than 256 and no later than 260 cycles after the first rising clock edge at which
-``rst_n`` is high.
+``axi_b_ready`` and ``apb_pready`` are low, and every valid output and ``irq`` are low.
+The one exception is an APB read of STATUS, which completes during initialization and
+returns ``init_done`` = 0. Other APB transfers started during initialization wait and
+complete after it. The ports start accepting no sooner than 256 and no later than 260
+cycles after the first rising clock edge at which ``rst_n`` is high.
 
 A reset loses everything in flight: engine requests, host transactions and AXI
 transactions. The host and memory models are reset with the block, and a reset of the

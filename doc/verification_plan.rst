@@ -263,10 +263,11 @@ Runs
 CI runs ``make lint`` (Verilator and slang on each shipped build), ``make test`` (every
 unit and top-level test on fixed seeds) and ``make elab`` (synthesis lint: no latch,
 combinational loop, undriven or multiply driven net). Outside CI, ``make model`` runs the
-Murphi models of the host protocol and the tag pipeline, ``make coverage`` measures line and branch coverage
-in Verilator against a 90 % goal, ``make formal`` runs the SymbiYosys proofs at reduced
-size, ``make mutants`` runs the 30 one-line faults of the mutant table against their
-tests, and ``make synth`` and ``make pnr`` build and time the netlist and the layout.
+Murphi models of the host protocol and the tag pipeline, ``make coverage`` measures line
+and branch coverage in Verilator against a 90 % goal, ``make formal`` runs the SymbiYosys
+proofs at reduced size, ``make mutants`` runs the 30 one-line faults of the mutant table
+against their tests, and ``make synth`` and ``make pnr`` build and time the netlist and
+the layout.
 
 Formal proofs at the reduced configuration cover the wait-buffer order per port and
 sector, exclusive ownership of a sector between the tag state and the host grants, no
