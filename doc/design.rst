@@ -272,7 +272,16 @@ Arrays
      - flops
 
 The wrappers map arrays over 4,096 bits to the PDK's fakeram and fakeregfile macros and
-smaller ones to flops. No array content is assumed after reset.
+smaller ones to flops. No array content is assumed after reset. Two flop arrays outside the
+wrappers pass 4,096 bits, as ``make synth`` lists them in ``memories.rpt``:
+
+* The response buffer of each engine port (8 x 522 bits). Its head beat drives
+  ``eng_rsp`` directly and is written and read in the same cycle at full rate, and the
+  register-file macros are 46 or 64 bits wide and 32 or more words deep, so a macro would
+  cost a read cycle and twelve macros for eight words.
+* The line of each AXI read id (128 x 40 bits). It is only read to record the address of a
+  failed R beat, in the cycle the beat arrives. A 128 x 64 register-file macro with one
+  more cycle on the error path would replace it.
 
 Misses and the MSHR file
 ------------------------
@@ -525,49 +534,59 @@ included.
 
 .. list-table:: Worst path per unit, measured by ``make synth``
    :header-rows: 1
-   :widths: 16 14 70
+   :widths: 16 14 14 56
 
    * - Unit
      - Slack (ps)
+     - Registers
      - Worst path
    * - ``u_port``
-     - -209
+     - -336
+     - 30,246
      - registered pop, through the queue-head case and the pick, into the registered pick valid
    * - ``u_tag_pipe``
-     - -185
+     - -300
+     - 34,440
      - registered pop, through the queue-head case, the pick and ``pick_op``, into ``t1_op``
    * - ``u_data``
-     - 135
-     - swap control of an accumulate lane, through the alignment and the sum, into the
-       sign of the difference
+     - 90
+     - 27,045
+     - booked slot into the bank macro address
    * - ``u_mshr``
-     - -195
-     - arbiter pointer, through the replay grant, into the wait buffer
+     - -150
+     - 33,658
+     - arbiter pointer, through the replay grant, into the wait buffer's ready bits
    * - ``u_host``
-     - 1
+     - 8
+     - 13,492
      - arbiter pointer, through the snoop grant, into the snoop candidate
    * - ``u_evict``
-     - -122
-     - response credit, through the pick and capture grant, into the capture operation
+     - -53
+     - 30,322
+     - response credit, through the pick and capture grant, into the victim entry state
    * - ``u_mem``
-     - -429
+     - -316
+     - 11,225
      - arbiter pointer, through ``pick_op``, into the bias table column
    * - ``u_maint``
-     - 42
+     - 132
+     - 167
      - probe answer into the walker's set index
    * - ``u_regs``
-     - 18
+     - -49
+     - 1,405
      - saturating ERR_COUNT add (the split traffic counters have more slack)
    * - arbitration
-     - -185
+     - -263
+     - none
      - as for ``u_tag_pipe``
 
-The layout estimate misses the clock by 72 ps. Most of the slack before repair is lost on
-high fan-out nets (the round-robin pointers and the pick), which the repair buffering
-recovers. The port and arbitration rows were measured in a later run, whose layout
-estimate meets the clock with 52 ps to spare. In that run the pick is decided about 1.45
-ns after the clock edge, and the remaining 0.5 ns go to its fan-out and to the ``pick_op``
-bit that drives the address pins of the tag macros of its pipe and ``t1_op``.
+Synthesis estimates that the layout meets the clock with 23 ps to spare. Most of the slack
+before repair is lost on high fan-out nets (the round-robin pointers and the pick), which the
+repair buffering recovers. The figures before repair move by up to about 250 ps between runs
+of the same RTL. In a run of the port unit alone the pick is decided about 1.45 ns after the
+clock edge, and the remaining 0.5 ns go to its fan-out and to the ``pick_op`` bit that
+drives the address pins of the tag macros of its pipe and ``t1_op``.
 
 The arbitration cycle starts from registers alone: the checks formed a cycle ahead (see
 `Checks a cycle ahead`_), the registered queue heads, the slots booked by the previous picks,
