@@ -63,7 +63,7 @@ MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/t
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
   test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES))$(NEWLINE))
 
-.PHONY: tools lint test elab coverage model synth clean
+.PHONY: tools lint test elab coverage model formal synth clean
 
 tools:
 	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format python3 gcc g++; do \
@@ -123,6 +123,23 @@ model:
 	    || { tail -n 20 $(BUILD)/model/$$name.log; echo "model $$name failed or ran past 300 s"; exit 1; }; \
 	  tail -n 5 $(BUILD)/model/$$name.log; \
 	done
+
+# formal proofs, one folder each under dv/formal with a .sby file of the same name; an undecided or
+# failed proof fails the target
+FORMAL_PROOFS := $(notdir $(patsubst %/,%,$(sort $(dir $(wildcard dv/formal/*/*.sby)))))
+
+formal:
+	@test -n "$(FORMAL_PROOFS)" || { echo "no formal proofs found" >&2; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(JOBS) -I{} sh -c \
+	  'cd dv/formal/{} && sby -f -d $(abspath $(BUILD))/formal/{} {}.sby > $(abspath $(BUILD))/formal/{}.log 2>&1; \
+	   echo "$$? {}" > $(abspath $(BUILD))/formal/{}.status' || true
+	@status=0; for proof in $(FORMAL_PROOFS); do \
+	  result=$$(grep -o 'DONE (.*)' $(BUILD)/formal/$$proof.log | tail -n 1 || true); \
+	  read code name < $(BUILD)/formal/$$proof.status; \
+	  if [ "$$code" = 0 ] && [ "$$result" = "DONE (PASS, rc=0)" ]; then echo "PASS  $$proof"; \
+	  else echo "FAIL  $$proof  $${result:-no result} (log $(BUILD)/formal/$$proof.log)"; status=1; fi; \
+	done; exit $$status
 
 synth:
 	@mkdir -p $(BUILD)/synth
