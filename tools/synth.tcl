@@ -1,5 +1,10 @@
-# usage: gatesyn tools/synth.tcl FILE_LIST SDC OUT_DIR
-lassign $argv file_list sdc out_dir
+# usage: gatesyn tools/synth.tcl FILE_LIST SDC OUT_DIR [TOP [SCOPE]]
+# SCOPE is the instance path of bk_cache inside TOP, with its trailing dot, for the unit report
+lassign $argv file_list sdc out_dir top scope
+if {$top eq ""} {
+  set top bk_cache
+}
+set_thread_count 4
 
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
@@ -28,7 +33,7 @@ close $handle
 # RAM written outside them.
 set_memory_limit 16384
 
-read_rtl -top bk_cache -define BK_ASAP7_MACROS $sources
+read_rtl -top $top -define BK_ASAP7_MACROS $sources
 set_reset_inputs rst_n
 
 read_sdc $sdc
@@ -36,15 +41,18 @@ synthesize
 
 # worst path and register count per unit, by its endpoints and cell names, and the arbitration stage from
 # the port unit into T1
-proc report_units {out_dir} {
-  set tag_t1 {g_pipe*u_tag_pipe.t1_* g_pipe*u_tag_pipe.u_tags.*}
-  set units {u_port u_port.* u_tag_pipe g_pipe*u_tag_pipe.* u_data u_data.* u_mshr u_mshr.* u_host u_host.*
-             u_evict u_evict.* u_mem u_mem.* u_maint u_maint.* u_regs u_regs.*}
+proc report_units {out_dir scope} {
+  set tag_t1 [list ${scope}g_pipe*u_tag_pipe.t1_* ${scope}g_pipe*u_tag_pipe.u_tags.*]
+  set units {}
+  foreach {name pattern} {u_port u_port.* u_tag_pipe g_pipe*u_tag_pipe.* u_data u_data.* u_mshr u_mshr.*
+                          u_host u_host.* u_evict u_evict.* u_mem u_mem.* u_maint u_maint.* u_regs u_regs.*} {
+    lappend units $name $scope$pattern
+  }
   set groups {}
   foreach {name pattern} $units {
     lappend groups $name [list -to [get_cells -quiet $pattern]]
   }
-  lappend groups arbitration [list -from [get_cells -quiet u_port.*] -to [get_cells -quiet $tag_t1]]
+  lappend groups arbitration [list -from [get_cells -quiet ${scope}u_port.*] -to [get_cells -quiet $tag_t1]]
 
   # registers by the unit whose instance name they begin with
   set total 0
@@ -99,7 +107,7 @@ report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
 report_checks -path_count 20 > $out_dir/paths.rpt
-write_netlist $out_dir/bk_cache.v
+write_netlist $out_dir/$top.v
 
 # macro count, taken from the cell report
 set macros [open $out_dir/macros.rpt w]
@@ -112,4 +120,4 @@ foreach line [split [read $handle] "\n"] {
 close $handle
 close $macros
 
-report_units $out_dir
+report_units $out_dir $scope
