@@ -63,7 +63,7 @@ MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/t
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
   test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES))$(NEWLINE))
 
-.PHONY: tools lint test elab coverage model formal synth clean
+.PHONY: tools lint test elab coverage model formal synth layout clean
 
 tools:
 	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format python3 gcc g++; do \
@@ -145,6 +145,28 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $(BUILD)/synth
 	cat $(BUILD)/synth/results.rpt $(BUILD)/synth/macros.rpt
+
+# Layout by the stock flow from the synthesized netlist of LAYOUT_TOP, which is bk_cache_reduced (bk_cache
+# at reduced size) unless bk_cache is named. Every run starts the flow afresh in the build folder, and -o keeps
+# the flow from synthesizing again.
+LAYOUT_TOP ?= bk_cache_reduced
+LAYOUT_SCOPE ?= $(if $(filter bk_cache,$(LAYOUT_TOP)),,u_cache.)
+LAYOUT_CORES ?= 4
+LAYOUT_DIR = $(abspath $(BUILD))/layout/$(LAYOUT_TOP)
+LAYOUT_RESULTS = $(LAYOUT_DIR)/results/asap7/$(LAYOUT_TOP)/base
+LAYOUT_FLOW = $(LAYOUT_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(LAYOUT_DIR) \
+  DESIGN_NAME=$(LAYOUT_TOP) SYNTH_NETLIST_FILES=$(LAYOUT_DIR)/synth/$(LAYOUT_TOP).v NUM_CORES=$(LAYOUT_CORES) \
+  -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc
+
+layout:
+	rm -rf $(LAYOUT_DIR)
+	mkdir -p $(LAYOUT_DIR)/synth $(LAYOUT_RESULTS)
+	{ cat $(CACHE_LIST); printf '%s\n' $(wildcard syn/$(LAYOUT_TOP).sv); } > $(LAYOUT_DIR)/files.f
+	$(SYNTH_CMD) $(LAYOUT_DIR)/files.f syn/bk_cache.sdc $(LAYOUT_DIR)/synth $(LAYOUT_TOP) $(LAYOUT_SCOPE)
+	cp -p $(LAYOUT_DIR)/synth/$(LAYOUT_TOP).v $(LAYOUT_RESULTS)/1_2_yosys.v
+	cp -p syn/layout.sdc $(LAYOUT_RESULTS)/1_2_yosys.sdc
+	$(LAYOUT_FLOW) finish
+	python3 syn/layout_report.py $(LAYOUT_DIR) $(LAYOUT_TOP)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,128 @@
+module bk_cache_reduced
+  import bk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // engine ports
+    input  logic        [BK_PORTS-1:0] eng_req_valid,
+    input  bk_eng_req_t                eng_req      [BK_PORTS],
+    output logic        [BK_PORTS-1:0] eng_req_ready,
+    output logic        [BK_PORTS-1:0] eng_rsp_valid,
+    output bk_eng_rsp_t                eng_rsp      [BK_PORTS],
+    input  logic        [BK_PORTS-1:0] eng_rsp_ready,
+
+    // host port
+    output logic          host_req_valid,
+    output bk_hreq_flit_t host_req,
+    input  logic          host_req_ready,
+    input  logic          host_rsp_valid,
+    input  bk_hrsp_flit_t host_rsp,
+    output logic          host_rsp_ready,
+    input  logic          host_snp_valid,
+    input  bk_snp_t       host_snp,
+    output logic          host_snp_ready,
+    output logic          host_srsp_valid,
+    output bk_srsp_flit_t host_srsp,
+    input  logic          host_srsp_ready,
+
+    // device memory
+    output logic       axi_ar_valid,
+    output bk_axi_ax_t axi_ar,
+    input  logic       axi_ar_ready,
+    input  logic       axi_r_valid,
+    input  bk_axi_r_t  axi_r,
+    output logic       axi_r_ready,
+    output logic       axi_aw_valid,
+    output bk_axi_ax_t axi_aw,
+    input  logic       axi_aw_ready,
+    output logic       axi_w_valid,
+    output bk_axi_w_t  axi_w,
+    input  logic       axi_w_ready,
+    input  logic       axi_b_valid,
+    input  bk_axi_b_t  axi_b,
+    output logic       axi_b_ready,
+
+    // registers
+    input  logic        apb_psel,
+    input  logic        apb_penable,
+    input  logic        apb_pwrite,
+    input  logic [11:0] apb_paddr,
+    input  logic [31:0] apb_pwdata,
+    input  logic [ 3:0] apb_pstrb,
+    input  logic [ 2:0] apb_pprot,
+    output logic [31:0] apb_prdata,
+    output logic        apb_pready,
+    output logic        apb_pslverr,
+
+    output logic irq
+);
+
+  // Fewer sets, ways, MSHR entries and trackers than the full build. The data banks, tag RAMs, store-data
+  // buffers, victim buffer, fill ring and bias table still pass 4,096 bits, so every array keeps its macros.
+  localparam bk_cfg_t LayoutCfg = '{
+      sets: 32,
+      ways: 8,
+      mshrs: 32,
+      victims: 8,
+      trackers: 32,
+      sdb_slots: 32,
+      wait_depth: 4,
+      rsp_depth: 8,
+      queue_depth: 4,
+      bias_pages: 65536,
+      init_cycles: 256
+  };
+
+  bk_cache #(
+      .CFG(LayoutCfg)
+  ) u_cache (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .eng_req_valid  (eng_req_valid),
+      .eng_req        (eng_req),
+      .eng_req_ready  (eng_req_ready),
+      .eng_rsp_valid  (eng_rsp_valid),
+      .eng_rsp        (eng_rsp),
+      .eng_rsp_ready  (eng_rsp_ready),
+      .host_req_valid (host_req_valid),
+      .host_req       (host_req),
+      .host_req_ready (host_req_ready),
+      .host_rsp_valid (host_rsp_valid),
+      .host_rsp       (host_rsp),
+      .host_rsp_ready (host_rsp_ready),
+      .host_snp_valid (host_snp_valid),
+      .host_snp       (host_snp),
+      .host_snp_ready (host_snp_ready),
+      .host_srsp_valid(host_srsp_valid),
+      .host_srsp      (host_srsp),
+      .host_srsp_ready(host_srsp_ready),
+      .axi_ar_valid   (axi_ar_valid),
+      .axi_ar         (axi_ar),
+      .axi_ar_ready   (axi_ar_ready),
+      .axi_r_valid    (axi_r_valid),
+      .axi_r          (axi_r),
+      .axi_r_ready    (axi_r_ready),
+      .axi_aw_valid   (axi_aw_valid),
+      .axi_aw         (axi_aw),
+      .axi_aw_ready   (axi_aw_ready),
+      .axi_w_valid    (axi_w_valid),
+      .axi_w          (axi_w),
+      .axi_w_ready    (axi_w_ready),
+      .axi_b_valid    (axi_b_valid),
+      .axi_b          (axi_b),
+      .axi_b_ready    (axi_b_ready),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_paddr      (apb_paddr),
+      .apb_pwdata     (apb_pwdata),
+      .apb_pstrb      (apb_pstrb),
+      .apb_pprot      (apb_pprot),
+      .apb_prdata     (apb_prdata),
+      .apb_pready     (apb_pready),
+      .apb_pslverr    (apb_pslverr),
+      .irq            (irq)
+  );
+
+endmodule
