@@ -1,20 +1,27 @@
-# usage: gatesyn tools/synth.tcl FILE_LIST SDC OUT_DIR [TOP [SCOPE]]
-# SCOPE is the instance path of bk_cache inside TOP, with its trailing dot, for the unit report
-lassign $argv file_list sdc out_dir top scope
+# usage: gatesyn tools/synth.tcl FILE_LIST SDC OUT_DIR [TOP [NAME=VALUE..]]
+# A top other than bk_cache is one unit built alone for a unit-by-unit equivalence check.
+lassign $argv file_list sdc out_dir top
+set parameters [lrange $argv 4 end]
 if {$top eq ""} {
   set top bk_cache
 }
-set_thread_count 4
+if {[info exists env(SYNTH_THREADS)]} {
+  set_thread_count $env(SYNTH_THREADS)
+}
 
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # slow corner cells first, since the first library sets the time unit, then the macros
+set libraries {}
 foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz
                SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz} {
-  read_liberty $lib_dir/asap7sc7p5t_$group
+  lappend libraries $lib_dir/asap7sc7p5t_$group
 }
 foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_32x46 fakeregfile_128x64} {
-  read_liberty $lib_dir/$macro.lib
+  lappend libraries $lib_dir/$macro.lib
+}
+foreach library $libraries {
+  read_liberty $library
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
@@ -33,26 +40,31 @@ close $handle
 # RAM written outside them.
 set_memory_limit 16384
 
-read_rtl -top $top -define BK_ASAP7_MACROS $sources
+# registers hold the value of the text, never its complement, so that the equivalence check can pair them
+set_design_rules -same_polarity
+
+set options {}
+foreach parameter $parameters {
+  lappend options -parameter $parameter
+}
+read_rtl -top $top -define BK_ASAP7_MACROS {*}$options $sources
 set_reset_inputs rst_n
 
 read_sdc $sdc
-synthesize
+# the inner stages guide the equivalence check and leave the netlist as it is
+synthesize -stages $out_dir/stages
 
 # worst path and register count per unit, by its endpoints and cell names, and the arbitration stage from
 # the port unit into T1
-proc report_units {out_dir scope} {
-  set tag_t1 [list ${scope}g_pipe*u_tag_pipe.t1_* ${scope}g_pipe*u_tag_pipe.u_tags.*]
-  set units {}
-  foreach {name pattern} {u_port u_port.* u_tag_pipe g_pipe*u_tag_pipe.* u_data u_data.* u_mshr u_mshr.*
-                          u_host u_host.* u_evict u_evict.* u_mem u_mem.* u_maint u_maint.* u_regs u_regs.*} {
-    lappend units $name $scope$pattern
-  }
+proc report_units {out_dir} {
+  set tag_t1 {g_pipe*u_tag_pipe.t1_* g_pipe*u_tag_pipe.u_tags.*}
+  set units {u_port u_port.* u_tag_pipe g_pipe*u_tag_pipe.* u_data u_data.* u_mshr u_mshr.* u_host u_host.*
+             u_evict u_evict.* u_mem u_mem.* u_maint u_maint.* u_regs u_regs.*}
   set groups {}
   foreach {name pattern} $units {
     lappend groups $name [list -to [get_cells -quiet $pattern]]
   }
-  lappend groups arbitration [list -from [get_cells -quiet ${scope}u_port.*] -to [get_cells -quiet $tag_t1]]
+  lappend groups arbitration [list -from [get_cells -quiet u_port.*] -to [get_cells -quiet $tag_t1]]
 
   # registers by the unit whose instance name they begin with
   set total 0
@@ -109,6 +121,11 @@ report_memories > $out_dir/memories.rpt
 report_checks -path_count 20 > $out_dir/paths.rpt
 write_netlist $out_dir/$top.v
 
+# the libraries in the order read, for the equivalence check
+set handle [open $out_dir/libraries.txt w]
+puts $handle [join $libraries "\n"]
+close $handle
+
 # macro count, taken from the cell report
 set macros [open $out_dir/macros.rpt w]
 set handle [open $out_dir/cells.rpt]
@@ -120,4 +137,6 @@ foreach line [split [read $handle] "\n"] {
 close $handle
 close $macros
 
-report_units $out_dir $scope
+if {$top eq "bk_cache"} {
+  report_units $out_dir
+}
