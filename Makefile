@@ -150,7 +150,6 @@ synth:
 # at reduced size) unless bk_cache is named. Every run starts the flow afresh in the build folder, and -o keeps
 # the flow from synthesizing again.
 LAYOUT_TOP ?= bk_cache_reduced
-LAYOUT_SCOPE ?= $(if $(filter bk_cache,$(LAYOUT_TOP)),,u_cache.)
 LAYOUT_CORES ?= 4
 LAYOUT_DIR = $(abspath $(BUILD))/layout/$(LAYOUT_TOP)
 LAYOUT_RESULTS = $(LAYOUT_DIR)/results/asap7/$(LAYOUT_TOP)/base
@@ -162,7 +161,7 @@ layout:
 	rm -rf $(LAYOUT_DIR)
 	mkdir -p $(LAYOUT_DIR)/synth $(LAYOUT_RESULTS)
 	{ cat $(CACHE_LIST); printf '%s\n' $(wildcard syn/$(LAYOUT_TOP).sv); } > $(LAYOUT_DIR)/files.f
-	$(SYNTH_CMD) $(LAYOUT_DIR)/files.f syn/bk_cache.sdc $(LAYOUT_DIR)/synth $(LAYOUT_TOP) $(LAYOUT_SCOPE)
+	SYNTH_THREADS=$(LAYOUT_CORES) $(SYNTH_CMD) $(LAYOUT_DIR)/files.f syn/bk_cache.sdc $(LAYOUT_DIR)/synth $(LAYOUT_TOP)
 	cp -p $(LAYOUT_DIR)/synth/$(LAYOUT_TOP).v $(LAYOUT_RESULTS)/1_2_yosys.v
 	cp -p syn/layout.sdc $(LAYOUT_RESULTS)/1_2_yosys.sdc
 	$(LAYOUT_FLOW) finish

@@ -68,7 +68,7 @@ package bk_pkg;
       init_cycles: 256
   };
 
-  // reduced size for proofs, quick tests and the layout at reduced size
+  // reduced size for proofs and quick tests
   localparam bk_cfg_t BK_CFG_SMALL = '{
       sets: 8,
       ways: 4,
@@ -81,6 +81,22 @@ package bk_pkg;
       queue_depth: 2,
       bias_pages: 256,
       init_cycles: 16
+  };
+
+  // Layout at reduced size. Every array that passes 4,096 bits in the full build still does, so each keeps
+  // its macros.
+  localparam bk_cfg_t BK_CFG_REDUCED = '{
+      sets: 32,
+      ways: 8,
+      mshrs: 32,
+      victims: 8,
+      trackers: 32,
+      sdb_slots: 32,
+      wait_depth: 4,
+      rsp_depth: 8,
+      queue_depth: 4,
+      bias_pages: 65536,
+      init_cycles: 256
   };
 
   function automatic int unsigned bk_clog2(input int unsigned value);

@@ -1,6 +1,8 @@
 module bk_cache_reduced
   import bk_pkg::*;
-(
+#(
+    parameter logic [BK_AGENT_W-1:0] AGENT_ID = '0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -58,24 +60,9 @@ module bk_cache_reduced
     output logic irq
 );
 
-  // Fewer sets, ways, MSHR entries and trackers than the full build. The data banks, tag RAMs, store-data
-  // buffers, victim buffer, fill ring and bias table still pass 4,096 bits, so every array keeps its macros.
-  localparam bk_cfg_t LayoutCfg = '{
-      sets: 32,
-      ways: 8,
-      mshrs: 32,
-      victims: 8,
-      trackers: 32,
-      sdb_slots: 32,
-      wait_depth: 4,
-      rsp_depth: 8,
-      queue_depth: 4,
-      bias_pages: 65536,
-      init_cycles: 256
-  };
-
   bk_cache #(
-      .CFG(LayoutCfg)
+      .AGENT_ID(AGENT_ID),
+      .CFG     (BK_CFG_REDUCED)
   ) u_cache (
       .clk            (clk),
       .rst_n          (rst_n),
