@@ -147,25 +147,30 @@ synth:
 	cat $(BUILD)/synth/results.rpt $(BUILD)/synth/macros.rpt
 
 # Layout by the stock flow from the synthesized netlist of LAYOUT_TOP, which is bk_cache_reduced (bk_cache
-# at reduced size) unless bk_cache is named. Every run starts the flow afresh in the build folder, and -o keeps
-# the flow from synthesizing again.
+# at reduced size) unless bk_cache is named. Each variant keeps its own flow folders and starts afresh, and -o
+# keeps the flow from synthesizing again.
 LAYOUT_TOP ?= bk_cache_reduced
+LAYOUT_VARIANT ?= base
 LAYOUT_CORES ?= 4
 LAYOUT_DIR = $(abspath $(BUILD))/layout/$(LAYOUT_TOP)
-LAYOUT_RESULTS = $(LAYOUT_DIR)/results/asap7/$(LAYOUT_TOP)/base
+LAYOUT_NETLIST = $(LAYOUT_DIR)/synth/$(LAYOUT_TOP).v
+LAYOUT_RESULTS = $(LAYOUT_DIR)/results/asap7/$(LAYOUT_TOP)/$(LAYOUT_VARIANT)
 LAYOUT_FLOW = $(LAYOUT_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(LAYOUT_DIR) \
-  DESIGN_NAME=$(LAYOUT_TOP) SYNTH_NETLIST_FILES=$(LAYOUT_DIR)/synth/$(LAYOUT_TOP).v NUM_CORES=$(LAYOUT_CORES) \
-  -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc
+  FLOW_VARIANT=$(LAYOUT_VARIANT) DESIGN_NAME=$(LAYOUT_TOP) SYNTH_NETLIST_FILES=$(LAYOUT_NETLIST) \
+  NUM_CORES=$(LAYOUT_CORES) -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc
 
-layout:
-	rm -rf $(LAYOUT_DIR)
-	mkdir -p $(LAYOUT_DIR)/synth $(LAYOUT_RESULTS)
+$(LAYOUT_NETLIST): $(shell cat $(CACHE_LIST)) $(wildcard syn/$(LAYOUT_TOP).sv) syn/bk_cache.sdc tools/synth.tcl
+	mkdir -p $(@D)
 	{ cat $(CACHE_LIST); printf '%s\n' $(wildcard syn/$(LAYOUT_TOP).sv); } > $(LAYOUT_DIR)/files.f
-	SYNTH_THREADS=$(LAYOUT_CORES) $(SYNTH_CMD) $(LAYOUT_DIR)/files.f syn/bk_cache.sdc $(LAYOUT_DIR)/synth $(LAYOUT_TOP)
-	cp -p $(LAYOUT_DIR)/synth/$(LAYOUT_TOP).v $(LAYOUT_RESULTS)/1_2_yosys.v
+	SYNTH_THREADS=$(LAYOUT_CORES) $(SYNTH_CMD) $(LAYOUT_DIR)/files.f syn/bk_cache.sdc $(@D) $(LAYOUT_TOP)
+
+layout: $(LAYOUT_NETLIST)
+	rm -rf $(foreach folder,results logs reports objects,$(LAYOUT_DIR)/$(folder)/asap7/$(LAYOUT_TOP)/$(LAYOUT_VARIANT))
+	mkdir -p $(LAYOUT_RESULTS)
+	cp -p $(LAYOUT_NETLIST) $(LAYOUT_RESULTS)/1_2_yosys.v
 	cp -p syn/layout.sdc $(LAYOUT_RESULTS)/1_2_yosys.sdc
 	$(LAYOUT_FLOW) finish
-	python3 syn/layout_report.py $(LAYOUT_DIR) $(LAYOUT_TOP)
+	python3 syn/layout_report.py $(LAYOUT_DIR) $(LAYOUT_TOP) $(LAYOUT_VARIANT)
 
 clean:
 	rm -rf $(BUILD)

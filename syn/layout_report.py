@@ -58,6 +58,22 @@ def total_power(reports, corner):
     return float(line.group(4))
 
 
+def unit_of(name):
+    parts = name.split(".")
+    if parts[0] == "u_cache" and len(parts) > 2:
+        return parts[1]
+    return "ports" if len(parts) == 1 else parts[0]
+
+
+def worst_paths(reports, count):
+    path = reports / "6_setup_paths.rpt"
+    found = re.findall(r"^Startpoint: (\S+).*?^Endpoint: (\S+).*?^\s*(-?[\d.]+)\s+slack", read(path),
+                       re.MULTILINE | re.DOTALL)
+    if not found:
+        raise ReportError(f"no paths in {path}")
+    return [(float(slack), start, end) for start, end, slack in found[:count]]
+
+
 def stage_times(logs):
     times = []
     for stage in STAGES:
@@ -71,12 +87,11 @@ def stage_times(logs):
 
 
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: layout_report.py WORK_HOME DESIGN_NAME")
-    work = Path(sys.argv[1])
-    design = sys.argv[2]
-    logs = work / "logs" / "asap7" / design / "base"
-    reports = work / "reports" / "asap7" / design / "base"
+    if len(sys.argv) != 4:
+        sys.exit("usage: layout_report.py WORK_HOME DESIGN_NAME FLOW_VARIANT")
+    work, design, variant = Path(sys.argv[1]), sys.argv[2], sys.argv[3]
+    logs = work / "logs" / "asap7" / design / variant
+    reports = work / "reports" / "asap7" / design / variant
 
     try:
         slacks = corner_slacks(reports, "WC", "BC")
@@ -94,6 +109,7 @@ def main():
         macros = int(metric(final, "finish__design__instance__count__macros", logs / "6_report.json"))
         power = {corner: total_power(reports, corner) for corner in ("WC", "BC")}
         times = stage_times(logs)
+        paths = worst_paths(reports, 10)
     except ReportError as error:
         sys.exit(f"layout report: {error}")
 
@@ -118,6 +134,10 @@ def main():
     for stage, elapsed, memory in times:
         print(f"{stage:30s} {elapsed:8.1f} s {memory:6.1f} GB")
     print(f"{'total':30s} {sum(elapsed for _, elapsed, _ in times):8.1f} s")
+    print()
+    print("worst setup paths, slow corner")
+    for slack, start, end in paths:
+        print(f"{slack:9.1f} ps  {unit_of(end):12s} {start} -> {end}")
 
 
 if __name__ == "__main__":
