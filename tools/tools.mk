@@ -11,5 +11,5 @@ ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches -D BK_ASAP7_MACROS 
 # synthesis of bk_cache at the slow corner with the macros
 SYNTH_CMD = gatesyn tools/synth.tcl
 
-# place and route: the stock flow with laypnr standing in for openroad, the port clock following the tree
-LAYOUT_CMD = PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr)
+# place and route: the stock flow with laypnr standing in for openroad
+LAYOUT_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr)
