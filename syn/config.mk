@@ -21,5 +21,8 @@ export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# port clock latency once the tree is built
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))layout_cts.tcl
+
 # per-corner figures for the layout report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))layout_corners.tcl

@@ -6,9 +6,9 @@ set io_min 40
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # The neighbours are clocked from the same balanced tree as this block, so the port delays count from a
-# virtual clock of the same period whose latency is set to the block's own clock arrival once the tree is
-# built. Counted from the ideal edge instead, every output would lose the tree's insertion delay and every
-# input would need that much hold padding.
+# virtual clock of the same period. It is ideal like the block's own clock until the tree is built, and then
+# takes the tree's arrival as its source latency (layout_cts.tcl). Counted from the ideal edge instead, every
+# output would lose the tree's insertion delay and every input would need that much hold padding.
 create_clock -name clk_ports -period $clock_period
 
 # every port but the clock, with the neighbour's share of the cycle as the maximum
