@@ -71,7 +71,7 @@ def worst_paths(reports, count):
                        re.MULTILINE | re.DOTALL)
     if not found:
         raise ReportError(f"no paths in {path}")
-    return [(float(slack), start, end) for start, end, slack in found[:count]]
+    return sorted((float(slack), start, end) for start, end, slack in found)[:count]
 
 
 def stage_times(logs):
@@ -102,7 +102,7 @@ def main():
         drc_listed = len(re.findall(r"^\s*violation type:", drc_text, re.MULTILINE))
         if drc_listed != drc_errors:
             raise ReportError(f"the router counts {drc_errors} DRC violations but its report lists {drc_listed}")
-        open_nets = int(metric(final, "finish__timing__drv__floating__nets", logs / "6_report.json"))
+        routed_nets = int(metric(route, "detailedroute__route__net", logs / "5_2_route.json"))
         area = float(metric(final, "finish__design__instance__area", logs / "6_report.json"))
         utilization = float(metric(final, "finish__design__instance__utilization", logs / "6_report.json"))
         stdcells = int(metric(final, "finish__design__instance__count__stdcell", logs / "6_report.json"))
@@ -123,7 +123,7 @@ def main():
         ("design area", f"{area:.0f} um^2"),
         ("utilization", f"{100 * utilization:.1f} %"),
         ("router DRC violations", f"{drc_errors}"),
-        ("floating nets", f"{open_nets}"),
+        ("nets routed", f"{routed_nets}"),
         ("total power, WC", f"{1e3 * power['WC']:.1f} mW"),
         ("total power, BC", f"{1e3 * power['BC']:.1f} mW"),
         ("cells", f"{stdcells} standard cells, {macros} macros"),
@@ -137,7 +137,8 @@ def main():
     print()
     print("worst setup paths, slow corner")
     for slack, start, end in paths:
-        print(f"{slack:9.1f} ps  {unit_of(end):12s} {start} -> {end}")
+        unit = unit_of(end) if "." in end else unit_of(start) + " to port"
+        print(f"{slack:9.1f} ps  {unit:20s} {start} -> {end}")
 
 
 if __name__ == "__main__":
