@@ -274,6 +274,53 @@ module tb_top
         .pslverr(apb_pslverr)
     );
 
+    // functional coverage
+    bk_tb_cover #(
+        .INST(inst),
+        .CFG (CFG)
+    ) u_cover (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .host_req_valid (host_req_valid[inst]),
+        .host_req       (host_req[inst]),
+        .host_req_ready (host_req_ready[inst]),
+        .host_rsp_valid (host_rsp_valid[inst]),
+        .host_rsp       (host_rsp[inst]),
+        .host_rsp_ready (host_rsp_ready[inst]),
+        .host_snp_valid (host_snp_valid[inst]),
+        .host_snp       (host_snp[inst]),
+        .host_snp_ready (host_snp_ready[inst]),
+        .host_srsp_valid(host_srsp_valid[inst]),
+        .host_srsp      (host_srsp[inst]),
+        .host_srsp_ready(host_srsp_ready[inst]),
+        .eng_req_valid  (eng_req_valid),
+        .eng_req        (eng_req),
+        .eng_req_ready  (eng_req_ready),
+        .eng_rsp_valid  (eng_rsp_valid),
+        .eng_rsp        (eng_rsp),
+        .eng_rsp_ready  (eng_rsp_ready),
+        .axi_ar_valid   (axi_ar_valid),
+        .axi_ar         (axi_ar),
+        .axi_ar_ready   (axi_ar_ready),
+        .axi_r_valid    (axi_r_valid),
+        .axi_r          (axi_r),
+        .axi_r_ready    (axi_r_ready),
+        .axi_aw_valid   (axi_aw_valid),
+        .axi_aw         (axi_aw),
+        .axi_aw_ready   (axi_aw_ready),
+        .axi_b_valid    (axi_b_valid),
+        .axi_b          (axi_b),
+        .axi_b_ready    (axi_b_ready),
+        .apb_psel       (apb_psel),
+        .apb_penable    (apb_penable),
+        .apb_pwrite     (apb_pwrite),
+        .apb_paddr      (apb_paddr),
+        .apb_pwdata     (apb_pwdata),
+        .apb_prdata     (apb_prdata),
+        .apb_pready     (apb_pready),
+        .apb_pslverr    (apb_pslverr)
+    );
+
     // interface monitors
     bk_tb_chan_sva #(
         .WIDTH($bits(bk_hreq_flit_t)),
