@@ -263,3 +263,12 @@ TOP_TESTS += perf_store_miss_dev
 perf_store_miss_dev_ARGS := +test=perf_store_miss_dev
 perf_store_miss_dev_SEED := 61
 perf_store_miss_dev_TIMEOUT := 1200
+
+# functional coverage
+TOP_TESTS += axi_decerr
+axi_decerr_ARGS := +test=axi_err +cycles=12000 +axi_decerr
+axi_decerr_SEED := 81
+
+TOP_TESTS += cov_snoop_evict
+cov_snoop_evict_ARGS := +test=cov_snoop_evict +cycles=20000
+cov_snoop_evict_SEED := 82

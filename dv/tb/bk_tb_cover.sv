@@ -162,26 +162,26 @@ module bk_tb_cover_access
   // one value per operation and outcome, because crosses cannot leave bins out in every simulator
   covergroup cg_cov_access;
     cp_op_outcome: coverpoint cov_op * 4 + cov_outcome {
-      bins read_hit = {BK_OP_READ * 4 + OUT_HIT};
-      bins read_miss = {BK_OP_READ * 4 + OUT_MISS};
-      bins write_hit = {BK_OP_WRITE * 4 + OUT_HIT};
-      bins write_miss = {BK_OP_WRITE * 4 + OUT_MISS};
-      bins write_upgrade = {BK_OP_WRITE * 4 + OUT_UPGRADE};
-      bins add_fp32_hit = {BK_OP_ADD_FP32 * 4 + OUT_HIT};
-      bins add_fp32_miss = {BK_OP_ADD_FP32 * 4 + OUT_MISS};
-      bins add_fp32_upgrade = {BK_OP_ADD_FP32 * 4 + OUT_UPGRADE};
-      bins add_int32_hit = {BK_OP_ADD_INT32 * 4 + OUT_HIT};
-      bins add_int32_miss = {BK_OP_ADD_INT32 * 4 + OUT_MISS};
-      bins add_int32_upgrade = {BK_OP_ADD_INT32 * 4 + OUT_UPGRADE};
+      bins read_hit = {int'(BK_OP_READ) * 4 + OUT_HIT};
+      bins read_miss = {int'(BK_OP_READ) * 4 + OUT_MISS};
+      bins write_hit = {int'(BK_OP_WRITE) * 4 + OUT_HIT};
+      bins write_miss = {int'(BK_OP_WRITE) * 4 + OUT_MISS};
+      bins write_upgrade = {int'(BK_OP_WRITE) * 4 + OUT_UPGRADE};
+      bins add_fp32_hit = {int'(BK_OP_ADD_FP32) * 4 + OUT_HIT};
+      bins add_fp32_miss = {int'(BK_OP_ADD_FP32) * 4 + OUT_MISS};
+      bins add_fp32_upgrade = {int'(BK_OP_ADD_FP32) * 4 + OUT_UPGRADE};
+      bins add_int32_hit = {int'(BK_OP_ADD_INT32) * 4 + OUT_HIT};
+      bins add_int32_miss = {int'(BK_OP_ADD_INT32) * 4 + OUT_MISS};
+      bins add_int32_upgrade = {int'(BK_OP_ADD_INT32) * 4 + OUT_UPGRADE};
     }
   endgroup
 
   covergroup cg_cov_miss_bias;
     cp_op: coverpoint cov_op {
-      bins read = {BK_OP_READ};
-      bins write = {BK_OP_WRITE};
-      bins add_fp32 = {BK_OP_ADD_FP32};
-      bins add_int32 = {BK_OP_ADD_INT32};
+      bins read = {int'(BK_OP_READ)};
+      bins write = {int'(BK_OP_WRITE)};
+      bins add_fp32 = {int'(BK_OP_ADD_FP32)};
+      bins add_int32 = {int'(BK_OP_ADD_INT32)};
     }
     cp_bias: coverpoint cov_device {bins host = {0}; bins device = {1};}
     x_op_bias: cross cp_op, cp_bias;
@@ -361,6 +361,9 @@ module bk_tb_cover
     input logic                axi_aw_valid,
     input bk_axi_ax_t          axi_aw,
     input logic                axi_aw_ready,
+    input logic                axi_w_valid,
+    input bk_axi_w_t           axi_w,
+    input logic                axi_w_ready,
     input logic                axi_b_valid,
     input bk_axi_b_t           axi_b,
     input logic                axi_b_ready,
@@ -379,6 +382,21 @@ module bk_tb_cover
   localparam int REQ_SHARED = 1;
   localparam int REQ_OWN = 2;
   localparam int REQ_UPGRADE = 3;
+
+  // move encoding of the state bins, cause * 16 + from * 4 + to
+  localparam int STATE_I = int'(BK_I);
+  localparam int STATE_S = int'(BK_S);
+  localparam int STATE_E = int'(BK_E);
+  localparam int STATE_M = int'(BK_M);
+  localparam int CAUSE_GRANT = int'(COV_CAUSE_GRANT);
+  localparam int CAUSE_MEM_FILL = int'(COV_CAUSE_MEM_FILL);
+  localparam int CAUSE_STORE = int'(COV_CAUSE_STORE);
+  localparam int CAUSE_SNOOP = int'(COV_CAUSE_SNOOP);
+  localparam int CAUSE_WRITEBACK = int'(COV_CAUSE_WRITEBACK);
+  localparam int CAUSE_MEM_WRITE = int'(COV_CAUSE_MEM_WRITE);
+  localparam int CAUSE_DROP = int'(COV_CAUSE_DROP);
+  localparam int SNOOP_INV = int'(BK_SNP_INV);
+  localparam int SNOOP_SHARED = int'(BK_SNP_SHARED);
 
   typedef struct {
     bk_snp_op_e            op;
@@ -407,6 +425,8 @@ module bk_tb_cover
   cov_burst_t cov_reads[IDS][$];
   logic [BK_LINE_W-1:0] cov_aw_line[IDS];
   bit cov_aw_open[IDS];
+  cov_burst_t cov_writes[$];
+  bit cov_w_dirty[$];
   cov_snoop_t cov_snoops[256];
   bit cov_req_mid;
   bit cov_rsp_mid;
@@ -437,26 +457,26 @@ module bk_tb_cover
   covergroup cg_cov_state;
     cp_agent: coverpoint cov_agent {bins agent[] = {[0 : AGENTS - 1]};}
     cp_move: coverpoint cov_move {
-      bins grant_i_s = {COV_CAUSE_GRANT * 16 + BK_I * 4 + BK_S};
-      bins grant_i_e = {COV_CAUSE_GRANT * 16 + BK_I * 4 + BK_E};
-      bins grant_s_e = {COV_CAUSE_GRANT * 16 + BK_S * 4 + BK_E};
-      bins mem_fill_i_e = {COV_CAUSE_MEM_FILL * 16 + BK_I * 4 + BK_E};
-      bins store_e_m = {COV_CAUSE_STORE * 16 + BK_E * 4 + BK_M};
-      bins snoop_m_s = {COV_CAUSE_SNOOP * 16 + BK_M * 4 + BK_S};
-      bins snoop_e_s = {COV_CAUSE_SNOOP * 16 + BK_E * 4 + BK_S};
-      bins snoop_m_i = {COV_CAUSE_SNOOP * 16 + BK_M * 4 + BK_I};
-      bins snoop_e_i = {COV_CAUSE_SNOOP * 16 + BK_E * 4 + BK_I};
-      bins snoop_s_i = {COV_CAUSE_SNOOP * 16 + BK_S * 4 + BK_I};
-      bins writeback_m_i = {COV_CAUSE_WRITEBACK * 16 + BK_M * 4 + BK_I};
-      bins mem_write_m_i = {COV_CAUSE_MEM_WRITE * 16 + BK_M * 4 + BK_I};
-      bins drop_s_i = {COV_CAUSE_DROP * 16 + BK_S * 4 + BK_I};
-      bins drop_e_i = {COV_CAUSE_DROP * 16 + BK_E * 4 + BK_I};
+      bins grant_i_s = {CAUSE_GRANT * 16 + STATE_I * 4 + STATE_S};
+      bins grant_i_e = {CAUSE_GRANT * 16 + STATE_I * 4 + STATE_E};
+      bins grant_s_e = {CAUSE_GRANT * 16 + STATE_S * 4 + STATE_E};
+      bins mem_fill_i_e = {CAUSE_MEM_FILL * 16 + STATE_I * 4 + STATE_E};
+      bins store_e_m = {CAUSE_STORE * 16 + STATE_E * 4 + STATE_M};
+      bins snoop_m_s = {CAUSE_SNOOP * 16 + STATE_M * 4 + STATE_S};
+      bins snoop_e_s = {CAUSE_SNOOP * 16 + STATE_E * 4 + STATE_S};
+      bins snoop_m_i = {CAUSE_SNOOP * 16 + STATE_M * 4 + STATE_I};
+      bins snoop_e_i = {CAUSE_SNOOP * 16 + STATE_E * 4 + STATE_I};
+      bins snoop_s_i = {CAUSE_SNOOP * 16 + STATE_S * 4 + STATE_I};
+      bins writeback_m_i = {CAUSE_WRITEBACK * 16 + STATE_M * 4 + STATE_I};
+      bins mem_write_m_i = {CAUSE_MEM_WRITE * 16 + STATE_M * 4 + STATE_I};
+      bins drop_s_i = {CAUSE_DROP * 16 + STATE_S * 4 + STATE_I};
+      bins drop_e_i = {CAUSE_DROP * 16 + STATE_E * 4 + STATE_I};
     }
     x_agent_move: cross cp_agent, cp_move;
   endgroup
 
   covergroup cg_cov_snoop;
-    cp_kind: coverpoint cov_snp_kind {bins invalidate = {BK_SNP_INV}; bins shared = {BK_SNP_SHARED};}
+    cp_kind: coverpoint cov_snp_kind {bins invalidate = {SNOOP_INV}; bins shared = {SNOOP_SHARED};}
     cp_where: coverpoint cov_where {
       bins tags_m = {COV_TAGS_M};
       bins tags_e = {COV_TAGS_E};
@@ -472,17 +492,23 @@ module bk_tb_cover
     x_kind_where: cross cp_kind, cp_where;
   endgroup
 
+  // kinds that a row does not name stay out of the bins
   covergroup cg_cov_race;
-    cp_kind: coverpoint cov_snp_kind {bins invalidate = {BK_SNP_INV}; bins shared = {BK_SNP_SHARED};}
-    cp_race: coverpoint cov_race {
-      bins upgrade_invalidated = {COV_RACE_UPGRADE_INV};
-      bins pending_rd_shared = {COV_RACE_PENDING_RD_SHARED};
-      bins pending_rd_own = {COV_RACE_PENDING_RD_OWN};
-      bins victim_before_capture = {COV_RACE_VICTIM_BEFORE_CAPTURE};
-      bins victim_captured = {COV_RACE_VICTIM_CAPTURED};
-      bins writeback_sent = {COV_RACE_WRITEBACK_SENT};
-      bins other_sector_upgrade = {COV_RACE_OTHER_SECTOR_UPGRADE};
-      bins device_line = {COV_RACE_DEVICE_LINE};
+    cp_race: coverpoint cov_race * 2 + cov_snp_kind {
+      bins upgrade_invalidated = {COV_RACE_UPGRADE_INV * 2 + SNOOP_INV};
+      bins pending_rd_shared_invalidate = {COV_RACE_PENDING_RD_SHARED * 2 + SNOOP_INV};
+      bins pending_rd_shared_shared = {COV_RACE_PENDING_RD_SHARED * 2 + SNOOP_SHARED};
+      bins pending_rd_own_invalidate = {COV_RACE_PENDING_RD_OWN * 2 + SNOOP_INV};
+      bins pending_rd_own_shared = {COV_RACE_PENDING_RD_OWN * 2 + SNOOP_SHARED};
+      bins victim_before_capture_invalidate = {COV_RACE_VICTIM_BEFORE_CAPTURE * 2 + SNOOP_INV};
+      bins victim_before_capture_shared = {COV_RACE_VICTIM_BEFORE_CAPTURE * 2 + SNOOP_SHARED};
+      bins victim_captured_invalidate = {COV_RACE_VICTIM_CAPTURED * 2 + SNOOP_INV};
+      bins victim_captured_shared = {COV_RACE_VICTIM_CAPTURED * 2 + SNOOP_SHARED};
+      bins writeback_sent_invalidate = {COV_RACE_WRITEBACK_SENT * 2 + SNOOP_INV};
+      bins writeback_sent_shared = {COV_RACE_WRITEBACK_SENT * 2 + SNOOP_SHARED};
+      bins other_sector_upgrade = {COV_RACE_OTHER_SECTOR_UPGRADE * 2 + SNOOP_INV};
+      bins device_line_invalidate = {COV_RACE_DEVICE_LINE * 2 + SNOOP_INV};
+      bins device_line_shared = {COV_RACE_DEVICE_LINE * 2 + SNOOP_SHARED};
     }
   endgroup
 
@@ -505,16 +531,16 @@ module bk_tb_cover
 
   covergroup cg_cov_err_code;
     cp_code: coverpoint cov_err_code {
-      bins grant_idle = {BK_ERR_GRANT_IDLE};
-      bins grant_sector = {BK_ERR_GRANT_SECTOR};
-      bins wb_ack = {BK_ERR_WB_ACK};
-      bins flit_count = {BK_ERR_FLIT_COUNT};
-      bins snp_device = {BK_ERR_SNP_DEVICE};
-      bins grant_status = {BK_ERR_GRANT_STATUS};
-      bins axi_read = {BK_ERR_AXI_READ};
-      bins axi_write = {BK_ERR_AXI_WRITE};
-      bins flip_busy = {BK_ERR_FLIP_BUSY};
-      bins axi_id = {BK_ERR_AXI_ID};
+      bins grant_idle = {int'(BK_ERR_GRANT_IDLE)};
+      bins grant_sector = {int'(BK_ERR_GRANT_SECTOR)};
+      bins wb_ack = {int'(BK_ERR_WB_ACK)};
+      bins flit_count = {int'(BK_ERR_FLIT_COUNT)};
+      bins snp_device = {int'(BK_ERR_SNP_DEVICE)};
+      bins grant_status = {int'(BK_ERR_GRANT_STATUS)};
+      bins axi_read = {int'(BK_ERR_AXI_READ)};
+      bins axi_write = {int'(BK_ERR_AXI_WRITE)};
+      bins flip_busy = {int'(BK_ERR_FLIP_BUSY)};
+      bins axi_id = {int'(BK_ERR_AXI_ID)};
     }
   endgroup
 
@@ -573,6 +599,8 @@ module bk_tb_cover
       cov_reads[id].delete();
       cov_aw_open[id] = 0;
     end
+    cov_writes.delete();
+    cov_w_dirty.delete();
     for (int port = 0; port < BK_PORTS; port++) cov_flits_left[port] = 0;
     cov_req_mid = 0;
     cov_rsp_mid = 0;
@@ -669,6 +697,8 @@ module bk_tb_cover
       logic [1:0] held;
       logic [1:0] seen_state;
       bit race;
+      cov_where_e where_name;
+      cov_race_e race_name;
       if (!record.mask[s]) continue;
       key = cov_key(record.line, s);
       held = record.state[s];
@@ -683,7 +713,7 @@ module bk_tb_cover
       end else if (flit.datamask[s] && view.seen && view.held[s]) begin
         cov_where = from_array[s] ? COV_VICTIM : COV_VICTIM_CAPTURED;
         cov_race = from_array[s] ? COV_RACE_VICTIM_BEFORE_CAPTURE : COV_RACE_VICTIM_CAPTURED;
-      end else if (record.request[s] == REQ_UPGRADE && held == BK_S) begin
+      end else if (record.request[s] == REQ_UPGRADE && held == BK_S && (!view.seen || seen_state == BK_S)) begin
         cov_where = COV_UPGRADE;
         cov_race  = COV_RACE_UPGRADE_INV;
         race = record.op == BK_SNP_INV;
@@ -705,11 +735,13 @@ module bk_tb_cover
         race = 0;
       end
       u_cov_snoop.sample();
-      cov_note($sformatf("snoop agent %0d %s %s line %h sector %0d", INST, record.op.name(),
-                         cov_where_e'(cov_where).name(), record.line, s));
+      where_name = cov_where_e'(cov_where);
+      race_name = cov_race_e'(cov_race);
+      cov_note($sformatf("snoop agent %0d %s %s line %h sector %0d", INST, record.op.name(), where_name.name(),
+                         record.line, s));
       if (race) begin
         u_cov_race.sample();
-        cov_note($sformatf("race agent %0d %s %s", INST, record.op.name(), cov_race_e'(cov_race).name()));
+        cov_note($sformatf("race agent %0d %s %s", INST, record.op.name(), race_name.name()));
       end
 
       // history after the snoop
@@ -767,20 +799,28 @@ module bk_tb_cover
     if (beat.last) void'(cov_reads[beat.id].pop_front());
   endfunction
 
+  // W beats come in AW order and may come before their AW
+  function automatic void cov_write_match();
+    while (cov_writes.size() != 0 && cov_w_dirty.size() != 0) begin
+      longint key;
+      bit dirty;
+      dirty = cov_w_dirty.pop_front();
+      key = cov_key(cov_writes[0].line, cov_writes[0].first + cov_writes[0].beat);
+      if (dirty) begin
+        cov_dirty(key);
+        cov_set(key, BK_I, COV_CAUSE_MEM_WRITE);
+      end
+      cov_writes[0].beat++;
+      if (cov_writes[0].first + cov_writes[0].beat > cov_writes[0].last) void'(cov_writes.pop_front());
+    end
+  endfunction
+
   function automatic void cov_write_address(input bk_axi_ax_t ax);
-    logic [BK_LINE_W-1:0] line;
-    int first;
-    int last;
-    line = ax.addr[BK_ADDR_W-1:8];
-    first = int'(ax.addr[7:6]);
-    last = first + int'(ax.len);
-    cov_aw_line[ax.id] = line;
+    cov_aw_line[ax.id] = ax.addr[BK_ADDR_W-1:8];
     cov_aw_open[ax.id] = 1;
-    // the end sectors of a burst are always dirty
-    cov_dirty(cov_key(line, first));
-    cov_set(cov_key(line, first), BK_I, COV_CAUSE_MEM_WRITE);
-    cov_dirty(cov_key(line, last));
-    cov_set(cov_key(line, last), BK_I, COV_CAUSE_MEM_WRITE);
+    cov_writes.push_back('{line: ax.addr[BK_ADDR_W-1:8], first: int'(ax.addr[7:6]),
+                           last: int'(ax.addr[7:6]) + int'(ax.len), beat: 0});
+    cov_write_match();
   endfunction
 
   // bias flips
@@ -872,6 +912,10 @@ module bk_tb_cover
       end
       if (axi_r_valid && axi_r_ready) cov_read_beat(axi_r);
       if (axi_aw_valid && axi_aw_ready) cov_write_address(axi_aw);
+      if (axi_w_valid && axi_w_ready) begin
+        cov_w_dirty.push_back(axi_w.strb == '1);
+        cov_write_match();
+      end
       if (axi_b_valid && axi_b_ready) begin
         cov_aw_open[axi_b.id] = 0;
         if (axi_b.resp[1]) begin

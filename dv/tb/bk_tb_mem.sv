@@ -26,7 +26,6 @@ module bk_tb_mem
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int IDS = 1 << BK_AXI_ID_W;
 
   typedef struct {
@@ -117,7 +116,7 @@ module bk_tb_mem
       tb_error($sformatf("memory %0d: read of line 0x%010h sectors %b while a write of them is open", INST, line,
                          sectors_of(ax)));
     // random errors only on one-beat bursts, so that every injected error is on a requested sector
-    resp = (ax.len == 0 && rand_pct(mem_err_pct)) ? RESP_SLVERR : RESP_OKAY;
+    resp = (ax.len == 0 && rand_pct(mem_err_pct)) ? mem_err_resp : RESP_OKAY;
     if (tb_trace)
       $display("[%0d] memory %0d <- AR id %0d line %h sectors %b", cycle, INST, ax.id, line, sectors_of(ax));
     reads.push_back('{ax: ax, due: cycle + longint'(mem_latency), beat: 0, resp: resp, dirty: '0});
@@ -137,10 +136,10 @@ module bk_tb_mem
     foreach (responses[i])
     if (responses[i].ax.id == ax.id)
       tb_error($sformatf("memory %0d: write id %0d reused before its response", INST, ax.id));
-    resp = rand_pct(mem_err_pct) ? RESP_SLVERR : RESP_OKAY;
+    resp = rand_pct(mem_err_pct) ? mem_err_resp : RESP_OKAY;
     for (int i = 0; i < mem_fail_write[INST].size(); i++) begin
       if (mem_fail_write[INST][i] == longint'(line)) begin
-        resp = RESP_SLVERR;
+        resp = mem_err_resp;
         mem_fail_write[INST].delete(i);
         break;
       end
@@ -231,7 +230,7 @@ module bk_tb_mem
     beat.resp = reads[index].resp;
     for (int i = 0; i < mem_fail_read[INST].size(); i++) begin
       if (mem_fail_read[INST][i] == sector_addr) begin
-        beat.resp = RESP_SLVERR;
+        beat.resp = mem_err_resp;
         break;
       end
     end

@@ -235,6 +235,8 @@ package bk_tb_pkg;
   // device memory
   int mem_latency = 120;
   int mem_err_pct = 0;
+  // response of every injected error, SLVERR or DECERR
+  logic [1:0] mem_err_resp = 2'b10;
   int mem_b_latency = 120;
 
   typedef struct {

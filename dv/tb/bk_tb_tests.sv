@@ -935,6 +935,7 @@ module bk_tb_tests
   `include "bk_tb_tests_bias.svh"
   `include "bk_tb_tests_regs.svh"
   `include "bk_tb_tests_race.svh"
+  `include "bk_tb_tests_cover.svh"
 
   // test selection
 
@@ -958,6 +959,7 @@ module bk_tb_tests
     if ($value$plusargs("third=%d", value)) host_third_permille = value;
     if ($value$plusargs("grant_err=%d", value)) host_grant_err_pct = value;
     if ($value$plusargs("axi_err=%d", value)) mem_err_pct = value;
+    if ($test$plusargs("axi_decerr")) mem_err_resp = 2'b11;
     if ($value$plusargs("split=%d", value)) host_split_pct = value;
     if ($value$plusargs("upgrade_data=%d", value)) host_upgrade_data_pct = value;
     allow_saturation = $test$plusargs("allow_saturation");
@@ -1060,6 +1062,7 @@ module bk_tb_tests
       "rand_dev": test_rand_dev();
       "contention": test_contention();
       "pipe_cases": test_pipe_cases();
+      "cov_snoop_evict": test_cov_snoop_evict();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

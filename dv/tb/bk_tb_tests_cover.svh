@@ -1,0 +1,24 @@
+  // snoops of both kinds meet dirty lines on their way out: one set is overfilled with stores while
+  // the third agent reads, owns and snoops the same lines, and every snoop goes to both instances
+  task automatic test_cov_snoop_evict();
+    eng_cfg_t config_new;
+    config_new = traffic();
+    config_new.read_pct = 20;
+    config_new.write_pct = 50;
+    config_new.fp_pct = 15;
+    config_new.int_pct = 15;
+    config_new.full_line_pct = 30;
+    config_new.random_len_pct = 10;
+    config_new.lines = 2 * CFG.ways + 8;
+    config_new.stride = CFG.sets;
+    config_new.hot_lines = 0;
+    config_new.max_outstanding = 4;
+    host_third_permille = 100;
+    host_broadcast_pct = 100;
+    host_third_base_line = BASE_LINE;
+    host_third_lines = config_new.lines;
+    host_third_stride = CFG.sets;
+    // a held request channel keeps write-backs queued in the block after they count as sent
+    host_req_stall_pct = 30;
+    test_random(0, ENGINES - 1, config_new);
+  endtask
