@@ -157,6 +157,13 @@ Directed tests
    * - ``axi_err``
      - AXI read and write errors on chosen sectors and at random under traffic, errors on
        dropped beats, and R or B beats for idle ids
+   * - ``axi_decerr``
+     - the same with every injected error answered DECERR instead of SLVERR
+   * - ``cov_snoop_evict``
+     - stores overfill one set of both instances while the third agent reads, owns and
+       snoops the same lines with every snoop sent to both, and the request channel is held
+       at random, so snoops of both kinds meet dirty sectors in the victim buffer, before and
+       after capture, and in the write-back tracker
    * - ``rand_dev``
      - random traffic over a footprint half in device bias, with flips and flushes under
        traffic
@@ -256,6 +263,79 @@ Each of these must be hit in the test suite:
 * every error code
 * every register and counter read and written
 * a reset during each kind of outstanding transaction
+
+Functional coverage
+-------------------
+
+Covergroups in ``dv/tb/bk_tb_cover.sv`` are sampled from the ports of each instance. A
+monitor per instance keeps the history of every sector the agent has touched, as the host
+port and the AXI channels show it: grants install S or E, memory fills install E, a store
+completed with status OK turns E into M, and snoop responses, write-backs and W beats take
+the sector away. A clean sector that the block drops without a message is seen only when the
+agent requests it again or a snoop finds it absent, and it is then counted as a drop. The
+reference model keeps values only, not states, so it is not a source of these points.
+
+Three bins need state that the ports cannot show, and for them a probe is bound to the port
+list of a unit (never to its logic):
+
+* ``bk_tag_decide``: the tag state, pending mask, victim-buffer and tracker lookups of each
+  snoop as it passes the tag pipe. They tell a snoop-invalidate of an E or S sector from one
+  to an absent sector, a dirty sector in the victim buffer from one in the array, and (with
+  ``victim_take``) whether the victim was still to be captured.
+* ``bk_tag_pipe``: the bank command and miss outputs, which give hit, miss and upgrade per
+  operation.
+* ``bk_mshr``: the replay requests of the wait buffers and the free-entry signal.
+
+Every bin is hit by the top-level tests in the default simulator, which has no coverage
+database. ``+cover_trace`` prints each sample there. Under Verilator
+(``--coverage-user``), ``python3 dv/cover_bins.py --prefix cg_cov_ --plan
+doc/verification_plan.rst FILES`` lists every bin with its count from the ``coverage.dat``
+files and fails on a bin that is neither hit nor named below as not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Covergroup
+     - Bins
+     - Hit by
+   * - ``cg_cov_state``
+     - agent 0 and 1 crossed with 14 moves: grant I to S, I to E and S to E, memory fill I to
+       E, store E to M, snoop M to S, E to S, M to I, E to I and S to I, write-back M to I,
+       memory write M to I, drop S to I and E to I
+     - ``rand_long``, ``rand_share``, ``mshr_full`` (host moves), ``rand_dev``,
+       ``axi_err``, ``flip_misses`` (memory moves)
+   * - ``cg_cov_snoop``
+     - snoop kind crossed with where the sector was answered: tags M, E or S, absent,
+       pending read-shared or read-own, S with an upgrade outstanding, victim buffer before
+       and after capture, write-back tracker, device-bias line
+     - ``cov_snoop_evict``, ``rand_share``, ``dr3_snoop_capture``, ``dr4_victim_taken``,
+       ``flip_device_owner`` (device line)
+   * - ``cg_cov_race``
+     - each row of the race table, for each snoop kind that the row names (14 bins)
+     - ``cov_snoop_evict`` hits every bin except the device line, which
+       ``flip_device_owner`` hits
+   * - ``cg_cov_flip``
+     - direction crossed with misses outstanding to the page at the command, and direction
+       crossed with write-backs outstanding to the page
+     - ``flip_misses``, ``flip_race``, ``rand_dev``, ``flip_host_wb``
+   * - ``cg_cov_axi_err``
+     - read SLVERR, read DECERR, write SLVERR, write DECERR
+     - ``axi_err``, ``axi_decerr``
+   * - ``cg_cov_err_code``
+     - every code of ERR_STATUS (1 to 10), seen set in an APB read of the register
+     - ``unexpected``, ``regs_top``, ``flip_device_owner``, ``flip_refused``, ``axi_err``
+   * - ``cg_cov_mshr_full``
+     - MSHR file full (every entry busy at the ports) and no entry free for a new miss, each
+       crossed with the number of ports replaying (0 to 4)
+     - ``mshr_full`` (full while four ports replay), ``pipe_cases``
+   * - ``cg_cov_access``
+     - read, write, add FP32 and add INT32 against hit, miss and upgrade (a read has no
+       upgrade, 11 bins)
+     - ``basic_rw``, ``rand_long``, ``rand_dev``
+   * - ``cg_cov_miss_bias``
+     - each operation's misses under host and under device bias
+     - ``rand_long``, ``rand_dev``, ``axi_err``
 
 Runs
 ----

@@ -272,3 +272,7 @@ axi_decerr_SEED := 81
 TOP_TESTS += cov_snoop_evict
 cov_snoop_evict_ARGS := +test=cov_snoop_evict +cycles=20000
 cov_snoop_evict_SEED := 82
+
+TOP_TESTS += cov_flip_storm
+cov_flip_storm_ARGS := +test=cov_flip_storm +cycles=20000
+cov_flip_storm_SEED := 83

@@ -323,7 +323,7 @@ bind bk_mshr bk_tb_cover_mshr #(
     .rep_grant     (rep_grant)
 );
 
-// functional coverage of one agent, from the ports and the bench's history of each sector
+// functional coverage of one agent, from its host and AXI ports and the bench's history of each sector
 module bk_tb_cover
   import bk_pkg::*;
   import bk_tb_pkg::*;
@@ -346,12 +346,6 @@ module bk_tb_cover
     input logic                host_srsp_valid,
     input bk_srsp_flit_t       host_srsp,
     input logic                host_srsp_ready,
-    input logic [BK_PORTS-1:0] eng_req_valid,
-    input bk_eng_req_t         eng_req        [BK_PORTS],
-    input logic [BK_PORTS-1:0] eng_req_ready,
-    input logic [BK_PORTS-1:0] eng_rsp_valid,
-    input bk_eng_rsp_t         eng_rsp        [BK_PORTS],
-    input logic [BK_PORTS-1:0] eng_rsp_ready,
     input logic                axi_ar_valid,
     input bk_axi_ax_t          axi_ar,
     input logic                axi_ar_ready,
@@ -431,12 +425,6 @@ module bk_tb_cover
   bit cov_req_mid;
   bit cov_rsp_mid;
   bit cov_srsp_mid;
-
-  // engine requests by port and id
-  int cov_flits_left[BK_PORTS];
-  logic [2:0] cov_eng_op[BK_PORTS][64];
-  logic [BK_ADDR_W-1:0] cov_eng_addr[BK_PORTS][64];
-  logic [8:0] cov_eng_len[BK_PORTS][64];
 
   // registers
   logic [BK_ADDR_W-1:28] cov_window;
@@ -577,7 +565,8 @@ module bk_tb_cover
     cov_state[key] = to;
   endfunction
 
-  // data leaving the agent shows that a store made an exclusive copy dirty
+  // a store's E to M move is taken when dirty data leaves the agent, because the response of a
+  // multi-sector store does not tell when each of its sectors took effect
   function automatic void cov_dirty(input longint key);
     if (cov_state_of(key) == BK_E) cov_set(key, BK_M, COV_CAUSE_STORE);
   endfunction
@@ -601,7 +590,6 @@ module bk_tb_cover
     end
     cov_writes.delete();
     cov_w_dirty.delete();
-    for (int port = 0; port < BK_PORTS; port++) cov_flits_left[port] = 0;
     cov_req_mid = 0;
     cov_rsp_mid = 0;
     cov_srsp_mid = 0;
@@ -690,8 +678,6 @@ module bk_tb_cover
     view = cov_snp_view[INST][flit.id];
     from_array = cov_snp_from_array[INST][flit.id];
     cov_snp_kind = int'(record.op);
-    cov_note($sformatf("view agent %0d id %0d seen %0d hit %0d state %b held %b tracked %b", INST, flit.id,
-                       view.seen, view.hit, view.state, view.held, view.tracked));
     for (int s = 0; s < BK_SECTORS; s++) begin
       longint key;
       logic [1:0] held;
@@ -758,26 +744,6 @@ module bk_tb_cover
   function automatic void cov_compack(input bk_srsp_flit_t flit);
     if (flit.id >= BK_TXN_FLIP_BASE) return;
     cov_txn_unacked[flit.id[6:0]] &= ~flit.mask;
-  endfunction
-
-  // engine ports
-
-  function automatic int cov_flits_of(input bk_eng_req_t flit);
-    int last_byte;
-    if (flit.opcode == BK_OP_READ || flit.opcode > 3'd3 || flit.len == 0) return 1;
-    last_byte = int'(flit.addr[7:0]) + int'(flit.len) - 1;
-    if (last_byte > 255) last_byte = 255;
-    return last_byte / 64 - int'(flit.addr[7:6]) + 1;
-  endfunction
-
-  function automatic void cov_engine_done(input int port, input bk_eng_rsp_t beat);
-    logic [BK_SECTORS-1:0] mask;
-    logic [BK_LINE_W-1:0] line;
-    if (!beat.last || beat.status != BK_STATUS_OK) return;
-    if (cov_eng_op[port][beat.id] == BK_OP_READ || cov_eng_op[port][beat.id] > 3'd3) return;
-    mask = bk_sector_mask(cov_eng_addr[port][beat.id][7:0], cov_eng_len[port][beat.id]);
-    line = cov_eng_addr[port][beat.id][BK_ADDR_W-1:8];
-    for (int s = 0; s < BK_SECTORS; s++) if (mask[s]) cov_dirty(cov_key(line, s));
   endfunction
 
   // device memory
@@ -888,19 +854,6 @@ module bk_tb_cover
         cov_srsp_mid = !host_srsp.last;
       end
       if (host_snp_valid && host_snp_ready) cov_snoop_in(host_snp);
-
-      for (int port = 0; port < BK_PORTS; port++) begin
-        if (eng_req_valid[port] && eng_req_ready[port]) begin
-          if (cov_flits_left[port] == 0) begin
-            cov_eng_op[port][eng_req[port].id] = eng_req[port].opcode;
-            cov_eng_addr[port][eng_req[port].id] = eng_req[port].addr;
-            cov_eng_len[port][eng_req[port].id] = eng_req[port].len;
-            cov_flits_left[port] = cov_flits_of(eng_req[port]);
-          end
-          cov_flits_left[port]--;
-        end
-        if (eng_rsp_valid[port] && eng_rsp_ready[port]) cov_engine_done(port, eng_rsp[port]);
-      end
 
       if (axi_ar_valid && axi_ar_ready) begin
         cov_burst_t burst;

@@ -1063,6 +1063,7 @@ module bk_tb_tests
       "contention": test_contention();
       "pipe_cases": test_pipe_cases();
       "cov_snoop_evict": test_cov_snoop_evict();
+      "cov_flip_storm": test_cov_flip_storm();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -22,3 +22,35 @@
     host_req_stall_pct = 30;
     test_random(0, ENGINES - 1, config_new);
   endtask
+
+  // two pages flip back and forth under traffic from all four ports of one instance, so that
+  // flips in both directions start with misses, fills and write-backs of the page in flight
+  task automatic test_cov_flip_storm();
+    eng_cfg_t config_new;
+    longint limit;
+    int flips;
+    bias_enable_window(0);
+    bias_flip(0, 40, 1);
+    config_new = traffic();
+    config_new.base_line = bias_line(40, 0);
+    config_new.lines = 32;
+    config_new.hot_lines = 0;
+    config_new.max_outstanding = 8;
+    config_new.valid_gap_pct = 5;
+    config_new.rsp_stall_pct = 5;
+    set_traffic(0, BK_PORTS - 1, ENG_RANDOM, config_new);
+    limit = cycle + run_cycles;
+    flips = 0;
+    while (cycle < limit && tb_errors < 20) begin
+      int page;
+      wait_cycles(longint'(100 + $urandom_range(400)));
+      page = 40 + int'($urandom_range(1));
+      bias_flip(0, page, bias_of(0, page) != PAGE_DEVICE);
+      flips++;
+    end
+    stop_traffic();
+    wait_idle(wd_bound);
+    $display("flip storm: %0d flips", flips);
+    bias_expect_errors(0, 0, 0, 0, "flips under traffic");
+    bias_restore();
+  endtask
