@@ -269,11 +269,14 @@ Functional coverage
 
 Covergroups in ``dv/tb/bk_tb_cover.sv`` are sampled from the ports of each instance. A
 monitor per instance keeps the history of every sector the agent has touched, as the host
-port and the AXI channels show it: grants install S or E, memory fills install E, a store
-completed with status OK turns E into M, and snoop responses, write-backs and W beats take
-the sector away. A clean sector that the block drops without a message is seen only when the
-agent requests it again or a snoop finds it absent, and it is then counted as a drop. The
-reference model keeps values only, not states, so it is not a source of these points.
+port and the AXI channels show it. Grants install S or E, and memory fills install E (only
+the first and last sector of a burst, because the sectors between them may be dropped
+beats). Snoop responses, write-backs and W beats take the sector away. A store's move from E
+to M is taken when the dirty data leaves the agent, because the response of a multi-sector
+store does not tell when each sector took effect. A clean sector that the block drops
+without a message is seen only when the agent requests it again or a snoop finds it absent,
+and it is then counted as a drop. The reference model keeps values only, not states, so it
+is not a source of these points.
 
 Three bins need state that the ports cannot show, and for them a probe is bound to the port
 list of a unit (never to its logic):
