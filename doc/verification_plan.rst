@@ -164,6 +164,10 @@ Directed tests
        snoops the same lines with every snoop sent to both, and the request channel is held
        at random, so snoops of both kinds meet dirty sectors in the victim buffer, before and
        after capture, and in the write-back tracker
+   * - ``cov_flip_storm``
+     - two device-window pages flip back and forth every few hundred cycles under traffic
+       from four ports, so flips in both directions start with misses, fills and
+       write-backs of the page in flight
    * - ``rand_dev``
      - random traffic over a footprint half in device bias, with flips and flushes under
        traffic
@@ -307,7 +311,8 @@ files and fails on a bin that is neither hit nor named below as not hit.
        E, store E to M, snoop M to S, E to S, M to I, E to I and S to I, write-back M to I,
        memory write M to I, drop S to I and E to I
      - ``rand_long``, ``rand_share``, ``mshr_full`` (host moves), ``rand_dev``,
-       ``axi_err``, ``flip_misses`` (memory moves)
+       ``cov_flip_storm``, ``flip_misses`` (memory moves of agent 0) and
+       ``flip_device_owner`` (memory moves of agent 1)
    * - ``cg_cov_snoop``
      - snoop kind crossed with where the sector was answered: tags M, E or S, absent,
        pending read-shared or read-own, S with an upgrade outstanding, victim buffer before
@@ -321,7 +326,8 @@ files and fails on a bin that is neither hit nor named below as not hit.
    * - ``cg_cov_flip``
      - direction crossed with misses outstanding to the page at the command, and direction
        crossed with write-backs outstanding to the page
-     - ``flip_misses``, ``flip_race``, ``rand_dev``, ``flip_host_wb``
+     - ``cov_flip_storm``, ``flip_misses``, ``flip_race``, ``rand_dev`` (misses),
+       ``flip_host_wb`` (write-backs)
    * - ``cg_cov_axi_err``
      - read SLVERR, read DECERR, write SLVERR, write DECERR
      - ``axi_err``, ``axi_decerr``
