@@ -151,6 +151,10 @@ module bk_tb_cover_access
     input bk_miss_t     miss
 );
 
+  localparam int OP_READ = int'(BK_OP_READ);
+  localparam int OP_WRITE = int'(BK_OP_WRITE);
+  localparam int OP_ADD_FP32 = int'(BK_OP_ADD_FP32);
+  localparam int OP_ADD_INT32 = int'(BK_OP_ADD_INT32);
   localparam int OUT_HIT = 0;
   localparam int OUT_MISS = 1;
   localparam int OUT_UPGRADE = 2;
@@ -162,26 +166,26 @@ module bk_tb_cover_access
   // one value per operation and outcome, because crosses cannot leave bins out in every simulator
   covergroup cg_cov_access;
     cp_op_outcome: coverpoint cov_op * 4 + cov_outcome {
-      bins read_hit = {int'(BK_OP_READ) * 4 + OUT_HIT};
-      bins read_miss = {int'(BK_OP_READ) * 4 + OUT_MISS};
-      bins write_hit = {int'(BK_OP_WRITE) * 4 + OUT_HIT};
-      bins write_miss = {int'(BK_OP_WRITE) * 4 + OUT_MISS};
-      bins write_upgrade = {int'(BK_OP_WRITE) * 4 + OUT_UPGRADE};
-      bins add_fp32_hit = {int'(BK_OP_ADD_FP32) * 4 + OUT_HIT};
-      bins add_fp32_miss = {int'(BK_OP_ADD_FP32) * 4 + OUT_MISS};
-      bins add_fp32_upgrade = {int'(BK_OP_ADD_FP32) * 4 + OUT_UPGRADE};
-      bins add_int32_hit = {int'(BK_OP_ADD_INT32) * 4 + OUT_HIT};
-      bins add_int32_miss = {int'(BK_OP_ADD_INT32) * 4 + OUT_MISS};
-      bins add_int32_upgrade = {int'(BK_OP_ADD_INT32) * 4 + OUT_UPGRADE};
+      bins read_hit = {OP_READ * 4 + OUT_HIT};
+      bins read_miss = {OP_READ * 4 + OUT_MISS};
+      bins write_hit = {OP_WRITE * 4 + OUT_HIT};
+      bins write_miss = {OP_WRITE * 4 + OUT_MISS};
+      bins write_upgrade = {OP_WRITE * 4 + OUT_UPGRADE};
+      bins add_fp32_hit = {OP_ADD_FP32 * 4 + OUT_HIT};
+      bins add_fp32_miss = {OP_ADD_FP32 * 4 + OUT_MISS};
+      bins add_fp32_upgrade = {OP_ADD_FP32 * 4 + OUT_UPGRADE};
+      bins add_int32_hit = {OP_ADD_INT32 * 4 + OUT_HIT};
+      bins add_int32_miss = {OP_ADD_INT32 * 4 + OUT_MISS};
+      bins add_int32_upgrade = {OP_ADD_INT32 * 4 + OUT_UPGRADE};
     }
   endgroup
 
   covergroup cg_cov_miss_bias;
     cp_op: coverpoint cov_op {
-      bins read = {int'(BK_OP_READ)};
-      bins write = {int'(BK_OP_WRITE)};
-      bins add_fp32 = {int'(BK_OP_ADD_FP32)};
-      bins add_int32 = {int'(BK_OP_ADD_INT32)};
+      bins read = {OP_READ};
+      bins write = {OP_WRITE};
+      bins add_fp32 = {OP_ADD_FP32};
+      bins add_int32 = {OP_ADD_INT32};
     }
     cp_bias: coverpoint cov_device {bins host = {0}; bins device = {1};}
     x_op_bias: cross cp_op, cp_bias;
@@ -391,6 +395,16 @@ module bk_tb_cover
   localparam int CAUSE_DROP = int'(COV_CAUSE_DROP);
   localparam int SNOOP_INV = int'(BK_SNP_INV);
   localparam int SNOOP_SHARED = int'(BK_SNP_SHARED);
+  localparam int CODE_GRANT_IDLE = int'(BK_ERR_GRANT_IDLE);
+  localparam int CODE_GRANT_SECTOR = int'(BK_ERR_GRANT_SECTOR);
+  localparam int CODE_WB_ACK = int'(BK_ERR_WB_ACK);
+  localparam int CODE_FLIT_COUNT = int'(BK_ERR_FLIT_COUNT);
+  localparam int CODE_SNP_DEVICE = int'(BK_ERR_SNP_DEVICE);
+  localparam int CODE_GRANT_STATUS = int'(BK_ERR_GRANT_STATUS);
+  localparam int CODE_AXI_READ = int'(BK_ERR_AXI_READ);
+  localparam int CODE_AXI_WRITE = int'(BK_ERR_AXI_WRITE);
+  localparam int CODE_FLIP_BUSY = int'(BK_ERR_FLIP_BUSY);
+  localparam int CODE_AXI_ID = int'(BK_ERR_AXI_ID);
 
   typedef struct {
     bk_snp_op_e            op;
@@ -519,16 +533,16 @@ module bk_tb_cover
 
   covergroup cg_cov_err_code;
     cp_code: coverpoint cov_err_code {
-      bins grant_idle = {int'(BK_ERR_GRANT_IDLE)};
-      bins grant_sector = {int'(BK_ERR_GRANT_SECTOR)};
-      bins wb_ack = {int'(BK_ERR_WB_ACK)};
-      bins flit_count = {int'(BK_ERR_FLIT_COUNT)};
-      bins snp_device = {int'(BK_ERR_SNP_DEVICE)};
-      bins grant_status = {int'(BK_ERR_GRANT_STATUS)};
-      bins axi_read = {int'(BK_ERR_AXI_READ)};
-      bins axi_write = {int'(BK_ERR_AXI_WRITE)};
-      bins flip_busy = {int'(BK_ERR_FLIP_BUSY)};
-      bins axi_id = {int'(BK_ERR_AXI_ID)};
+      bins grant_idle = {CODE_GRANT_IDLE};
+      bins grant_sector = {CODE_GRANT_SECTOR};
+      bins wb_ack = {CODE_WB_ACK};
+      bins flit_count = {CODE_FLIT_COUNT};
+      bins snp_device = {CODE_SNP_DEVICE};
+      bins grant_status = {CODE_GRANT_STATUS};
+      bins axi_read = {CODE_AXI_READ};
+      bins axi_write = {CODE_AXI_WRITE};
+      bins flip_busy = {CODE_FLIP_BUSY};
+      bins axi_id = {CODE_AXI_ID};
     }
   endgroup
 
