@@ -335,8 +335,9 @@ files and fails on a bin that is neither hit nor named below as not hit.
      - every code of ERR_STATUS (1 to 10), seen set in an APB read of the register
      - ``unexpected``, ``regs_top``, ``flip_device_owner``, ``flip_refused``, ``axi_err``
    * - ``cg_cov_mshr_full``
-     - MSHR file full (every entry busy at the ports) and no entry free for a new miss, each
-       crossed with the number of ports replaying (0 to 4)
+     - the number of ports with a replay request (0 to 4) while the MSHR file is full (every
+       entry busy as the host port and the AXI read channel show them), and the same while the
+       file offers no entry for a new miss
      - ``mshr_full`` (full while four ports replay), ``pipe_cases``
    * - ``cg_cov_access``
      - read, write, add FP32 and add INT32 against hit, miss and upgrade (a read has no

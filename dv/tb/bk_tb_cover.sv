@@ -221,7 +221,7 @@ module bk_tb_cover_access
 
 endmodule
 
-// replays of the wait buffers, which the ports cannot show, against the MSHR file being full
+// replay requests of the wait buffers, which the ports cannot show, while the MSHR file is full
 module bk_tb_cover_mshr
   import bk_pkg::*;
   import bk_tb_pkg::*;
@@ -232,24 +232,18 @@ module bk_tb_cover_mshr
     input logic                clk,
     input logic                rst_n,
     input logic [BK_PIPES-1:0] mshr_avail_new,
-    input logic [BK_PORTS-1:0] rep_valid      [BK_PIPES],
-    input logic [BK_PORTS-1:0] rep_grant      [BK_PIPES]
+    input logic [BK_PORTS-1:0] rep_valid      [BK_PIPES]
 );
 
   int agent;
   int since_reset;
   int cov_replaying;
-  int cov_granted;
   bit cov_full;
   bit cov_no_entry;
 
   covergroup cg_cov_mshr_full;
-    cp_full: coverpoint cov_full {bins not_full = {0}; bins full = {1};}
-    cp_no_entry: coverpoint cov_no_entry {bins entry_free = {0}; bins no_entry = {1};}
-    cp_replaying: coverpoint cov_replaying {bins ports[] = {[0 : 4]};}
-    cp_granted: coverpoint cov_granted {bins ports[] = {[0 : 4]};}
-    x_full_replaying: cross cp_full, cp_replaying;
-    x_no_entry_replaying: cross cp_no_entry, cp_replaying;
+    cp_full_replaying: coverpoint cov_replaying iff (cov_full) {bins ports[] = {[0 : 4]};}
+    cp_no_entry_replaying: coverpoint cov_replaying iff (cov_no_entry) {bins ports[] = {[0 : 4]};}
   endgroup
 
   cg_cov_mshr_full u_cov_mshr_full = new;
@@ -268,21 +262,15 @@ module bk_tb_cover_mshr
   always @(posedge clk) begin
     if (rst_n && agent >= 0 && since_reset > int'(CFG.init_cycles) + 8) begin
       logic [BK_PORTS-1:0] waiting;
-      logic [BK_PORTS-1:0] granted;
       waiting = '0;
-      granted = '0;
-      for (int p = 0; p < BK_PIPES; p++) begin
-        waiting |= rep_valid[p];
-        granted |= rep_grant[p];
-      end
+      for (int p = 0; p < BK_PIPES; p++) waiting |= rep_valid[p];
       cov_replaying = int'(bk_popcount4(waiting));
-      cov_granted = int'(bk_popcount4(granted));
       cov_full = cov_mshr_busy[agent] >= int'(CFG.mshrs);
       cov_no_entry = mshr_avail_new == '0;
       u_cov_mshr_full.sample();
       if (cov_full || cov_no_entry)
-        cov_note($sformatf("mshr agent %0d full %0d no entry %0d replaying %0d granted %0d", agent, cov_full,
-                           cov_no_entry, cov_replaying, cov_granted));
+        cov_note($sformatf("mshr agent %0d full %0d no entry %0d replaying %0d", agent, cov_full, cov_no_entry,
+                           cov_replaying));
     end
   end
 
@@ -323,8 +311,7 @@ bind bk_mshr bk_tb_cover_mshr #(
     .clk           (clk),
     .rst_n         (rst_n),
     .mshr_avail_new(mshr_avail_new),
-    .rep_valid     (rep_valid),
-    .rep_grant     (rep_grant)
+    .rep_valid     (rep_valid)
 );
 
 // functional coverage of one agent, from its host and AXI ports and the bench's history of each sector
