@@ -293,11 +293,16 @@ list of a unit (never to its logic):
   operation.
 * ``bk_mshr``: the replay requests of the wait buffers and the free-entry signal.
 
-Every bin is hit by the top-level tests in the default simulator, which has no coverage
-database. ``+cover_trace`` prints each sample there. Under Verilator
-(``--coverage-user``), ``python3 dv/cover_bins.py --prefix cg_cov_ --plan
-doc/verification_plan.rst FILES`` lists every bin with its count from the ``coverage.dat``
-files and fails on a bin that is neither hit nor named below as not hit.
+The default simulator has no coverage database, so ``+cover_trace`` makes the bench print
+every sample, and ``python3 dv/cover_trace.py --plan doc/verification_plan.rst LOGS`` maps
+the samples of the run logs to the bins and lists every bin with its count and the tests
+that hit it most. Under Verilator (``--coverage-user``), ``python3 dv/cover_bins.py --prefix
+cg_cov_ --plan doc/verification_plan.rst FILES`` lists the same bins from the
+``coverage.dat`` files. Both fail on a bin that is neither hit nor named in this section as
+not hit.
+
+The 153 bins (crosses and the coverpoints under them) are all hit by the top-level tests
+named in the table, run in the default simulator on their fixed seeds.
 
 .. list-table::
    :header-rows: 1
