@@ -168,6 +168,10 @@ Directed tests
      - two device-window pages flip back and forth every few hundred cycles under traffic
        from four ports, so flips in both directions start with misses, fills and
        write-backs of the page in flight
+   * - ``cov_device_snoop``
+     - snoops of both kinds to device-bias lines with dirty, clean and absent sectors, each
+       answered with the error bit and error 5, then reads and adds of the line see its data and
+       the flip back to host bias writes the dirty sectors to device memory
    * - ``rand_dev``
      - random traffic over a footprint half in device bias, with flips and flushes under
        traffic
@@ -323,11 +327,11 @@ named in the table, run in the default simulator on their fixed seeds.
        pending read-shared or read-own, S with an upgrade outstanding, victim buffer before
        and after capture, write-back tracker, device-bias line
      - ``cov_snoop_evict``, ``rand_share``, ``dr3_snoop_capture``, ``dr4_victim_taken``,
-       ``flip_device_owner`` (device line)
+       ``cov_device_snoop``, ``flip_device_owner`` (device line)
    * - ``cg_cov_race``
      - each row of the race table, for each snoop kind that the row names (14 bins)
      - ``cov_snoop_evict`` hits every bin except the device line, which
-       ``flip_device_owner`` hits
+       ``cov_device_snoop`` and ``flip_device_owner`` hit
    * - ``cg_cov_flip``
      - direction crossed with misses outstanding to the page at the command, and direction
        crossed with write-backs outstanding to the page

@@ -276,3 +276,7 @@ cov_snoop_evict_SEED := 82
 TOP_TESTS += cov_flip_storm
 cov_flip_storm_ARGS := +test=cov_flip_storm +cycles=20000
 cov_flip_storm_SEED := 83
+
+TOP_TESTS += cov_device_snoop
+cov_device_snoop_ARGS := +test=cov_device_snoop
+cov_device_snoop_SEED := 84

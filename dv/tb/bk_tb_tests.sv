@@ -1064,6 +1064,7 @@ module bk_tb_tests
       "pipe_cases": test_pipe_cases();
       "cov_snoop_evict": test_cov_snoop_evict();
       "cov_flip_storm": test_cov_flip_storm();
+      "cov_device_snoop": test_cov_device_snoop();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -54,3 +54,24 @@
     bias_expect_errors(0, 0, 0, 0, "flips under traffic");
     bias_restore();
   endtask
+
+  // snoops of both kinds to device-bias lines whose sectors are dirty, clean and absent: each is
+  // answered with the error bit and error 5, and the line keeps its data, dirty sectors included
+  task automatic test_cov_device_snoop();
+    bias_enable_window(0);
+    bias_flip(0, 48, 1);
+    for (int round = 0; round < 16; round++) begin
+      int line;
+      line = bias_line(48, round);
+      push(0, request(BK_OP_WRITE, line, 0, 128));
+      push(1, request(BK_OP_READ, line, 128, 64));
+      wait_idle(wd_bound);
+      bias_raw_snoop(0, line, (round % 2 == 0) ? BK_SNP_INV : BK_SNP_SHARED, 4'(1 + round % 15));
+      push(2, request(BK_OP_READ, line, 0, 256));
+      push(3, request(line_of(line)[1] ? BK_OP_ADD_INT32 : BK_OP_ADD_FP32, line, 64, 128));
+      push(2, request(BK_OP_READ, line, 0, 256));
+      wait_idle(wd_bound);
+    end
+    bias_flip(0, 48, 0);
+    bias_expect_errors(0, 0, 0, 0, "snoops of device-bias lines");
+  endtask
