@@ -78,6 +78,30 @@ module bk_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) stalled |=> out_valid && out_data === $past(out_data));
   a_handshake_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_valid, out_ready}));
+
+  // every entry leaves once and in order, checked by numbering the pushes
+  logic [31:0] pushed;
+  logic [31:0] popped;
+  logic [31:0] number[DEPTH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed <= '0;
+      popped <= '0;
+    end else begin
+      pushed <= pushed + 32'(push);
+      popped <= popped + 32'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) number[tail] <= pushed;
+  end
+
+  a_count_level :
+  assert property (@(posedge clk) disable iff (!rst_n) pushed - popped == 32'(level));
+  a_pop_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> number[head] == popped);
 `endif
 
 endmodule

@@ -35,6 +35,25 @@ module bk_rr_arb #(
   assert property (@(posedge clk) disable iff (!rst_n) (|req) |-> (|grant));
   a_inputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req, take}));
+
+  // a requester that holds its request sees at most N - 1 taken grants of others
+  int unsigned passed[N];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < N; i++) passed[i] <= 0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (!req[i] || (take && grant[i])) passed[i] <= 0;
+        else if (take && (|grant)) passed[i] <= passed[i] + 1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_fair
+    a_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) passed[i] <= N - 1);
+  end
 `endif
 
 endmodule
