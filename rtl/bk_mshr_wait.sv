@@ -398,4 +398,58 @@ module bk_mshr_wait
   )));
 `endif
 
+`ifndef SYNTHESIS
+  // Acceptance order kept as numbers of its own. A request must not replay, and a lookup must not miss,
+  // while an older request of the line still needs one of its sectors.
+  int unsigned arrivals;
+  int unsigned arrival[DEPTH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrivals <= 0;
+    end else if (insert && insert_room) begin
+      arrivals <= arrivals + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert && insert_room) arrival[insert_index] <= arrivals;
+  end
+
+  function automatic logic behind_older(input index_t i);
+    logic result;
+    result = 1'b0;
+    for (int j = 0; j < DEPTH; j++) begin
+      if (valid_q[j] && (arrival[j] < arrival[i]) && (op_q[j].line == op_q[i].line) &&
+          ((open_mask[j] & open_mask[i]) != '0)) begin
+        result = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  logic look_known;
+  logic look_expected;
+
+  always_comb begin
+    look_known = !look_replay || (valid_q[look_index] && flight_q[look_index]);
+    look_expected = 1'b0;
+    for (int j = 0; j < DEPTH; j++) begin
+      if (valid_q[j] && !remove_mask[j] && (op_q[j].line == look_line) && ((open_mask[j] & look_mask) != '0) &&
+          (!look_replay || (arrival[j] < arrival[look_index]))) begin
+        look_expected = 1'b1;
+      end
+    end
+  end
+
+  a_cand_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> !behind_older(cand_index));
+  a_grant_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !behind_older(grant_entry));
+  a_lookup_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) look_known |-> look_conflict == look_expected);
+  a_cand_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> valid_q[cand_index] && !flight_q[cand_index]);
+`endif
+
 endmodule
