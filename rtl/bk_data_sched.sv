@@ -192,4 +192,31 @@ module bk_data_sched
   assert property (@(posedge clk) disable iff (!rst_n) claim_set |-> claim_set_delay != '0);
 `endif
 
+`ifndef SYNTHESIS
+  // the fill check sees every claim, and a claim is its holder's window shifted by the cycles it has left
+  foot_t claimed_union;
+
+  always_comb begin
+    claimed_union = '0;
+    for (int c = 0; c < CLAIMS; c++) begin
+      if (claim_valid_q[c]) claimed_union = claimed_union | claim_foot_q[c];
+    end
+  end
+
+  a_claimed_union :
+  assert property (@(posedge clk) disable iff (!rst_n) claimed_any_q == claimed_union);
+  for (genvar c = 0; c < CLAIMS; c++) begin : g_claim_shape
+    a_claim_left :
+    assert property (@(posedge clk) disable iff (!rst_n) claim_valid_q[c] |-> claim_count_q[c] < DELAY_W'(CLAIM_MAX));
+    a_fill_clear_of_claim :
+    assert property (@(posedge clk) disable iff (!rst_n) claim_valid_q[c] |-> ~|(fill_now & claim_foot_q[c]));
+    for (genvar r = 0; r < RESOURCES; r++) begin : g_row
+      a_claim_in_window :
+      assert property (@(posedge clk) disable iff (!rst_n) claim_valid_q[c] |->
+        (claim_foot_q[c][r] & ((HORIZON'(1) << (32'(claim_count_q[c]) + FIRST_OFS)) - HORIZON'(1))) == '0 &&
+        (claim_foot_q[c][r] >> (32'(claim_count_q[c]) + WINDOW)) == '0);
+    end
+  end
+`endif
+
 endmodule

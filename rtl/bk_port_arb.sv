@@ -296,4 +296,55 @@ module bk_port_arb
   end
 `endif
 
+`ifndef SYNTHESIS
+  // A claimed slot is booked by its own holder alone, so never by an operation of a lower class. A
+  // registered slot check still holds in the cycle of the pick against the table less the picks of the
+  // cycle before, and against every claim that it was checked against.
+  window_t busy_now;
+  window_t booked_before;
+  window_t claim_now[CLAIMS];
+
+  always_comb begin
+    for (int r = 0; r < RESOURCES; r++) begin
+      busy_now[r] = busy[r][WINDOW-1:0];
+      for (int c = 0; c < CLAIMS; c++) claim_now[c][r] = claim_foot[c][r][WINDOW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < RESOURCES; r++) booked_before[r] <= book[0][r][WINDOW:1] | book[1][r][WINDOW:1];
+  end
+
+  function automatic logic claim_owner(input int unsigned pipe, input int unsigned claim,
+                                       input cand_mask_t picked);
+    if (claim < 2) return (claim == pipe) && picked[C_SNP];
+    return (claim == 2 + pipe) && picked[{1'b0, claim_holder[claim]}];
+  endfunction
+
+  function automatic logic checked_against(input int unsigned pipe, input int unsigned candidate,
+                                           input int unsigned claim);
+    if (candidate == C_SNP) return claim != pipe;
+    if (candidate < C_NEW) return (claim != 2 + pipe) || !holder_hot_q[pipe][candidate];
+    return 1'b1;
+  endfunction
+
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_claims_kept
+    for (genvar c = 0; c < CLAIMS; c++) begin : g_claim
+      a_claim_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        claim_valid[c] && !claim_owner(p, c, pick[p]) |-> ~|(book[p] & claim_foot[c]));
+    end
+    for (genvar i = 0; i < CANDIDATES; i++) begin : g_candidate
+      a_slot_still_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && slot_q[p][i] |-> ~|(window_q[p][i] & busy_now & ~booked_before));
+      for (genvar c = 0; c < CLAIMS; c++) begin : g_claim
+        a_slot_clear_of_claim :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          slot_q[p][i] && claim_valid[c] && checked_against(p, i, c) |-> ~|(window_q[p][i] & claim_now[c]));
+      end
+    end
+  end
+`endif
+
 endmodule
