@@ -273,3 +273,77 @@ Formal proofs at the reduced configuration cover the wait-buffer order per port 
 sector, exclusive ownership of a sector between the tag state and the host grants, no
 MSHR target lost or duplicated, and completion within a bound. Each proof states its
 depth when it is bounded, and each property also runs as concurrent SVA in simulation.
+
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys proof per folder of ``dv/formal`` and passes only when every
+proof ends in a pass. Each folder holds the ``.sby`` file and a harness module, which instantiates
+the unit at a small size, holds the assumptions on its inputs and states the properties. The
+proofs read the RTL through Yosys's SystemVerilog front end, which takes immediate assertions and
+clocked assertions of one expression only. Every property is therefore stated again as a
+concurrent assertion at the end of the RTL module, where the unit and top-level tests check it in
+simulation. The harnesses also assert invariants of the unit's internal state through
+hierarchical references, so that k-induction closes at a small depth. Every harness assumes reset
+in the first cycle and nothing else unless its row says so. The run times are wall-clock times
+of one ``make formal`` run with two proofs at a time on a loaded machine. On an idle core
+``slot_table`` takes about 160 s and ``wait_order`` about 20 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 28 28 8 6 6
+
+   * - Proof
+     - Module and size
+     - Properties
+     - Assumptions
+     - Mode
+     - Run time
+     - Result
+   * - ``fifo``
+     - ``bk_fifo``, 4-bit entries, ``DEPTH`` 1, 3 and 4
+     - No push when full and no pop when empty. The level stays within ``DEPTH`` and equals the
+       pushes less the pops. An item marked at a free choice of cycle leaves after exactly the
+       items that were ahead of it, with its own data, so every item leaves once and in order.
+     - none
+     - prove (PDR)
+     - 8 s
+     - pass
+   * - ``rr_arb``
+     - ``bk_rr_arb``, ``N`` 3, 4 and 8
+     - The grant is one-hot or zero, goes only to a requester and is given whenever a request is
+       up. A requester that keeps its request up sees at most ``N`` - 1 taken grants of others, so
+       it is granted within ``N`` grants.
+     - none
+     - prove (PDR)
+     - 3 s
+     - pass
+   * - ``slot_table``
+     - ``bk_data_sched`` with ``bk_port_arb`` (check, pick, claim and read-modify-write tracker),
+       the full table of 12 resources, 32 slots and 4 claims
+     - The two picks of a cycle book disjoint slots. No pick books a busy slot or a slot of the
+       fill booked in the same cycle, and the fill books no busy slot. A slot of a valid claim is
+       booked by no fill and by no pick but the claim's holder, so a slot claimed by a snoop is
+       never taken by another class.
+     - none. Every candidate, queue head, head prediction, credit, wait room and fill input is
+       free, which covers every behaviour of the port's other parts.
+     - prove (k-induction, depth 2)
+     - 234 s
+     - pass
+   * - ``wait_order``
+     - ``bk_mshr_wait``, ``wait_depth`` 4, 8 sets, with the replay slot of ``bk_mshr_replay``
+       modelled in the harness
+     - Every parked request is held until its replay ends, and a new one takes a free entry. The
+       replay candidate and every grant name a held request that is not replaying, with its own
+       line and open sectors. No request is offered or granted while an older request of its
+       line still needs one of its sectors. The order lookup reports exactly the held requests
+       of the line that share an open sector (for a replay, the older ones only).
+     - The tag pipe parks a new request only when the buffer has a free entry, parks requests in
+       acceptance order, and never both parks and ends one operation. A replay's outcome names a
+       request that was granted and has not ended, carries its line and mask, serves no sector
+       back, and still has an open sector when it parks again. A replay lookup names a request in
+       flight. The replay slot takes the candidate while it is empty and not held by a deferred
+       primary, and keeps it until granted. Wake-up events are free.
+     - prove (k-induction, depth 3)
+     - 88 s
+     - pass

@@ -3,7 +3,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang bk_pkg.sv bk_port_pkg.sv bk_data_sched.sv bk_port_hazard.sv bk_port_check.sv bk_port_claim.sv bk_port_pick.sv bk_port_arb.sv slot_table_formal.sv --top slot_table_formal --unroll-limit=1000000
