@@ -286,8 +286,8 @@ concurrent assertion at the end of the RTL module, where the unit and top-level 
 simulation. The harnesses also assert invariants of the unit's internal state through
 hierarchical references, so that k-induction closes at a small depth. Every harness assumes reset
 in the first cycle and nothing else unless its row says so. The run times are wall-clock times
-of one ``make formal`` run with two proofs at a time on a loaded machine. On an idle core
-``slot_table`` takes about 160 s and ``wait_order`` about 20 s.
+of one ``make formal`` run with two proofs at a time on a loaded machine. On a less loaded
+machine ``slot_table`` took about 160 s and ``wait_order`` about 20 s.
 
 .. list-table::
    :header-rows: 1
@@ -346,4 +346,15 @@ of one ``make formal`` run with two proofs at a time on a loaded machine. On an 
        primary, and keeps it until granted. Wake-up events are free.
      - prove (k-induction, depth 3)
      - 88 s
+     - pass
+   * - ``replay_order``
+     - ``bk_mshr_replay`` with its eight wait buffers, ``wait_depth`` 4, 2 MSHR entries, two
+       buffers (pipe 0 port 0, pipe 1 port 2) checked
+     - The ``wait_order`` properties through the unit's own routing and replay slots. A slot that
+       is not a deferred primary holds a request of its own port that its buffer holds, that is
+       not replaying and that no older request of its line holds back.
+     - As for ``wait_order``, on the parks and lookups of the checked buffer's port. MSHR entries,
+       deferred primaries and arbiter grants are free.
+     - prove (k-induction, depth 3)
+     - 105 s
      - pass

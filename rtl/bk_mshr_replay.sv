@@ -382,4 +382,15 @@ module bk_mshr_replay
   end
 `endif
 
+`ifndef SYNTHESIS
+  // a replay slot that is not a deferred primary holds a request of its own port from its own buffer
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_slot_check
+    for (genvar q = 0; q < BK_PORTS; q++) begin : g_port
+      a_slot_own_port :
+      assert property (@(posedge clk) disable iff (!rst_n) slot_valid[p][q] && !slot_primary[p][q] |->
+        slot_op[p][q].replay && (slot_op[p][q].kind == BK_KIND_REQ) && (slot_op[p][q].port == 2'(q)));
+    end
+  end
+`endif
+
 endmodule
