@@ -303,7 +303,7 @@ machine ``slot_table`` took about 160 s and ``wait_order`` about 20 s.
    * - ``fifo``
      - ``bk_fifo``, 4-bit entries, ``DEPTH`` 1, 3 and 4
      - No push when full and no pop when empty. The level stays within ``DEPTH`` and equals the
-       pushes less the pops. An item marked at a free choice of cycle leaves after exactly the
+       pushes less the pops. The head and its data stay while they are not taken. An item marked at a free choice of cycle leaves after exactly the
        items that were ahead of it, with its own data, so every item leaves once and in order.
      - none
      - prove (PDR)

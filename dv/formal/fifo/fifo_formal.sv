@@ -136,6 +136,23 @@ module fifo_token #(
   a_valid_items :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == (level != '0));
 
+  // the head stays while it is not taken
+  logic stalled_q;
+  logic [3:0] stalled_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled_q <= 1'b0;
+    end else begin
+      stalled_q <= out_valid && !out_ready;
+    end
+  end
+
+  always_ff @(posedge clk) stalled_data_q <= out_data;
+
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !stalled_q || (out_valid && out_data == stalled_data_q));
+
   // the marked item
   a_token_in_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) !tracking_q || ahead_q < level);
