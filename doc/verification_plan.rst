@@ -286,8 +286,9 @@ concurrent assertion at the end of the RTL module, where the unit and top-level 
 simulation. The harnesses also assert invariants of the unit's internal state through
 hierarchical references, so that k-induction closes at a small depth. Every harness assumes reset
 in the first cycle and nothing else unless its row says so. The run times are wall-clock times
-of one ``make formal`` run with two proofs at a time on a loaded machine. On a less loaded
-machine ``slot_table`` took about 160 s and ``wait_order`` about 20 s.
+of one ``make formal`` run with two proofs at a time on a loaded machine, which took 214 s in
+all. On a less loaded machine ``slot_table`` took about 160 s and ``wait_order`` about 20 s, and
+``slot_table`` peaks at about 0.7 GB.
 
 .. list-table::
    :header-rows: 1
@@ -307,7 +308,7 @@ machine ``slot_table`` took about 160 s and ``wait_order`` about 20 s.
        items that were ahead of it, with its own data, so every item leaves once and in order.
      - none
      - prove (PDR)
-     - 8 s
+     - 1 s
      - pass
    * - ``rr_arb``
      - ``bk_rr_arb``, ``N`` 3, 4 and 8
@@ -316,7 +317,7 @@ machine ``slot_table`` took about 160 s and ``wait_order`` about 20 s.
        it is granted within ``N`` grants.
      - none
      - prove (PDR)
-     - 3 s
+     - 1 s
      - pass
    * - ``slot_table``
      - ``bk_data_sched`` with ``bk_port_arb`` (check, pick, claim and read-modify-write tracker),
@@ -328,7 +329,7 @@ machine ``slot_table`` took about 160 s and ``wait_order`` about 20 s.
      - none. Every candidate, queue head, head prediction, credit, wait room and fill input is
        free, which covers every behaviour of the port's other parts.
      - prove (k-induction, depth 2)
-     - 234 s
+     - 210 s
      - pass
    * - ``wait_order``
      - ``bk_mshr_wait``, ``wait_depth`` 4, 8 sets, with the replay slot of ``bk_mshr_replay``
@@ -345,7 +346,7 @@ machine ``slot_table`` took about 160 s and ``wait_order`` about 20 s.
        flight. The replay slot takes the candidate while it is empty and not held by a deferred
        primary, and keeps it until granted. Wake-up events are free.
      - prove (k-induction, depth 3)
-     - 88 s
+     - 68 s
      - pass
    * - ``replay_order``
      - ``bk_mshr_replay`` with its eight wait buffers, ``wait_depth`` 4, 2 MSHR entries, two
@@ -356,5 +357,5 @@ machine ``slot_table`` took about 160 s and ``wait_order`` about 20 s.
      - As for ``wait_order``, on the parks and lookups of the checked buffer's port. MSHR entries,
        deferred primaries and arbiter grants are free.
      - prove (k-induction, depth 3)
-     - 105 s
+     - 104 s
      - pass
