@@ -2,6 +2,7 @@
 -f rtl/bk_cache.f
 dv/tb/bk_tb_pkg.sv
 dv/tb/bk_tb_cover.sv
+dv/tb/bk_tb_cover_bind.sv
 dv/tb/bk_tb_chan_sva.sv
 dv/tb/bk_tb_engine.sv
 dv/tb/bk_tb_host.sv

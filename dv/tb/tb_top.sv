@@ -274,49 +274,52 @@ module tb_top
         .pslverr(apb_pslverr)
     );
 
-    // functional coverage
-    bk_tb_cover #(
-        .INST(inst),
-        .CFG (CFG)
-    ) u_cover (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .host_req_valid (host_req_valid[inst]),
-        .host_req       (host_req[inst]),
-        .host_req_ready (host_req_ready[inst]),
-        .host_rsp_valid (host_rsp_valid[inst]),
-        .host_rsp       (host_rsp[inst]),
-        .host_rsp_ready (host_rsp_ready[inst]),
-        .host_snp_valid (host_snp_valid[inst]),
-        .host_snp       (host_snp[inst]),
-        .host_snp_ready (host_snp_ready[inst]),
-        .host_srsp_valid(host_srsp_valid[inst]),
-        .host_srsp      (host_srsp[inst]),
-        .host_srsp_ready(host_srsp_ready[inst]),
-        .axi_ar_valid   (axi_ar_valid),
-        .axi_ar         (axi_ar),
-        .axi_ar_ready   (axi_ar_ready),
-        .axi_r_valid    (axi_r_valid),
-        .axi_r          (axi_r),
-        .axi_r_ready    (axi_r_ready),
-        .axi_aw_valid   (axi_aw_valid),
-        .axi_aw         (axi_aw),
-        .axi_aw_ready   (axi_aw_ready),
-        .axi_w_valid    (axi_w_valid),
-        .axi_w          (axi_w),
-        .axi_w_ready    (axi_w_ready),
-        .axi_b_valid    (axi_b_valid),
-        .axi_b          (axi_b),
-        .axi_b_ready    (axi_b_ready),
-        .apb_psel       (apb_psel),
-        .apb_penable    (apb_penable),
-        .apb_pwrite     (apb_pwrite),
-        .apb_paddr      (apb_paddr),
-        .apb_pwdata     (apb_pwdata),
-        .apb_prdata     (apb_prdata),
-        .apb_pready     (apb_pready),
-        .apb_pslverr    (apb_pslverr)
-    );
+    // functional coverage, of the real block only, because Verilator drops a covergroup that is
+    // never sampled and then writes garbage counts for it
+    if (!FAKE) begin : g_cover
+      bk_tb_cover #(
+          .INST(inst),
+          .CFG (CFG)
+      ) u_cover (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .host_req_valid (host_req_valid[inst]),
+          .host_req       (host_req[inst]),
+          .host_req_ready (host_req_ready[inst]),
+          .host_rsp_valid (host_rsp_valid[inst]),
+          .host_rsp       (host_rsp[inst]),
+          .host_rsp_ready (host_rsp_ready[inst]),
+          .host_snp_valid (host_snp_valid[inst]),
+          .host_snp       (host_snp[inst]),
+          .host_snp_ready (host_snp_ready[inst]),
+          .host_srsp_valid(host_srsp_valid[inst]),
+          .host_srsp      (host_srsp[inst]),
+          .host_srsp_ready(host_srsp_ready[inst]),
+          .axi_ar_valid   (axi_ar_valid),
+          .axi_ar         (axi_ar),
+          .axi_ar_ready   (axi_ar_ready),
+          .axi_r_valid    (axi_r_valid),
+          .axi_r          (axi_r),
+          .axi_r_ready    (axi_r_ready),
+          .axi_aw_valid   (axi_aw_valid),
+          .axi_aw         (axi_aw),
+          .axi_aw_ready   (axi_aw_ready),
+          .axi_w_valid    (axi_w_valid),
+          .axi_w          (axi_w),
+          .axi_w_ready    (axi_w_ready),
+          .axi_b_valid    (axi_b_valid),
+          .axi_b          (axi_b),
+          .axi_b_ready    (axi_b_ready),
+          .apb_psel       (apb_psel),
+          .apb_penable    (apb_penable),
+          .apb_pwrite     (apb_pwrite),
+          .apb_paddr      (apb_paddr),
+          .apb_pwdata     (apb_pwdata),
+          .apb_prdata     (apb_prdata),
+          .apb_pready     (apb_pready),
+          .apb_pslverr    (apb_pslverr)
+      );
+    end
 
     // interface monitors
     bk_tb_chan_sva #(

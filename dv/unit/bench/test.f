@@ -1,6 +1,7 @@
 rtl/bk_pkg.sv
 +incdir+dv/tb
 dv/tb/bk_tb_pkg.sv
+dv/tb/bk_tb_cover.sv
 dv/tb/bk_tb_chan_sva.sv
 dv/tb/bk_tb_engine.sv
 dv/tb/bk_tb_host.sv
