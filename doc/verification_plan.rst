@@ -286,8 +286,8 @@ without a message is seen only when the agent requests it again or a snoop finds
 and it is then counted as a drop. The reference model keeps values only, not states, so it
 is not a source of these points.
 
-Three bins need state that the ports cannot show, and for them a probe is bound to the port
-list of a unit (never to its logic):
+Some bins need state that the ports cannot show, and for them ``dv/tb/bk_tb_cover_bind.sv``
+binds a probe to the port list of a unit (never to its logic):
 
 * ``bk_tag_decide``: the tag state, pending mask, victim-buffer and tracker lookups of each
   snoop as it passes the tag pipe. They tell a snoop-invalidate of an E or S sector from one
