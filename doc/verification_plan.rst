@@ -305,6 +305,12 @@ cg_cov_ --plan doc/verification_plan.rst FILES`` lists the same bins from the
 ``coverage.dat`` files. Both fail on a bin that is neither hit nor named in this section as
 not hit.
 
+The specification gives no port event for the retirement of an MSHR entry, so an entry
+counts as busy from its first request to the completion acknowledge of its last granted
+sector, or to the last beat of its AXI reads. The clause of the victim-buffer row of the race
+table about an entry that loses every sector to snoops and sends no write-back has no bin of
+its own. ``dr4_victim_taken`` checks it.
+
 The 153 bins (crosses and the coverpoints under them) are all hit by the top-level tests
 named in the table, run in the default simulator on their fixed seeds.
 
