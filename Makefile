@@ -48,7 +48,8 @@ else
   SIM_C_COMPILE =
 endif
 
-# runner manifest, one row a test
+# runner manifest, one row a test; TOP_ARGS adds plusargs to every top-level test, such as
+# +cover_trace for dv/cover_trace.py
 TAB := $(subst ,,	)
 define NEWLINE
 
@@ -61,7 +62,7 @@ unit_c_files = $(wildcard dv/unit/$(1)/*.c) $(if $(wildcard dv/unit/$(1)/c_files
   grep -v '^#' dv/unit/$(1)/c_files.txt))
 MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/test.f,$(call \
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
-  test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES))$(NEWLINE))
+  test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))
 
 .PHONY: tools lint test elab coverage model formal synth clean
 

@@ -298,9 +298,10 @@ binds a probe to the port list of a unit (never to its logic):
 * ``bk_mshr``: the replay requests of the wait buffers and the free-entry signal.
 
 The default simulator has no coverage database, so ``+cover_trace`` makes the bench print
-every sample, and ``python3 dv/cover_trace.py --plan doc/verification_plan.rst LOGS`` maps
-the samples of the run logs to the bins and lists every bin with its count and the tests
-that hit it most. Under Verilator (``--coverage-user``), ``python3 dv/cover_bins.py --prefix
+every sample (``make test TESTS=... TOP_ARGS=+cover_trace``), and ``python3
+dv/cover_trace.py --plan doc/verification_plan.rst build/test/default/*/run.log`` maps the
+samples of the run logs to the bins and lists every bin with its count and the tests that
+hit it most. Under Verilator (``--coverage-user``), ``python3 dv/cover_bins.py --prefix
 cg_cov_ --plan doc/verification_plan.rst FILES`` lists the same bins from the
 ``coverage.dat`` files. Both fail on a bin that is neither hit nor named in this section as
 not hit.

@@ -104,7 +104,7 @@ def samples(words):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("logs", nargs="+", help="run logs, one per test, named after the test")
+    parser.add_argument("logs", nargs="+", help="run logs, one per test, named after the test or in its folder")
     parser.add_argument("--plan", help="document that must name every bin not hit")
     args = parser.parse_args()
 
@@ -113,6 +113,8 @@ def main():
     hits = collections.defaultdict(collections.Counter)
     for path in args.logs:
         test = os.path.splitext(os.path.basename(path))[0]
+        if test == "run":
+            test = os.path.basename(os.path.dirname(os.path.abspath(path)))
         with open(path, errors="replace") as handle:
             for line in handle:
                 match = re.search(r"\] cover (.*)", line)
