@@ -112,16 +112,30 @@ coverage:
 	  --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
 	  --report summary $$(find $(BUILD)/coverage/test -name coverage.dat)
 
+# protocol models at full size, or at the reduced size of CI with MODEL_SIZE=ci; rumur's verifier uses
+# every hardware thread when MODEL_THREADS is 0
+MODEL_SIZE ?= full
+MODEL_THREADS ?= $(if $(filter ci,$(MODEL_SIZE)),2,0)
+MODEL_TIMEOUT ?= $(if $(filter ci,$(MODEL_SIZE)),300,1800)
+
 model:
+	@case "$(MODEL_SIZE)" in full|ci) ;; *) echo "MODEL_SIZE is full or ci, not $(MODEL_SIZE)" >&2; exit 1;; esac
 	@mkdir -p $(BUILD)/model
 	@for model in model/*.m; do \
 	  name=$$(basename $$model .m); \
-	  rumur --output $(BUILD)/model/$$name.c $$model; \
+	  grep -q '^  CI_SIZE: false;$$' $$model || { echo "model $$name: no CI_SIZE constant" >&2; exit 1; }; \
+	  if [ "$(MODEL_SIZE)" = ci ]; then value=true; else value=false; fi; \
+	  sed "s/^  CI_SIZE: false;$$/  CI_SIZE: $$value;/" $$model > $(BUILD)/model/$$name.m; \
+	  rumur --threads $(MODEL_THREADS) --output $(BUILD)/model/$$name.c $(BUILD)/model/$$name.m; \
 	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
-	  echo "model $$name"; \
-	  timeout 300 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log \
-	    || { tail -n 20 $(BUILD)/model/$$name.log; echo "model $$name failed or ran past 300 s"; exit 1; }; \
-	  tail -n 5 $(BUILD)/model/$$name.log; \
+	  echo "model $$name, $(MODEL_SIZE) size"; \
+	  start=$$(date +%s); \
+	  timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name > $(BUILD)/model/$$name.log \
+	    && grep -q 'No error found' $(BUILD)/model/$$name.log \
+	    || { tail -n 20 $(BUILD)/model/$$name.log; \
+	         echo "model $$name, $(MODEL_SIZE) size: failed or ran past $(MODEL_TIMEOUT) s"; exit 1; }; \
+	  tail -n 3 $(BUILD)/model/$$name.log; \
+	  echo "model $$name, $(MODEL_SIZE) size: passed in $$(( $$(date +%s) - start )) s"; \
 	done
 
 # formal proofs, one folder each under dv/formal with a .sby file of the same name; an undecided or

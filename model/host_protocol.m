@@ -1,6 +1,9 @@
 const
+  -- the reduced size that CI runs, set by make
+  CI_SIZE: false;
+
   NUM_AGENTS: 2;
-  NUM_SECTORS: 2;
+  NUM_SECTORS: CI_SIZE ? 1 : 2;
   REQ_DEPTH: 2;
   RSP_DEPTH: 2;
   SNP_DEPTH: 2;

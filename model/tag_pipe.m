@@ -1,7 +1,10 @@
 const
+  -- the reduced size that CI runs, set by make
+  CI_SIZE: false;
+
   SECTORS: 2;
   LINES: 2;
-  MAX_REQS: 3;
+  MAX_REQS: CI_SIZE ? 2 : 3;
   MAX_SNOOPS: 1;
   WAIT_DEPTH: 2;
   -- installs follow the end of a capture by at least this many cycles, a real fill takes 13 or more
