@@ -4,6 +4,9 @@ HOUSE_TOOLS := poppy gatesyn laypnr eqcheck
 SIM_DEFAULT_CMD = poppy sim -f {files} {c_files} --top {top} --seed {seed} {args}
 SIM_DEFAULT_INIT = -initreg random:$(1)
 
+# build check of one test without a run, for the mutants: {list} its file list, {top} its bench
+SIM_DEFAULT_BUILD_CHECK = poppy sim --lint-only -f {list} --top {top}
+
 # synthesis lint of one build: $(1) top, $(2) file list, $(3) parameters as name=value
 ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches -D BK_ASAP7_MACROS \
   $(addprefix --ours ,$(MACRO_MODELS)) --empty-blackboxes $(addprefix -G ,$(3)) -f $(2)
