@@ -127,7 +127,7 @@ module bk_host_rsp
     end else begin
       expect_sector = lowest(msg_left);
       expect_half   = msg_half;
-      expect_last   = msg_half && bk_popcount4(msg_left) == 3'd1;
+      expect_last   = msg_half && $onehot(msg_left);
       sequence_ok   = header == msg_header;
     end
     sequence_ok = sequence_ok && (hrsp.sector == expect_sector) && (hrsp.half == expect_half) &&
@@ -263,7 +263,7 @@ module bk_host_rsp
       fill_entry.has_data = 1'b0;
       fill_entry.excl = (walk_status == BK_STATUS_OK) && walk_excl[walk_sector];
       fill_entry.status = walk_status;
-      fill_entry.last = bk_popcount4(walk_left) == 3'd1 && !msg_open;
+      fill_entry.last = $onehot(walk_left) && !msg_open;
       fill_entry.data = '0;
     end
   end

@@ -284,7 +284,7 @@ module bk_host_snp
     issue_sector = send_active ? lowest(send_left) : lowest(slot_datamask[pick_slot]);
     issue_half = send_active && send_half;
     issue_data = send_active || slot_datamask[pick_slot] != '0;
-    issue_last = send_active ? send_half && bk_popcount4(send_left) == 3'd1 : slot_datamask[pick_slot] == '0;
+    issue_last = send_active ? send_half && $onehot(send_left) : slot_datamask[pick_slot] == '0;
     ack_ready = 1'b0;
     fack_ready = 1'b0;
     raise = 1'b0;
