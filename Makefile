@@ -41,11 +41,13 @@ ifeq ($(SIM),verilator)
   SIM_CMD = $(VERILATOR_SIM_CMD)
   SIM_INIT = $(VERILATOR_INIT)
   SIM_C_COMPILE = $(VERILATOR_C_COMPILE)
+  SIM_BUILD_CHECK =
 else
   SIM_BUILD_CMD =
   SIM_CMD = $(SIM_DEFAULT_CMD)
   SIM_INIT = $(SIM_DEFAULT_INIT)
   SIM_C_COMPILE =
+  SIM_BUILD_CHECK = $(SIM_DEFAULT_BUILD_CHECK)
 endif
 
 # runner manifest, one row a test
@@ -66,7 +68,7 @@ MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/t
 .PHONY: tools lint test elab coverage model formal synth clean
 
 tools:
-	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format python3 gcc g++; do \
+	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format yosys sby python3 gcc g++; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool is not on PATH" >&2; exit 1; }; \
 	done
 
@@ -90,16 +92,25 @@ test:
 
 # one-line faults of the mutant table, each on a copy of rtl/, for the rows of UNITS or all of them
 MUTANTS_TABLE ?= dv/mutants/mutants.tsv
-# the mutated design is elaborated on its own, because some testbenches are too large for slang
-MUTANTS_CHECK ?= slang -q --top bk_cache -f rtl/bk_cache.f
+# the mutated design is elaborated on its own, because some testbenches are too large for slang, and
+# the simulator then checks that the testbench builds, because it builds as it runs
+MUTANTS_CHECK ?= slang -q --top bk_cache -f rtl/bk_cache.f$(if $(SIM_BUILD_CHECK), && $(SIM_BUILD_CHECK))
 UNITS ?=
 
-.PHONY: mutants
+.PHONY: mutants mutant-proofs
 mutants:
 	$(shell mkdir -p $(BUILD)/mutants)$(file >$(BUILD)/mutants/manifest.tsv,$(MANIFEST))
-	@SIM_BUILD_CMD='$(SIM_BUILD_CMD)' SIM_CMD='$(SIM_CMD)' SIM_C_COMPILE='$(SIM_C_COMPILE)' \
+	@status=0; $(MAKE) --no-print-directory mutant-proofs || status=1; \
+	  SIM_BUILD_CMD='$(SIM_BUILD_CMD)' SIM_CMD='$(SIM_CMD)' SIM_C_COMPILE='$(SIM_C_COMPILE)' \
 	  python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --manifest $(BUILD)/mutants/manifest.tsv \
-	  --out $(BUILD)/mutants --check '$(MUTANTS_CHECK)' --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)')
+	  --out $(BUILD)/mutants --proofs $(BUILD)/mutants/proofs --check '$(MUTANTS_CHECK)' --jobs $(JOBS) \
+	  $(if $(UNITS),--units '$(UNITS)') || status=1; exit $$status
+
+# equivalence proofs of the mutants that no test can tell apart, and of control mutants that must fail
+mutant-proofs:
+	@mkdir -p $(BUILD)/mutants/proofs
+	@python3 dv/mutants/prove.py --table $(MUTANTS_TABLE) --proofs dv/mutants/proofs.tsv \
+	  --out $(BUILD)/mutants/proofs --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)')
 
 elab:
 	$(foreach build,$(PRIM_BUILDS),$(call ELAB_CMD,$(call top_of,$(build)),$(PRIMS_LIST),$(call \

@@ -39,6 +39,12 @@ def read_waived(path):
     return waived
 
 
+def proved(folder, name):
+    # the result that make mutant-proofs left for this mutant, if any
+    path = os.path.join(folder, name + ".result")
+    return open(path).read().strip() if os.path.exists(path) else "no proof result"
+
+
 def make_copy(folder, manifest_row):
     # all of dv/ goes along, because test sources include files of other folders
     if os.path.exists(folder):
@@ -114,12 +120,14 @@ def main():
     parser.add_argument("--manifest", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--waived", default="dv/mutants/waived.txt")
+    parser.add_argument("--proofs", default="", help="folder of the equivalence proof results")
     parser.add_argument("--check", default="", help="elaboration command with {top} and {list}")
     parser.add_argument("--units", default="")
     parser.add_argument("--ids", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
+    args.proofs = os.path.abspath(args.proofs or os.path.join(args.out, "proofs"))
     if not args.check and not os.environ.get("SIM_BUILD_CMD"):
         sys.exit("no elaboration command: a simulator that builds as it runs counts build errors as kills")
 
@@ -134,7 +142,7 @@ def main():
     tests = read_manifest(args.manifest)
     waived = read_waived(args.waived)
     if len(waived) > 2:
-        print("%s waives %d mutants, and at most two may be waived" % (args.waived, len(waived)))
+        print("%s lists %d mutants, and at most two may be listed" % (args.waived, len(waived)))
         return 1
     counts = {}
 
@@ -147,18 +155,28 @@ def main():
                 broken[test] = detail
                 print("BASELINE %s fails unmutated: %s" % (test, detail), flush=True)
 
+        # a row whose test fails unmutated is still listed, and counts as not killed
         futures = []
+        results = []
         for row in rows:
             if row["test"] in broken:
                 counts["baseline fails"] = counts.get("baseline fails", 0) + 1
-                print("%-9s %s %s:%s (%s)" % ("UNTESTED", row["id"], row["file"], row["line"], row["test"]))
+                detail = "%s fails unmutated" % row["test"]
+                results.append((row["id"], "baseline fails", detail))
+                print("%-9s %s %s %s:%s (%s) %s" % ("UNTESTED", row["id"], row["class"], row["file"], row["line"],
+                                                  row["test"], detail), flush=True)
             else:
                 futures.append(pool.submit(run_row, row, tests, args))
-        results = []
         for future in concurrent.futures.as_completed(futures):
             row, result, detail = future.result()
+
+            # a survivor counts only when its proof of equivalence has passed in this build folder
             if result == "survived" and row["id"] in waived:
-                result, detail = "waived", waived[row["id"]]
+                proof = proved(args.proofs, row["id"])
+                if proof == "equivalent":
+                    result, detail = "equivalent", waived[row["id"]]
+                else:
+                    detail = "listed as equivalent, but its proof gave: %s" % proof
             counts[result] = counts.get(result, 0) + 1
             results.append((row["id"], result, detail))
             print("%-9s %s %s %s:%s (%s) %s" % (result.upper(), row["id"], row["class"], row["file"],
@@ -167,9 +185,9 @@ def main():
     with open(os.path.join(args.out, "results.tsv"), "w") as handle:
         handle.writelines("%s\t%s\t%s\n" % result for result in sorted(results))
 
-    order = ["killed", "survived", "waived", "no-build", "timeout", "line gone", "error", "baseline fails"]
+    order = ["killed", "equivalent", "survived", "no-build", "timeout", "line gone", "error", "baseline fails"]
     print("%d mutants: " % len(rows) + ", ".join("%d %s" % (counts.get(k, 0), k) for k in order))
-    return 0 if counts.get("killed", 0) + counts.get("waived", 0) == len(rows) else 1
+    return 0 if counts.get("killed", 0) + counts.get("equivalent", 0) == len(rows) else 1
 
 
 if __name__ == "__main__":
