@@ -163,7 +163,7 @@ def main():
                 counts["baseline fails"] = counts.get("baseline fails", 0) + 1
                 detail = "%s fails unmutated" % row["test"]
                 results.append((row["id"], "baseline fails", detail))
-                print("%-9s %s %s %s:%s (%s) %s" % ("UNTESTED", row["id"], row["class"], row["file"], row["line"],
+                print("%-10s %s %s %s:%s (%s) %s" % ("UNTESTED", row["id"], row["class"], row["file"], row["line"],
                                                   row["test"], detail), flush=True)
             else:
                 futures.append(pool.submit(run_row, row, tests, args))
@@ -179,7 +179,7 @@ def main():
                     detail = "listed as equivalent, but its proof gave: %s" % proof
             counts[result] = counts.get(result, 0) + 1
             results.append((row["id"], result, detail))
-            print("%-9s %s %s %s:%s (%s) %s" % (result.upper(), row["id"], row["class"], row["file"],
+            print("%-10s %s %s %s:%s (%s) %s" % (result.upper(), row["id"], row["class"], row["file"],
                                               row["line"], row["test"], detail), flush=True)
 
     with open(os.path.join(args.out, "results.tsv"), "w") as handle:
