@@ -166,8 +166,8 @@ Directed tests
        after capture, and in the write-back tracker
    * - ``cov_flip_storm``
      - two device-window pages flip back and forth every few hundred cycles under traffic
-       from four ports, so flips in both directions start with misses, fills and
-       write-backs of the page in flight
+       from four ports, so flips in both directions start with misses and fills of the page
+       in flight
    * - ``cov_device_snoop``
      - snoops of both kinds to device-bias lines with dirty, clean and absent sectors, each
        answered with the error bit and error 5, then reads and adds of the line see its data and

@@ -24,7 +24,7 @@
   endtask
 
   // two pages flip back and forth under traffic from all four ports of one instance, so that
-  // flips in both directions start with misses, fills and write-backs of the page in flight
+  // flips in both directions start with misses and fills of the page in flight
   task automatic test_cov_flip_storm();
     eng_cfg_t config_new;
     longint limit;
