@@ -409,6 +409,85 @@ module bk_evict
   a_mem_sends_frozen :
   assert property (@(posedge clk) disable iff (!rst_n)
       mwb_valid |-> vb_valid[out_victim[SEND_MEM]] && vb_frozen[out_victim[SEND_MEM]]);
+
+  // entry life cycle across the buffer and the senders, also proved on the unit
+  logic [VICTIMS-1:0] ghost_sending;
+  logic [VICTIMS-1:0] ghost_sent;
+  logic [BK_SECTORS-1:0] ghost_dirty[VICTIMS];
+  logic [BK_SECTORS-1:0] ghost_taken[VICTIMS];
+  logic [VICTIMS-1:0] freeze_now;
+  logic [VICTIMS-1:0] end_now;
+  logic [VICTIMS-1:0] complete_now;
+  logic [VICTIMS-1:0] alloc_now;
+  logic [VICTIMS-1:0] free_allowed;
+  logic [VICTIM_IDX_W-1:0] alloc_offered[BK_PIPES];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < BK_PIPES; p++) alloc_offered[p] <= vb_alloc_idx[p][VICTIM_IDX_W-1:0];
+  end
+
+  always_comb begin
+    for (int e = 0; e < VICTIMS; e++) begin
+      freeze_now[e] = freeze != '0 && pick_victim == VICTIM_IDX_W'(e);
+      alloc_now[e]  = 1'b0;
+      for (int p = 0; p < BK_PIPES; p++) begin
+        if (victim_alloc_valid[p] && alloc_offered[p] == VICTIM_IDX_W'(e)) alloc_now[e] = 1'b1;
+      end
+      complete_now[e] = 1'b0;
+      end_now[e] = 1'b0;
+      for (int k = 0; k < SENDERS; k++) begin
+        if (out_complete[k] && out_victim[k] == VICTIM_IDX_W'(e)) complete_now[e] = 1'b1;
+        if (drop_valid[k] && drop_victim[k] == VICTIM_IDX_W'(e)) end_now[e] = 1'b1;
+      end
+      end_now[e] = end_now[e] || complete_now[e];
+      free_allowed[e] = !ghost_sending[e] && !end_now[e] && vb_held[e] == '0 &&
+          (ghost_sent[e] || (ghost_dirty[e] & ~ghost_taken[e]) == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ghost_sending <= '0;
+      ghost_sent <= '0;
+      for (int e = 0; e < VICTIMS; e++) begin
+        ghost_dirty[e] <= '0;
+        ghost_taken[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < VICTIMS; e++) begin
+        if (end_now[e]) ghost_sending[e] <= 1'b0;
+        if (freeze_now[e]) ghost_sending[e] <= 1'b1;
+        if (complete_now[e]) ghost_sent[e] <= 1'b1;
+        ghost_taken[e] <= ghost_taken[e] | (vb_held[e] & ~held_taken[e]);
+        for (int p = 0; p < BK_PIPES; p++) begin
+          if (victim_alloc_valid[p] && alloc_offered[p] == VICTIM_IDX_W'(e)) begin
+            ghost_sent[e]  <= 1'b0;
+            ghost_dirty[e] <= victim_alloc[p].dirty;
+            ghost_taken[e] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < VICTIMS; e++) begin : g_check_entry
+    // freed once, by its write-back or by snoops taking every sector, with no sender holding it
+    a_free_done :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        vb_valid[e]
+    ) && !vb_valid[e] |-> $past(
+        free_allowed[e]
+    ));
+    a_freeze_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        freeze_now[e] |-> vb_valid[e] && !ghost_sending[e] && vb_held[e] != '0);
+    a_end_frozen :
+    assert property (@(posedge clk) disable iff (!rst_n) end_now[e] |-> vb_valid[e] && ghost_sending[e]);
+    a_alloc_not_sending :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_now[e] |-> !ghost_sending[e]);
+    a_frozen_in_sender :
+    assert property (@(posedge clk) disable iff (!rst_n) vb_frozen[e] == ghost_sending[e]);
+  end
 `endif
 
 endmodule

@@ -265,6 +265,28 @@ module bk_evict_track
     assert property (@(posedge clk) disable iff (!rst_n)
         sent_valid[p] |-> entry_valid[sent_index[p]] && entry_mask[sent_index[p]] != '0);
   end
+
+  // entry life cycle, also proved on the unit
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_check_life
+    a_offer_own_half :
+    assert property (@(posedge clk) disable iff (!rst_n) free_avail[p] |-> 32'(free_index[p]) / HALF == p);
+    a_sent_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sent_valid[p] |-> !entry_sent[sent_index[p]] && entry_device[sent_index[p]] == 1'(p));
+  end
+  a_update_settles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid |-> $past(alloc_valid) && update_index == $past(alloc_index));
+  a_release_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !entry_sent[release_index]);
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) mwb_done_valid |-> done_hit);
+  a_ack_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_error && !write_error |-> ##[2:3] (err_valid && err.code == BK_ERR_WB_ACK));
+  a_flag_caused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid && err.code == BK_ERR_WB_ACK |-> $past(ack_error, 2) || $past(ack_error, 3));
 `endif
 
 endmodule

@@ -468,6 +468,77 @@ module bk_evict_vb
         g_look[p].match & vb_report
     ) && (g_look[p].match == '0 || (g_look[p].match & vb_report) != '0));
   end
+
+  // entry bookkeeping, also proved on the unit
+  logic [BK_SECTORS-1:0] cap_owed      [VICTIMS];
+  logic [BK_SECTORS-1:0] cap_owed_next [VICTIMS];
+  logic [BK_SECTORS-1:0] read_owed     [VICTIMS];
+  logic [BK_SECTORS-1:0] read_owed_next[VICTIMS];
+  logic [  BK_PIPES-1:0] alloc_clash;
+  logic [           7:0] empty_age     [VICTIMS];
+
+  always_comb begin
+    cap_owed_next  = cap_owed;
+    read_owed_next = read_owed;
+    for (int b = 0; b < BK_SECTORS; b++) begin
+      if (cap_data_valid[b]) cap_owed_next[cap_tag[b]][b] = 1'b0;
+    end
+    for (int p = 0; p < BK_PIPES; p++) begin
+      if (cap_fire[p]) cap_owed_next[cap_victim[p]] |= cap_op[p].mask;
+    end
+    if (snoop_read) read_owed_next[snoop_read_victim][snoop_read_sector] = 1'b0;
+    for (int p = 0; p < BK_PIPES; p++) begin
+      for (int s = 0; s < BK_SECTORS; s++) begin
+        if (job_mask[p][s]) read_owed_next[job_owner[p][s]][s] = 1'b1;
+      end
+    end
+    for (int p = 0; p < BK_PIPES; p++) begin
+      alloc_clash[p] = 1'b0;
+      for (int e = 0; e < VICTIMS; e++) begin
+        if (vb_valid[e] && vb_line[e] == victim_alloc[p].line && (vb_held[e] & victim_alloc[p].dirty) != '0)
+          alloc_clash[p] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < VICTIMS; e++) begin
+        cap_owed[e]  <= '0;
+        read_owed[e] <= '0;
+        empty_age[e] <= '0;
+      end
+    end else begin
+      cap_owed  <= cap_owed_next;
+      read_owed <= read_owed_next;
+      for (int e = 0; e < VICTIMS; e++) begin
+        if (!(vb_valid[e] && vb_held[e] == '0 && !vb_frozen[e])) empty_age[e] <= '0;
+        else if (empty_age[e] != '1) empty_age[e] <= empty_age[e] + 8'd1;
+      end
+    end
+  end
+
+  a_allocs_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      victim_alloc_valid == '1 |-> last_offer_index[0] != last_offer_index[1]);
+
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_check_alloc
+    a_alloc_sectors_free :
+    assert property (@(posedge clk) disable iff (!rst_n) victim_alloc_valid[p] |-> !alloc_clash[p]);
+  end
+
+  // every busy entry has a reason, and an entry left empty is freed once its capture report is out
+  for (genvar e = 0; e < VICTIMS; e++) begin : g_check_entry
+    a_capture_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) vb_inflight[e] == cap_owed[e]);
+    a_snoop_read_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) vb_snoop_read[e] == read_owed[e]);
+    a_busy_reason :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        vb_busy[e] == (vb_valid[e] || vb_inflight[e] != '0 || vb_snoop_read[e] != '0));
+    a_empty_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(empty_age[e]) < VICTIMS + 2);
+  end
 `endif
 
 endmodule

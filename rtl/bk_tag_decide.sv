@@ -557,6 +557,16 @@ module bk_tag_decide
   a_failed_replayed :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && op.kind == BK_KIND_REQ && failed_sectors != '0 |-> op.replay);
+
+  // also proved with the state flops
+  a_no_hit_pending_any :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op.kind inside {BK_KIND_REQ, BK_KIND_SNOOP} |->
+      ((bank_cmd.hit | event_hits) & (present ? line_pending : '0)) == '0);
+  a_store_primary_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op.kind == BK_KIND_PRIMARY && is_store |->
+      (op.mask & ~(sectors_in(line_state, BK_E) | sectors_in(line_state, BK_M))) == '0);
 `endif
 
 endmodule

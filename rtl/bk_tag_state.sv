@@ -217,6 +217,88 @@ module bk_tag_state
   assert property (@(posedge clk) disable iff (!rst_n)
       install_valid && write_valid && install_set == write_set && write_ways[WAY_BITS'(install.way)]
       |-> !(install.release_line && write_active_set));
+
+  // per-sector state, also proved on the unit: a written sector goes to I, or from E or M to S or
+  // M; a pending sector belongs to an active line, is never M, and is E only while held for a
+  // deferred primary. Only the lines written or installed in the last cycle are checked.
+  logic [BK_SECTORS-1:0] kept_q     [PIPE_SETS][WAYS];
+  logic                  write_illegal;
+  logic [           1:0] touched_valid;
+  logic [LOCAL_SET_W-1:0] touched_set [2];
+  logic [       WAYS-1:0] touched_ways[2];
+  logic                  touched_illegal;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int set = 0; set < PIPE_SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) kept_q[set][way] <= '0;
+      end
+    end else begin
+      for (int set = 0; set < PIPE_SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          if (install_hits(LOCAL_SET_W'(set), way) && install.hold_pending) begin
+            kept_q[set][way] <= (kept_q[set][way] & ~(write_hits(LOCAL_SET_W'(set), WAY_BITS'(way)) ?
+                write_pending_clear : '0)) | install.mask;
+          end else if (write_hits(LOCAL_SET_W'(set), WAY_BITS'(way))) begin
+            kept_q[set][way] <= kept_q[set][way] & ~write_pending_clear;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    write_illegal = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      for (int s = 0; s < BK_SECTORS; s++) begin
+        if (write_valid && write_ways[way] && write_state_enable[s] && write_state[s] != BK_I &&
+            !(write_state[s] inside {BK_S, BK_M} && state_q[write_set][way][s] inside {BK_E, BK_M}))
+          write_illegal = 1'b1;
+      end
+    end
+  end
+
+  // the write of a cycle and its install may touch two lines
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touched_valid <= '0;
+    end else begin
+      touched_valid <= {install_valid, write_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    touched_set[0]  <= write_set;
+    touched_ways[0] <= write_ways;
+    touched_set[1]  <= install_set;
+    for (int way = 0; way < WAYS; way++) touched_ways[1][way] <= 32'(install.way) == way;
+  end
+
+  always_comb begin
+    touched_illegal = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        for (int s = 0; s < BK_SECTORS; s++) begin
+          if (touched_valid[k] && touched_ways[k][way] && pending_q[touched_set[k]][way][s] &&
+              (!active_q[touched_set[k]][way] || state_q[touched_set[k]][way][s] == BK_M ||
+              (state_q[touched_set[k]][way][s] == BK_E && !kept_q[touched_set[k]][way][s])))
+            touched_illegal = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_write_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_illegal);
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) !touched_illegal);
+  a_merge_not_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid && write_valid && install_set == write_set && write_ways[WAY_BITS'(install.way)]
+      |-> !(install.release_line && write_pending_set != '0));
+  a_fill_store_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid && install.state == BK_M |-> !install.hold_pending);
 `endif
 
 endmodule
