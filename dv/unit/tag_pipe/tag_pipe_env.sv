@@ -977,6 +977,8 @@ module tag_pipe_env
       way = int'(below(WAYS));
       usable = ~state_mask(set, way, BK_I) & (~model_pending[set][way] | model_held[set][way]);
       if (model_held[set][way] != '0 && chance(70)) usable = usable & model_held[set][way];
+      // a store's fill is exclusive, so its deferred primary finds the sector in E or M
+      if (op.eng_op != BK_OP_READ) usable = usable & (state_mask(set, way, BK_E) | state_mask(set, way, BK_M));
       if (!way_live(set, way) || usable == '0) valid = 1'b0;
       if (t1_valid && int'(local_set(t1_op.line)) == set) valid = 1'b0;
       if (t2_valid && int'(local_set(t2_op.line)) == set) valid = 1'b0;
@@ -1050,6 +1052,8 @@ module tag_pipe_env
           value.state = mshr_fill[set][way][s];
           mshr_pending[set][way][s] = 1'b0;
           value.hold_pending = (value.state != BK_I) && chance(10);
+          // a deferred store fills exclusive, and its primary then makes the sector M
+          if (value.hold_pending && value.state == BK_M) value.state = BK_E;
           value.release_line = mshr_pending[set][way] == '0 && !value.hold_pending
                                && model_held[set][way] == '0;
         end
