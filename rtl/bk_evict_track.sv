@@ -267,6 +267,22 @@ module bk_evict_track
   end
 
   // entry life cycle, also proved on the unit
+  logic [     BK_PIPES-1:0] offer_seen;
+  logic [TRACKER_IDX_W-1:0] offer_seen_index[BK_PIPES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_seen <= '0;
+    end else begin
+      offer_seen <= free_avail;
+    end
+  end
+
+  always_ff @(posedge clk) offer_seen_index <= free_index;
+
+  a_alloc_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> offer_seen[alloc_line[0]] && alloc_index == offer_seen_index[alloc_line[0]]);
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_check_life
     a_offer_own_half :
     assert property (@(posedge clk) disable iff (!rst_n) free_avail[p] |-> 32'(free_index[p]) / HALF == p);

@@ -525,6 +525,9 @@ module bk_evict_vb
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_check_alloc
     a_alloc_sectors_free :
     assert property (@(posedge clk) disable iff (!rst_n) victim_alloc_valid[p] |-> !alloc_clash[p]);
+    a_alloc_dirty_own :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        victim_alloc_valid[p] |-> victim_alloc[p].dirty != '0 && victim_alloc[p].line[0] == 1'(p));
   end
 
   // every busy entry has a reason, and an entry left empty is freed once its capture report is out
