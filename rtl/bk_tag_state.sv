@@ -288,6 +288,46 @@ module bk_tag_state
     end
   end
 
+  // the T2 view of a set read from the flops equals the flops after the cycle's writes
+  logic                                         fix_current;
+  logic                                         fix_current_q;
+  logic                                         fix_stale;
+  logic [LOCAL_SET_W-1:0]                       fix_set_q;
+  logic [       WAYS-1:0][BK_SECTORS-1:0][1:0] fix_state_q;
+  logic [       WAYS-1:0][BK_SECTORS-1:0]      fix_pending_q;
+  logic [       WAYS-1:0]                       fix_active_q;
+  logic [       WAYS-1:0]                       fix_device_q;
+  logic [       WAYS-2:0]                       fix_plru_q;
+
+  always_comb begin
+    fix_current = fix_plru_in == plru_q[fix_set];
+    fix_stale   = fix_plru_q != plru_q[fix_set_q];
+    for (int way = 0; way < WAYS; way++) begin
+      if (fix_state_in[way] != state_q[fix_set][way] || fix_pending_in[way] != pending_q[fix_set][way] ||
+          fix_active_in[way] != active_q[fix_set][way] || fix_device_in[way] != device_q[fix_set][way])
+        fix_current = 1'b0;
+      if (fix_state_q[way] != state_q[fix_set_q][way] || fix_pending_q[way] != pending_q[fix_set_q][way] ||
+          fix_active_q[way] != active_q[fix_set_q][way] || fix_device_q[way] != device_q[fix_set_q][way])
+        fix_stale = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fix_current_q <= 1'b0;
+    else fix_current_q <= fix_current;
+  end
+
+  always_ff @(posedge clk) begin
+    fix_set_q     <= fix_set;
+    fix_state_q   <= fix_state;
+    fix_pending_q <= fix_pending;
+    fix_active_q  <= fix_active;
+    fix_device_q  <= fix_device;
+    fix_plru_q    <= fix_plru;
+  end
+
+  a_fix_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_current_q |-> !fix_stale);
   a_write_legal :
   assert property (@(posedge clk) disable iff (!rst_n) !write_illegal);
   a_state_legal :
