@@ -25,7 +25,10 @@ module tag_state_formal
 
     // fills and line releases from the MSHR file
     input logic        install_valid,
-    input bk_install_t install
+    input bk_install_t install,
+
+    // set whose T2 view is brought up to date
+    input logic [0:0] probe_set
 );
 
   localparam bk_cfg_t CFG = '{
@@ -91,6 +94,21 @@ module tag_state_formal
   logic [WAYS-2:0] t3_plru;
 
   assign op_set = op.line[SET_BITS-1:1];
+
+  // the T1 read of a set is the state at the start of the next cycle
+  sector_states_t [WAYS-1:0] probe_state;
+  logic [WAYS-1:0][BK_SECTORS-1:0] probe_pending;
+  logic [WAYS-1:0] probe_active;
+  logic [WAYS-1:0] probe_device;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      probe_state[w]   = u_state.state_q[probe_set][w];
+      probe_pending[w] = u_state.pending_q[probe_set][w];
+      probe_active[w]  = u_state.active_q[probe_set][w];
+      probe_device[w]  = u_state.device_q[probe_set][w];
+    end
+  end
   assign op_tag = op.line[BK_LINE_W-1:SET_BITS];
 
   bk_tag_state #(
@@ -105,13 +123,13 @@ module tag_state_formal
       .read_active        (read_active),
       .read_device        (read_device),
       .read_plru          (read_plru),
-      .fix_set            (op_set),
-      .fix_write_set      (1'b0),
-      .fix_state_in       ('0),
-      .fix_pending_in     ('0),
-      .fix_active_in      ('0),
-      .fix_device_in      ('0),
-      .fix_plru_in        ('0),
+      .fix_set            (probe_set),
+      .fix_write_set      (t3_set == probe_set),
+      .fix_state_in       (probe_state),
+      .fix_pending_in     (probe_pending),
+      .fix_active_in      (probe_active),
+      .fix_device_in      (probe_device),
+      .fix_plru_in        (u_state.plru_q[probe_set]),
       .fix_state          (fix_state),
       .fix_pending        (fix_pending),
       .fix_active         (fix_active),
@@ -363,6 +381,25 @@ module tag_state_formal
     end
   end
 
+  // the T2 view after this cycle's writes, against the flops a cycle later
+  logic fix_seen;
+  logic [LOCAL_SET_W-1:0] fix_set_q;
+  sector_states_t [WAYS-1:0] fix_state_q;
+  logic [WAYS-1:0][BK_SECTORS-1:0] fix_pending_q;
+  logic [WAYS-1:0] fix_active_q;
+  logic [WAYS-1:0] fix_device_q;
+  logic [WAYS-2:0] fix_plru_q;
+
+  always_ff @(posedge clk) begin
+    fix_seen <= rst_n;
+    fix_set_q <= probe_set;
+    fix_state_q <= fix_state;
+    fix_pending_q <= fix_pending;
+    fix_active_q <= fix_active;
+    fix_device_q <= fix_device;
+    fix_plru_q <= fix_plru;
+  end
+
   // properties
   always_comb begin
     if (rst_n) begin
@@ -377,6 +414,17 @@ module tag_state_formal
               assert (u_state.state_q[set][w][s] != BK_E || kept_q[set][w][s]);
             end
           end
+        end
+      end
+
+      // the T2 view forwards every write and install of its cycle
+      if (fix_seen) begin
+        assert (fix_plru_q == u_state.plru_q[fix_set_q]);
+        for (int w = 0; w < WAYS; w++) begin
+          assert (fix_state_q[w] == u_state.state_q[fix_set_q][w]);
+          assert (fix_pending_q[w] == u_state.pending_q[fix_set_q][w]);
+          assert (fix_active_q[w] == u_state.active_q[fix_set_q][w]);
+          assert (fix_device_q[w] == u_state.device_q[fix_set_q][w]);
         end
       end
 
