@@ -288,7 +288,8 @@ hierarchical references, so that k-induction closes at a small depth. Every harn
 in the first cycle and nothing else unless its row says so. The run times are wall-clock times
 of one ``make formal`` run with two proofs at a time on a loaded machine, which took 214 s in
 all. On a less loaded machine ``slot_table`` took about 160 s and ``wait_order`` about 20 s, and
-``slot_table`` peaks at about 0.7 GB.
+``slot_table`` peaks at about 0.7 GB. A later run of all nine proofs, two at a time, took
+172 s, and the rows of the victim buffer, tracker and tag state proofs give its times.
 
 .. list-table::
    :header-rows: 1
@@ -359,3 +360,88 @@ all. On a less loaded machine ``slot_table`` took about 160 s and ``wait_order``
      - prove (k-induction, depth 3)
      - 104 s
      - pass
+   * - ``evict_vb``
+     - ``bk_evict_vb`` with ``bk_evict_pick`` and both ``bk_evict_send``, 2 victim entries, 4
+       tracker entries, sector data tied to zero
+     - An allocation takes an idle entry, and the two allocations of a cycle take different
+       entries. An entry stays in use from its allocation until one free, which comes only when
+       no sender holds it and every sector it held has left in its write-back or been taken by
+       a snoop. The picker freezes only an entry in use that holds sectors and that no sender
+       holds, and a sender drops or completes only an entry that it holds, so no completion
+       frees an entry twice or frees a reused entry. No leak, as a consistency invariant: an
+       entry is frozen exactly while a sender holds it, every capture in flight is owed by the
+       bank and every pending snoop read by the snoop reader, an entry is busy only while in use
+       or owed, and an emptied entry is freed within 4 cycles (``victims`` + 2).
+     - The tag pipes allocate only the entry offered to them in the previous cycle, with dirty
+       sectors and a line of their own sets, and never a sector that an entry in use holds for
+       the same line (such a request waits for the entry). The arbiter grants only an offered
+       capture. Capture data comes only for sectors in flight, and snoop reads only for queued
+       jobs. Takes, tracker offers, read grants and ready signals are free. A host write-back
+       is modelled as one beat per sector.
+     - prove (PDR)
+     - 30 s
+     - pass
+   * - ``evict_vb_progress``
+     - as ``evict_vb``, with 1 victim entry
+     - No leak, as bounded progress: an entry keeps uncaptured sectors for fewer than 16 cycles
+       and stays frozen for fewer than 32, and an entry out of use stays busy for fewer than 16.
+       With the properties of ``evict_vb`` this frees every entry and returns it to the offers.
+       With 2 entries, bounds of 12, 24 and 12 and neighbours that answer in the cycle they are
+       asked, the same proof passed in 634 s, too long for the target.
+     - As for ``evict_vb``, and fair neighbours that answer within 2 cycles: the arbiter grants a
+       capture, the bank returns capture data, the snoop reader reads a queued sector, the victim
+       array grants a sender's read, the host or memory takes a sender's beat, and the tracker
+       offers an entry to each pipe at least every other cycle.
+     - prove (PDR)
+     - 27 s
+     - pass
+   * - ``evict_track``
+     - ``bk_evict_track``, 4 entries
+     - Offers and allocations name free entries of the pipe's own half. An entry is in use
+       exactly from its allocation until its write-back acknowledge, its AXI write response or
+       its release as an empty message, so each of these frees it once and nothing else frees
+       it. An acknowledge for an entry not in use, not yet sent, of a device line or beyond the
+       last entry frees nothing and is reported as error 3 two or three cycles later, unless an
+       AXI write error arrives in the same cycle, and every error 3 follows such an
+       acknowledge. No leak, as bounded progress: every entry is freed within 12 cycles of its
+       allocation.
+     - The picker allocates the entry offered to the line's pipe in the previous cycle. The
+       sender settles the mask in the next cycle (never widening it), releases only a settled
+       empty message, and sends the first flit of a settled message with sectors once, from the
+       host sender for a host line and the memory sender for a device line. The memory unit
+       reports a write response only for a write that it carries. Host acknowledges are free
+       (any ``txn`` in any cycle). Fairness: an entry waits at most 3 cycles in each phase.
+     - prove (PDR)
+     - 1 s
+     - pass
+   * - ``tag_state``
+     - ``bk_tag_state`` with ``bk_tag_decide``, 4 sets (2 per pipe), 4 ways, lines of 4 tags
+       per set, the tag array and the T3 registers of the pipe in the harness
+     - A pending sector belongs to an active line, is never M, and is E only while held for a
+       deferred primary. A line write names exactly one way, and every sector it writes goes to
+       I, or from E or M to S or M. A line sits in one way of its set at most. A request or a
+       snoop never reports a hit (in its bank command or in the hit count) on a sector pending
+       in the MSHR file. The T2 view of any set, read from the flops and forwarded with the
+       line write, PLRU write and install of its cycle, equals the flops a cycle later.
+     - Ops belong to the pipe. A request carries its served sectors inside its mask with an open
+       sector left, and failed sectors only on a replay. A deferred primary names sectors that
+       its fill installed and left pending, in E or M for a store. Installs are for pending
+       sectors of the pipe, install I on an error, hold nothing pending when they complete a
+       store in M, never touch a sector that the line write of the same cycle writes, and
+       release a line only when nothing else of it is pending and not in the cycle of a merge
+       into it. Victim buffer, tracker, wait buffer, flip, walker and resource inputs are free.
+     - prove (k-induction, depth 4)
+     - 8 s
+     - pass
+
+The concurrent copies of the last four proofs sit at the end of ``bk_evict_vb`` (allocations,
+owed captures and snoop reads, busy entries, emptied entries), ``bk_evict`` (the entry life cycle
+across the senders), ``bk_evict_track`` (offers, settling, sending, write responses and error 3)
+and ``bk_tag_state`` and ``bk_tag_decide`` (written and stored sector states, T2 forwarding,
+hits on pending sectors). The bounds of the progress properties hold only under the fair neighbours of the
+proofs, so simulation checks the emptied-entry bound alone. The neighbour assumptions are
+asserted in the RTL too, with three exceptions: the release rule of ``tag_state``, because the
+install model of the ``tag_pipe`` bench releases a line while a merge into it is in flight, which
+the MSHR file withdraws; the rule that a deferred primary names only sectors that its fill left
+pending; and the victim buffer's capture data and snoop reads, which are checked through the owed
+captures and snoop reads instead.
