@@ -387,7 +387,7 @@ all. On a less loaded machine ``slot_table`` took about 160 s and ``wait_order``
        and stays frozen for fewer than 32, and an entry out of use stays busy for fewer than 16.
        With the properties of ``evict_vb`` this frees every entry and returns it to the offers.
        With 2 entries, bounds of 12, 24 and 12 and neighbours that answer in the cycle they are
-       asked, the same proof passed in 634 s, too long for the target.
+       asked, the same proof passed in 346 s, too long for the target.
      - As for ``evict_vb``, and fair neighbours that answer within 2 cycles: the arbiter grants a
        capture, the bank returns capture data, the snoop reader reads a queued sector, the victim
        array grants a sender's read, the host or memory takes a sender's beat, and the tracker
@@ -429,19 +429,20 @@ all. On a less loaded machine ``slot_table`` took about 160 s and ``wait_order``
        sectors of the pipe, install I on an error, hold nothing pending when they complete a
        store in M, never touch a sector that the line write of the same cycle writes, and
        release a line only when nothing else of it is pending and not in the cycle of a merge
-       into it. Victim buffer, tracker, wait buffer, flip, walker and resource inputs are free.
+       into it. Victim buffer, tracker, wait buffer, flip, walker and resource inputs and the
+       set of the T2 view are free.
      - prove (k-induction, depth 4)
      - 8 s
      - pass
 
 The concurrent copies of the last four proofs sit at the end of ``bk_evict_vb`` (allocations,
-owed captures and snoop reads, busy entries, emptied entries), ``bk_evict`` (the entry life cycle
-across the senders), ``bk_evict_track`` (offers, settling, sending, write responses and error 3)
-and ``bk_tag_state`` and ``bk_tag_decide`` (written and stored sector states, T2 forwarding,
-hits on pending sectors). The bounds of the progress properties hold only under the fair neighbours of the
-proofs, so simulation checks the emptied-entry bound alone. The neighbour assumptions are
-asserted in the RTL too, with three exceptions: the release rule of ``tag_state``, because the
-install model of the ``tag_pipe`` bench releases a line while a merge into it is in flight, which
-the MSHR file withdraws; the rule that a deferred primary names only sectors that its fill left
-pending; and the victim buffer's capture data and snoop reads, which are checked through the owed
-captures and snoop reads instead.
+owed captures and snoop reads, busy entries, emptied entries), ``bk_evict`` (the entry life
+cycle across the senders), ``bk_evict_track`` (offers, settling, sending, write responses and
+error 3) and ``bk_tag_state`` and ``bk_tag_decide`` (written and stored sector states, T2
+forwarding, hits on pending sectors). The bounds of the progress properties hold only under the
+fair neighbours of the proofs, so simulation checks the emptied-entry bound alone. The neighbour
+assumptions are asserted in the RTL too, with three exceptions: the release rule of
+``tag_state``, because the install model of the ``tag_pipe`` bench releases a line while a merge
+into it is in flight, which the MSHR file withdraws; the rule that a deferred primary names only
+sectors that its fill left pending; and the victim buffer's capture data and snoop reads, which
+are checked through the owed captures and snoop reads instead.
