@@ -341,6 +341,8 @@ package bk_tb_pkg;
   // bytes [addr, addr + len) of one sector
   function automatic logic [63:0] range_strobe(input logic [BK_ADDR_W-1:0] addr, input logic [8:0] len,
                                                input int sector);
+    // kept as a function of its own, because Verilator unrolls the byte loop at every call
+    /*verilator no_inline_task*/
     logic [63:0] strobe;
     int first_byte;
     int last_byte;
@@ -355,6 +357,7 @@ package bk_tb_pkg;
   endfunction
 
   function automatic bit request_is_bad(input tb_req_t request);
+    /*verilator no_inline_task*/
     int first_byte;
     logic [BK_SECTORS-1:0] mask;
     first_byte = int'(request.addr[7:0]);

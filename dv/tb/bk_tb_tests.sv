@@ -936,10 +936,252 @@ module bk_tb_tests
   `include "bk_tb_tests_regs.svh"
   `include "bk_tb_tests_race.svh"
 
+  // one method a test: Verilator inlines every task a process calls, and the tests inlined into the
+  // selection below made one function too large to compile
+  class test_list;
+    static task smoke();
+      test_smoke();
+    endtask
+
+    static task basic_rw();
+      test_hit_miss();
+    endtask
+
+    static task share_xfer();
+      test_sharing();
+    endtask
+
+    static task race_inv_rdown();
+      test_race_snoop_own();
+    endtask
+
+    static task store_victim();
+      test_victim_store(0);
+    endtask
+
+    static task victim_wait();
+      test_victim_store(1);
+    endtask
+
+    static task race_upgrade();
+      test_upgrade_race();
+    endtask
+
+    static task mshr_full();
+      test_mshr_full();
+    endtask
+
+    static task host_cases();
+      test_host_cases();
+    endtask
+
+    static task dr1_order();
+      test_dr1();
+    endtask
+
+    static task order_port();
+      test_order_port();
+    endtask
+
+    static task dr2_rmw();
+      test_dr2();
+    endtask
+
+    static task dr3_snoop_capture();
+      test_dr3(32, 0);
+    endtask
+
+    static task dr4_victim_taken();
+      test_dr3(12, 1);
+    endtask
+
+    static task dr7_capture();
+      test_dr7();
+    endtask
+
+    static task dr9_sdb_mix();
+      test_dr9();
+    endtask
+
+    static task dr10_rsp_stall();
+      test_dr10();
+    endtask
+
+    static task eng_err();
+      eng_cfg_t config_new;
+      config_new = traffic();
+      config_new.error_pct = 10;
+      test_random(0, ENGINES - 1, config_new);
+    endtask
+
+    static task grant_err();
+      host_grant_err_pct  = (host_grant_err_pct == 0) ? 5 : host_grant_err_pct;
+      host_third_permille = 10;
+      test_random(0, ENGINES - 1, traffic());
+    endtask
+
+    static task reset_mid();
+      test_reset_mid();
+    endtask
+
+    static task reset_first();
+      test_first_access();
+    endtask
+
+    static task regs();
+      test_registers();
+    endtask
+
+    static task maint_flush();
+      test_maint(0);
+    endtask
+
+    static task maint_inval();
+      test_maint(1);
+    endtask
+
+    static task counters();
+      test_counters();
+    endtask
+
+    static task regs_header();
+      test_regs_header();
+    endtask
+
+    static task reset_walk();
+      test_reset_walk();
+    endtask
+
+    static task reset_flip();
+      test_reset_flip();
+    endtask
+
+    static task apb_first();
+      test_apb_first();
+    endtask
+
+    static task unexpected();
+      test_unexpected();
+    endtask
+
+    static task rand_long();
+      host_third_permille = (host_third_permille == 0) ? 10 : host_third_permille;
+      test_random(0, ENGINES - 1, traffic());
+    endtask
+
+    static task rand_share();
+      eng_cfg_t config_new;
+      config_new = traffic();
+      // four requests a port keep the unordered writes to one sector within what the reference model tracks
+      config_new.lines = 48;
+      config_new.hot_lines = 12;
+      config_new.hot_pct = 70;
+      config_new.max_outstanding = 4;
+      host_third_lines = 48;
+      config_new.write_pct = 30;
+      config_new.read_pct = 40;
+      host_third_permille = 40;
+      test_random(0, ENGINES - 1, config_new);
+    endtask
+
+    static task rand_lines();
+      eng_cfg_t config_new;
+      config_new = traffic();
+      config_new.full_line_pct = 40;
+      config_new.random_len_pct = 40;
+      config_new.lines = 4 * LINES;
+      host_third_permille = 5;
+      test_random(0, ENGINES - 1, config_new);
+    endtask
+
+    static task perf_rd_hit();
+      test_perf_hits(0);
+    endtask
+
+    static task perf_stream();
+      test_perf_hits(1);
+    endtask
+
+    static task perf_hit_latency();
+      test_perf_latency();
+    endtask
+
+    static task perf_miss_host();
+      test_perf_miss(0);
+    endtask
+
+    static task perf_store_miss();
+      test_perf_miss(1);
+    endtask
+
+    static task perf_snoop_idle();
+      test_perf_snoop(0);
+    endtask
+
+    static task perf_snoop_load();
+      test_perf_snoop(1);
+    endtask
+
+    static task perf_scatter();
+      test_perf_scatter();
+    endtask
+
+    static task flip_misses();
+      test_flip_misses();
+    endtask
+
+    static task flip_host_wb();
+      test_flip_host_wb();
+    endtask
+
+    static task flip_device_owner();
+      test_flip_device_owner();
+    endtask
+
+    static task flip_device_data();
+      test_flip_device_data();
+    endtask
+
+    static task flip_race();
+      test_flip_race();
+    endtask
+
+    static task flip_refused();
+      test_flip_refused();
+    endtask
+
+    static task bias_init();
+      test_bias_init();
+    endtask
+
+    static task axi_err();
+      test_axi_err();
+    endtask
+
+    static task perf_miss_dev();
+      test_perf_miss_dev(0);
+    endtask
+
+    static task perf_store_miss_dev();
+      test_perf_miss_dev(1);
+    endtask
+
+    static task rand_dev();
+      test_rand_dev();
+    endtask
+
+    static task contention();
+      test_contention();
+    endtask
+
+    static task pipe_cases();
+      test_pipe_cases();
+    endtask
+  endclass
+
   // test selection
 
   initial begin
-    eng_cfg_t config_new;
     longint seed;
     int value;
     // reset falls after time zero so that every asynchronous reset sees an edge
@@ -976,90 +1218,60 @@ module bk_tb_tests
     do_reset(10);
 
     case (test_name)
-      "smoke": test_smoke();
-      "basic_rw": test_hit_miss();
-      "share_xfer": test_sharing();
-      "race_inv_rdown": test_race_snoop_own();
-      "store_victim": test_victim_store(0);
-      "victim_wait": test_victim_store(1);
-      "race_upgrade": test_upgrade_race();
-      "mshr_full": test_mshr_full();
-      "host_cases": test_host_cases();
-      "dr1_order": test_dr1();
-      "order_port": test_order_port();
-      "dr2_rmw": test_dr2();
-      "dr3_snoop_capture": test_dr3(32, 0);
-      "dr4_victim_taken": test_dr3(12, 1);
-      "dr7_capture": test_dr7();
-      "dr9_sdb_mix": test_dr9();
-      "dr10_rsp_stall": test_dr10();
-      "eng_err": begin
-        config_new = traffic();
-        config_new.error_pct = 10;
-        test_random(0, ENGINES - 1, config_new);
-      end
-      "grant_err": begin
-        host_grant_err_pct  = (host_grant_err_pct == 0) ? 5 : host_grant_err_pct;
-        host_third_permille = 10;
-        test_random(0, ENGINES - 1, traffic());
-      end
-      "reset_mid": test_reset_mid();
-      "reset_first": test_first_access();
-      "regs": test_registers();
-      "maint_flush": test_maint(0);
-      "maint_inval": test_maint(1);
-      "counters": test_counters();
-      "regs_header": test_regs_header();
-      "reset_walk": test_reset_walk();
-      "reset_flip": test_reset_flip();
-      "apb_first": test_apb_first();
-      "unexpected": test_unexpected();
-      "rand_long": begin
-        host_third_permille = (host_third_permille == 0) ? 10 : host_third_permille;
-        test_random(0, ENGINES - 1, traffic());
-      end
-      "rand_share": begin
-        config_new = traffic();
-        // four requests a port keep the unordered writes to one sector within what the reference model tracks
-        config_new.lines = 48;
-        config_new.hot_lines = 12;
-        config_new.hot_pct = 70;
-        config_new.max_outstanding = 4;
-        host_third_lines = 48;
-        config_new.write_pct = 30;
-        config_new.read_pct = 40;
-        host_third_permille = 40;
-        test_random(0, ENGINES - 1, config_new);
-      end
-      "rand_lines": begin
-        config_new = traffic();
-        config_new.full_line_pct = 40;
-        config_new.random_len_pct = 40;
-        config_new.lines = 4 * LINES;
-        host_third_permille = 5;
-        test_random(0, ENGINES - 1, config_new);
-      end
-      "perf_rd_hit": test_perf_hits(0);
-      "perf_stream": test_perf_hits(1);
-      "perf_hit_latency": test_perf_latency();
-      "perf_miss_host": test_perf_miss(0);
-      "perf_store_miss": test_perf_miss(1);
-      "perf_snoop_idle": test_perf_snoop(0);
-      "perf_snoop_load": test_perf_snoop(1);
-      "perf_scatter": test_perf_scatter();
-      "flip_misses": test_flip_misses();
-      "flip_host_wb": test_flip_host_wb();
-      "flip_device_owner": test_flip_device_owner();
-      "flip_device_data": test_flip_device_data();
-      "flip_race": test_flip_race();
-      "flip_refused": test_flip_refused();
-      "bias_init": test_bias_init();
-      "axi_err": test_axi_err();
-      "perf_miss_dev": test_perf_miss_dev(0);
-      "perf_store_miss_dev": test_perf_miss_dev(1);
-      "rand_dev": test_rand_dev();
-      "contention": test_contention();
-      "pipe_cases": test_pipe_cases();
+      "smoke": test_list::smoke();
+      "basic_rw": test_list::basic_rw();
+      "share_xfer": test_list::share_xfer();
+      "race_inv_rdown": test_list::race_inv_rdown();
+      "store_victim": test_list::store_victim();
+      "victim_wait": test_list::victim_wait();
+      "race_upgrade": test_list::race_upgrade();
+      "mshr_full": test_list::mshr_full();
+      "host_cases": test_list::host_cases();
+      "dr1_order": test_list::dr1_order();
+      "order_port": test_list::order_port();
+      "dr2_rmw": test_list::dr2_rmw();
+      "dr3_snoop_capture": test_list::dr3_snoop_capture();
+      "dr4_victim_taken": test_list::dr4_victim_taken();
+      "dr7_capture": test_list::dr7_capture();
+      "dr9_sdb_mix": test_list::dr9_sdb_mix();
+      "dr10_rsp_stall": test_list::dr10_rsp_stall();
+      "eng_err": test_list::eng_err();
+      "grant_err": test_list::grant_err();
+      "reset_mid": test_list::reset_mid();
+      "reset_first": test_list::reset_first();
+      "regs": test_list::regs();
+      "maint_flush": test_list::maint_flush();
+      "maint_inval": test_list::maint_inval();
+      "counters": test_list::counters();
+      "regs_header": test_list::regs_header();
+      "reset_walk": test_list::reset_walk();
+      "reset_flip": test_list::reset_flip();
+      "apb_first": test_list::apb_first();
+      "unexpected": test_list::unexpected();
+      "rand_long": test_list::rand_long();
+      "rand_share": test_list::rand_share();
+      "rand_lines": test_list::rand_lines();
+      "perf_rd_hit": test_list::perf_rd_hit();
+      "perf_stream": test_list::perf_stream();
+      "perf_hit_latency": test_list::perf_hit_latency();
+      "perf_miss_host": test_list::perf_miss_host();
+      "perf_store_miss": test_list::perf_store_miss();
+      "perf_snoop_idle": test_list::perf_snoop_idle();
+      "perf_snoop_load": test_list::perf_snoop_load();
+      "perf_scatter": test_list::perf_scatter();
+      "flip_misses": test_list::flip_misses();
+      "flip_host_wb": test_list::flip_host_wb();
+      "flip_device_owner": test_list::flip_device_owner();
+      "flip_device_data": test_list::flip_device_data();
+      "flip_race": test_list::flip_race();
+      "flip_refused": test_list::flip_refused();
+      "bias_init": test_list::bias_init();
+      "axi_err": test_list::axi_err();
+      "perf_miss_dev": test_list::perf_miss_dev();
+      "perf_store_miss_dev": test_list::perf_store_miss_dev();
+      "rand_dev": test_list::rand_dev();
+      "contention": test_list::contention();
+      "pipe_cases": test_list::pipe_cases();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -650,6 +650,13 @@ module tb_data;
     clear_cycle(now);
   endtask
 
+  // Verilator inlines a task at every call, so the calls below go through one class method
+  class steps;
+    static task run(input phase_e phase, ref int progress);
+      cycle(phase, progress);
+    endtask
+  endclass
+
   initial begin
     int progress;
     if (bk_ref_fp32_init() != 0) $fatal(1, "the host cannot serve as an IEEE 754 reference");
@@ -660,26 +667,26 @@ module tb_data;
     rst_n = 1'b1;
 
     progress = 0;
-    while (progress < BK_SECTORS * Rows) cycle(PHASE_INIT, progress);
-    repeat (20) cycle(PHASE_DRAIN, progress);
-    for (int i = 0; i < RandomCycles / 2; i++) cycle(PHASE_RANDOM, progress);
+    while (progress < BK_SECTORS * Rows) steps::run(PHASE_INIT, progress);
+    repeat (20) steps::run(PHASE_DRAIN, progress);
+    for (int i = 0; i < RandomCycles / 2; i++) steps::run(PHASE_RANDOM, progress);
 
     // reset in mid-traffic drops everything in flight, so the array is written again afterwards
     rst_n = 1'b0;
     forget_all();
-    repeat (3) cycle(PHASE_DRAIN, progress);
+    repeat (3) steps::run(PHASE_DRAIN, progress);
     rst_n = 1'b1;
     progress = 0;
-    while (progress < BK_SECTORS * Rows) cycle(PHASE_INIT, progress);
-    repeat (20) cycle(PHASE_DRAIN, progress);
-    for (int i = 0; i < RandomCycles / 2; i++) cycle(PHASE_RANDOM, progress);
-    repeat (20) cycle(PHASE_DRAIN, progress);
+    while (progress < BK_SECTORS * Rows) steps::run(PHASE_INIT, progress);
+    repeat (20) steps::run(PHASE_DRAIN, progress);
+    for (int i = 0; i < RandomCycles / 2; i++) steps::run(PHASE_RANDOM, progress);
+    repeat (20) steps::run(PHASE_DRAIN, progress);
     progress = 0;
-    while (progress < Rows) cycle(PHASE_PROBE, progress);
-    repeat (20) cycle(PHASE_DRAIN, progress);
+    while (progress < Rows) steps::run(PHASE_PROBE, progress);
+    repeat (20) steps::run(PHASE_DRAIN, progress);
     progress = 0;
-    while (progress < Rows) cycle(PHASE_SWEEP, progress);
-    repeat (20) cycle(PHASE_DRAIN, progress);
+    while (progress < Rows) steps::run(PHASE_SWEEP, progress);
+    repeat (20) steps::run(PHASE_DRAIN, progress);
 
     if (read_events.size() != 0 || write_events.size() != 0) begin
       report($sformatf("%0d reads and %0d writes left over", read_events.size(), write_events.size()));
