@@ -650,7 +650,7 @@ module tb_data;
     clear_cycle(now);
   endtask
 
-  // Verilator inlines a task at every call, so the calls below go through one class method
+  // the calls below go through one class method, because Verilator inlines a task at every call
   class steps;
     static task run(input phase_e phase, ref int progress);
       cycle(phase, progress);
