@@ -27,11 +27,13 @@ TOP_TESTS :=
 include dv/tests.mk
 TB_C_FILES ?= $(if $(wildcard dv/tb/c_files.txt),$(shell grep -v '^#' dv/tb/c_files.txt))
 
-# Verilator flow, also used for coverage
+# Verilator flow, also used for coverage; each build compiles its C++ on VERILATOR_JOBS threads
+VERILATOR_JOBS ?= 4
 VERILATOR_ROOT := $(shell verilator --getenv VERILATOR_ROOT)
 VERILATOR_COVERAGE := $(if $(COVERAGE),--coverage-line --coverage-user $(CURDIR)/dv/coverage.vlt)
 VERILATOR_BUILD_CMD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-  $(VERILATOR_COVERAGE) -j 2 -Mdir {build}/obj --top-module {top} -f {files} {c_files}
+  --hierarchical $(CURDIR)/dv/verilator_build.vlt $(VERILATOR_COVERAGE) -j $(VERILATOR_JOBS) -Mdir {build}/obj \
+  --top-module {top} -f {files} {c_files}
 VERILATOR_SIM_CMD = {build}/obj/V{top} +verilator+seed+{seed} {args}
 VERILATOR_INIT = +verilator+rand+reset+2
 VERILATOR_C_COMPILE := gcc -O2 -I$(VERILATOR_ROOT)/include/vltstd -c {src} -o {obj}
@@ -106,11 +108,24 @@ elab:
 	  params_of,$(build)))$(NEWLINE))
 	$(call ELAB_CMD,bk_cache,$(CACHE_LIST))
 
+# line and branch coverage of every unit and top-level test under Verilator: the unit benches build side
+# by side on one thread each, then the top-level bench on JOBS threads
+COVERAGE_DIR = $(BUILD)/coverage
+COVERAGE_RUNS = $(COVERAGE_DIR)/test/verilator
+COVERAGE_FILES = $(foreach test,$(UNIT_TESTS) $(TOP_TESTS),$(COVERAGE_RUNS)/$(test)/coverage.dat)
+
 coverage:
-	$(MAKE) test SIM=verilator COVERAGE=1 BUILD=$(BUILD)/coverage || true
-	verilator_coverage --write-info $(BUILD)/coverage/merged.info \
-	  --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
-	  --report summary $$(find $(BUILD)/coverage/test -name coverage.dat)
+	rm -rf $(COVERAGE_DIR)
+	$(MAKE) test SIM=verilator COVERAGE=1 BUILD=$(COVERAGE_DIR) TESTS='$(UNIT_TESTS)' VERILATOR_JOBS=1
+	$(MAKE) test SIM=verilator COVERAGE=1 BUILD=$(COVERAGE_DIR) TESTS='$(TOP_TESTS)' VERILATOR_JOBS=$(JOBS)
+	@status=0; for file in $(COVERAGE_FILES); do \
+	  test -s $$file || { echo "coverage: $$file is missing" >&2; status=1; }; \
+	done; exit $$status
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat --write-info $(COVERAGE_DIR)/merged.info \
+	  $(COVERAGE_FILES)
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat
+	python3 dv/coverage_report.py --holes $(COVERAGE_DIR)/holes.txt $(COVERAGE_DIR)/merged.info \
+	  $(COVERAGE_DIR)/merged.dat
 
 model:
 	@mkdir -p $(BUILD)/model
