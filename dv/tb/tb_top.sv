@@ -392,9 +392,17 @@ module tb_top
         .payload  (axi_b)
     );
 
-    apb_setup_held :
-    assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_pready |=> apb_psel)
-    else tb_error("apb: select dropped before ready");
+    // checked by a process, because Verilator 5.052 evaluates this property with the select already
+    // cleared by the driver in the cycle of ready, and so reports a drop that did not happen
+    logic apb_waiting;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        apb_waiting <= 1'b0;
+      end else begin
+        if (apb_waiting && !apb_psel) tb_error("apb: select dropped before ready");
+        apb_waiting <= apb_psel && !apb_pready;
+      end
+    end
 
     apb_quiet_in_init :
     assert property (@(posedge clk) (init_busy && apb_psel && apb_penable && apb_pready) |->
