@@ -138,6 +138,8 @@ coverage:
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat
 	python3 dv/coverage_report.py --holes $(COVERAGE_DIR)/holes.txt $(COVERAGE_DIR)/merged.info \
 	  $(COVERAGE_DIR)/merged.dat
+	python3 dv/cover_bins.py --prefix cg_cov_ --plan doc/verification_plan.rst $(COVERAGE_DIR)/merged.dat \
+	  | tee $(COVERAGE_DIR)/bins.txt
 
 # protocol models at full size, or at the reduced size of CI with MODEL_SIZE=ci; rumur's verifier uses
 # every hardware thread when MODEL_THREADS is 0

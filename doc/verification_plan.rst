@@ -297,14 +297,13 @@ binds a probe to the port list of a unit (never to its logic):
   operation.
 * ``bk_mshr``: the replay requests of the wait buffers and the free-entry signal.
 
-The default simulator has no coverage database, so ``+cover_trace`` makes the bench print
-every sample (``make test TESTS=... TOP_ARGS=+cover_trace``), and ``python3
-dv/cover_trace.py --plan doc/verification_plan.rst build/test/default/*/run.log`` maps the
-samples of the run logs to the bins and lists every bin with its count and the tests that
-hit it most. Under Verilator (``--coverage-user``), ``python3 dv/cover_bins.py --prefix
-cg_cov_ --plan doc/verification_plan.rst FILES`` lists the same bins from the
-``coverage.dat`` files. Both fail on a bin that is neither hit nor named in this section as
-not hit.
+Bins are read from Verilator's coverage data: ``make coverage`` ends with ``dv/cover_bins.py``,
+which lists every bin of the ``cg_cov_`` covergroups with its count from the merged
+``coverage.dat`` (in ``bins.txt`` of the coverage folder) and fails on a bin that is neither
+hit nor named in this section as not hit. The default simulator keeps no coverage database,
+so for runs there ``+cover_trace`` makes the bench print every sample (``make test
+TESTS=... TOP_ARGS=+cover_trace``), and ``dv/cover_trace.py`` maps the samples of the run
+logs to the same bins, with the same names and the same check.
 
 The specification gives no port event for the retirement of an MSHR entry, so an entry
 counts as busy from its first request to the completion acknowledge of its last granted
@@ -312,8 +311,10 @@ sector, or to the last beat of its AXI reads. The clause of the victim-buffer ro
 table about an entry that loses every sector to snoops and sends no write-back has no bin of
 its own. ``dr4_victim_taken`` checks it.
 
-The 153 bins (crosses and the coverpoints under them) are all hit by the top-level tests
-named in the table, run in the default simulator on their fixed seeds.
+The counts behind the table come from the default simulator: 27 top-level tests on their
+fixed seeds, run with ``+cover_trace`` and read by ``dv/cover_trace.py``. All 153 bins
+(crosses and the coverpoints under them) are hit. Counts of a Verilator run of ``make
+coverage`` are not recorded here.
 
 .. list-table::
    :header-rows: 1
