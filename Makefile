@@ -52,7 +52,8 @@ else
   SIM_BUILD_CHECK = $(SIM_DEFAULT_BUILD_CHECK)
 endif
 
-# runner manifest, one row a test
+# runner manifest, one row a test; TOP_ARGS adds plusargs to every top-level test, such as
+# +cover_trace for dv/cover_trace.py
 TAB := $(subst ,,	)
 define NEWLINE
 
@@ -65,7 +66,7 @@ unit_c_files = $(wildcard dv/unit/$(1)/*.c) $(if $(wildcard dv/unit/$(1)/c_files
   grep -v '^#' dv/unit/$(1)/c_files.txt))
 MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/test.f,$(call \
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
-  test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES))$(NEWLINE))
+  test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))
 
 .PHONY: tools lint test elab coverage model formal synth clean
 
@@ -137,6 +138,8 @@ coverage:
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat
 	python3 dv/coverage_report.py --holes $(COVERAGE_DIR)/holes.txt $(COVERAGE_DIR)/merged.info \
 	  $(COVERAGE_DIR)/merged.dat
+	python3 dv/cover_bins.py --prefix cg_cov_ --plan doc/verification_plan.rst $(COVERAGE_DIR)/merged.dat \
+	  | tee $(COVERAGE_DIR)/bins.txt
 
 # protocol models at full size, or at the reduced size of CI with MODEL_SIZE=ci; rumur's verifier uses
 # every hardware thread when MODEL_THREADS is 0

@@ -157,6 +157,21 @@ Directed tests
    * - ``axi_err``
      - AXI read and write errors on chosen sectors and at random under traffic, errors on
        dropped beats, and R or B beats for idle ids
+   * - ``axi_decerr``
+     - the same with every injected error answered DECERR instead of SLVERR
+   * - ``cov_snoop_evict``
+     - stores overfill one set of both instances while the third agent reads, owns and
+       snoops the same lines with every snoop sent to both, and the request channel is held
+       at random, so snoops of both kinds meet dirty sectors in the victim buffer, before and
+       after capture, and in the write-back tracker
+   * - ``cov_flip_storm``
+     - two device-window pages flip back and forth every few hundred cycles under traffic
+       from four ports, so flips in both directions start with misses and fills of the page
+       in flight
+   * - ``cov_device_snoop``
+     - snoops of both kinds to device-bias lines with dirty, clean and absent sectors, each
+       answered with the error bit and error 5, then reads and adds of the line see its data and
+       the flip back to host bias writes the dirty sectors to device memory
    * - ``rand_dev``
      - random traffic over a footprint half in device bias, with flips and flushes under
        traffic
@@ -256,6 +271,98 @@ Each of these must be hit in the test suite:
 * every error code
 * every register and counter read and written
 * a reset during each kind of outstanding transaction
+
+Functional coverage
+-------------------
+
+Covergroups in ``dv/tb/bk_tb_cover.sv`` are sampled from the ports of each instance. A
+monitor per instance keeps the history of every sector the agent has touched, as the host
+port and the AXI channels show it. Grants install S or E, and memory fills install E (only
+the first and last sector of a burst, because the sectors between them may be dropped
+beats). Snoop responses, write-backs and W beats take the sector away. A store's move from E
+to M is taken when the dirty data leaves the agent, because the response of a multi-sector
+store does not tell when each sector took effect. A clean sector that the block drops
+without a message is seen only when the agent requests it again or a snoop finds it absent,
+and it is then counted as a drop. The reference model keeps values only, not states, so it
+is not a source of these points.
+
+Some bins need state that the ports cannot show, and for them ``dv/tb/bk_tb_cover_bind.sv``
+binds a probe to the port list of a unit (never to its logic):
+
+* ``bk_tag_decide``: the tag state, pending mask, victim-buffer and tracker lookups of each
+  snoop as it passes the tag pipe. They tell a snoop-invalidate of an E or S sector from one
+  to an absent sector, a dirty sector in the victim buffer from one in the array, and (with
+  ``victim_take``) whether the victim was still to be captured.
+* ``bk_tag_pipe``: the bank command and miss outputs, which give hit, miss and upgrade per
+  operation.
+* ``bk_mshr``: the replay requests of the wait buffers and the free-entry signal.
+
+Bins are read from Verilator's coverage data: ``make coverage`` ends with ``dv/cover_bins.py``,
+which lists every bin of the ``cg_cov_`` covergroups with its count from the merged
+``coverage.dat`` (in ``bins.txt`` of the coverage folder) and fails on a bin that is neither
+hit nor named in this section as not hit. The default simulator keeps no coverage database,
+so for runs there ``+cover_trace`` makes the bench print every sample (``make test
+TESTS=... TOP_ARGS=+cover_trace``), and ``dv/cover_trace.py`` maps the samples of the run
+logs to the same bins, with the same names and the same check.
+
+The specification gives no port event for the retirement of an MSHR entry, so an entry
+counts as busy from its first request to the completion acknowledge of its last granted
+sector, or to the last beat of its AXI reads. The clause of the victim-buffer row of the race
+table about an entry that loses every sector to snoops and sends no write-back has no bin of
+its own. ``dr4_victim_taken`` checks it.
+
+The counts behind the table come from the default simulator: 27 top-level tests on their
+fixed seeds, run with ``+cover_trace`` and read by ``dv/cover_trace.py``. All 153 bins
+(crosses and the coverpoints under them) are hit. Counts of a Verilator run of ``make
+coverage`` are not recorded here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Covergroup
+     - Bins
+     - Hit by
+   * - ``cg_cov_state``
+     - agent 0 and 1 crossed with 14 moves: grant I to S, I to E and S to E, memory fill I to
+       E, store E to M, snoop M to S, E to S, M to I, E to I and S to I, write-back M to I,
+       memory write M to I, drop S to I and E to I
+     - ``rand_long``, ``rand_share``, ``mshr_full`` (host moves), ``rand_dev``,
+       ``cov_flip_storm``, ``flip_misses`` (memory moves of agent 0) and
+       ``flip_device_owner`` (memory moves of agent 1)
+   * - ``cg_cov_snoop``
+     - snoop kind crossed with where the sector was answered: tags M, E or S, absent,
+       pending read-shared or read-own, S with an upgrade outstanding, victim buffer before
+       and after capture, write-back tracker, device-bias line
+     - ``cov_snoop_evict``, ``rand_share``, ``dr3_snoop_capture``, ``dr4_victim_taken``,
+       ``cov_device_snoop``, ``flip_device_owner`` (device line)
+   * - ``cg_cov_race``
+     - each row of the race table, for each snoop kind that the row names (14 bins)
+     - ``cov_snoop_evict`` hits every bin except the device line, which
+       ``cov_device_snoop`` and ``flip_device_owner`` hit
+   * - ``cg_cov_flip``
+     - direction crossed with misses outstanding to the page at the command, and direction
+       crossed with write-backs outstanding to the page
+     - ``cov_flip_storm``, ``flip_misses``, ``flip_race``, ``rand_dev`` (misses),
+       ``flip_host_wb`` (write-backs)
+   * - ``cg_cov_axi_err``
+     - read SLVERR, read DECERR, write SLVERR, write DECERR
+     - ``axi_err``, ``axi_decerr``
+   * - ``cg_cov_err_code``
+     - every code of ERR_STATUS (1 to 10), seen set in an APB read of the register
+     - ``unexpected``, ``regs_top``, ``flip_device_owner``, ``flip_refused``, ``axi_err``
+   * - ``cg_cov_mshr_full``
+     - the number of ports with a replay request (0 to 4) while the MSHR file is full (every
+       entry busy as the host port and the AXI read channel show them), and the same while the
+       file offers no entry for a new miss
+     - ``mshr_full`` (full while four ports replay), ``pipe_cases``
+   * - ``cg_cov_access``
+     - read, write, add FP32 and add INT32 against hit, miss and upgrade (a read has no
+       upgrade, 11 bins)
+     - ``basic_rw``, ``rand_long``, ``rand_dev``
+   * - ``cg_cov_miss_bias``
+     - each operation's misses under host and under device bias
+     - ``rand_long``, ``rand_dev``, ``axi_err``
 
 Runs
 ----
