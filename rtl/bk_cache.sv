@@ -88,6 +88,7 @@ module bk_cache
 
   // tag pipes
   logic             [BK_LINE_W-1:0] bias_line          [BK_PIPES];
+  logic             [BK_LINE_W-1:0] bias_t1_line       [BK_PIPES];
   logic             [BK_PIPES-1:0]  bias_device;
   logic             [BK_LINE_W-1:0] vb_look_line       [BK_PIPES];
   bk_vb_look_t                      vb_look            [BK_PIPES];
@@ -272,6 +273,7 @@ module bk_cache
         .pick_valid        (pick_valid[pipe]),
         .pick_op           (pick_op[pipe]),
         .bias_line         (bias_line[pipe]),
+        .bias_t1_line      (bias_t1_line[pipe]),
         .bias_device       (bias_device[pipe]),
         .flip_active       (flip_active),
         .flip_page         (flip_page),
@@ -518,6 +520,7 @@ module bk_cache
       .mwb_done_valid (mwb_done_valid),
       .mwb_done       (mwb_done),
       .bias_line      (bias_line),
+      .bias_t1_line   (bias_t1_line),
       .bias_device    (bias_device),
       .window_base    (window_base),
       .window_en      (window_en),

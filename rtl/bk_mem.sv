@@ -38,6 +38,7 @@ module bk_mem
 
     // bias table lookups, line in the arbitration cycle, answer in T1
     input  logic [BK_LINE_W-1:0]          bias_line   [BK_PIPES],
+    input  logic [BK_LINE_W-1:0]          bias_t1_line[BK_PIPES],
     output logic [BK_PIPES-1:0]           bias_device,
     input  logic [BK_ADDR_W-1:28]         window_base,
     input  logic                          window_en,
@@ -145,6 +146,7 @@ module bk_mem
       .clk        (clk),
       .rst_n      (rst_n),
       .bias_line  (bias_line),
+      .bias_t1_line(bias_t1_line),
       .bias_device(bias_device),
       .window_base(window_base),
       .window_en  (window_en),

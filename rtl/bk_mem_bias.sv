@@ -8,7 +8,11 @@ module bk_mem_bias
     input logic clk,
     input logic rst_n,
 
+    // row bits only in the arbitration cycle, column and window bits of the same line in T1
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [BK_LINE_W-1:0]  bias_line  [BK_PIPES],
+    input  logic [BK_LINE_W-1:0]  bias_t1_line[BK_PIPES],
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [BK_PIPES-1:0]   bias_device,
     input  logic [BK_ADDR_W-1:28] window_base,
     input  logic                  window_en,
@@ -49,22 +53,31 @@ module bk_mem_bias
     end
   end
 
+  // window of the lookup cycle
+  logic [BK_ADDR_W-1:28] window_base_q;
+  logic                  window_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_base_q <= '0;
+      window_en_q <= 1'b0;
+    end else begin
+      window_base_q <= window_base;
+      window_en_q <= window_en;
+    end
+  end
+
   for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_copy
-    logic [PAGE_W-1:0]    page;
     logic [ROW_W-1:0]     row;
     logic [ROW_W-1:0]     write_row;
-    logic [COL_W-1:0]     column_q;
+    logic [COL_W-1:0]     column;
     logic                 in_window;
-    logic                 in_window_q;
     logic                 write;
+    logic                 write_q;
     logic [ROW_BITS-1:0]  rdata;
 
-    assign page = bias_line[pipe][4+:PAGE_W];
-    // a reduced table aliases the pages of the window
-    assign in_window = window_en && (bias_line[pipe][BK_LINE_W-1:20] == window_base);
-
     if (ROWS > 1) begin : g_rows
-      assign row = page[PAGE_W-1:COL_W];
+      assign row = bias_line[pipe][4+COL_W+:ROW_W];
       assign write_row = table_page[PAGE_W-1:COL_W];
     end else begin : g_one_row
       assign row = '0;
@@ -87,15 +100,18 @@ module bk_mem_bias
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        in_window_q <= 1'b0;
-        column_q <= '0;
+        write_q <= 1'b1;
       end else begin
-        in_window_q <= in_window && !write;
-        column_q <= page[COL_W-1:0];
+        write_q <= write;
       end
     end
 
-    assign bias_device[pipe] = in_window_q && rdata[column_q];
+    // Column and window are taken from the T1 line rather than registered from the pick, which keeps
+    // them off the arbitration path. A reduced table aliases the pages of the window.
+    assign column = bias_t1_line[pipe][4+:COL_W];
+    assign in_window = window_en_q && (bias_t1_line[pipe][BK_LINE_W-1:20] == window_base_q);
+
+    assign bias_device[pipe] = in_window && !write_q && rdata[column];
     assign row_data[pipe] = rdata;
   end
 

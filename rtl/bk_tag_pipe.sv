@@ -13,6 +13,7 @@ module bk_tag_pipe
 
     // bias table, line presented in the arbitration cycle, answer in T1
     output logic [BK_LINE_W-1:0] bias_line,
+    output logic [BK_LINE_W-1:0] bias_t1_line,
     input  logic                 bias_device,
 
     // page being flipped and the maintenance range
@@ -156,6 +157,7 @@ module bk_tag_pipe
   end
 
   assign t1_set = t1_op.line[SET_BITS-1:1];
+  assign bias_t1_line = t1_op.line;
   assign t1_tag = t1_op.line[BK_LINE_W-1:SET_BITS];
 
   // the read missed the tag writes of the last two cycles, so those ways are patched after the compare

@@ -99,6 +99,7 @@ module mem_env
   logic                               mwb_done_valid;
   bk_wb_done_t                        mwb_done;
   logic          [     BK_LINE_W-1:0] bias_line       [BK_PIPES];
+  logic          [     BK_LINE_W-1:0] bias_t1_line    [BK_PIPES];
   logic          [      BK_PIPES-1:0] bias_device;
   logic          [    BK_ADDR_W-1:28] window_base;
   logic                               window_en;
@@ -159,6 +160,7 @@ module mem_env
       .mwb_done_valid (mwb_done_valid),
       .mwb_done       (mwb_done),
       .bias_line      (bias_line),
+      .bias_t1_line   (bias_t1_line),
       .bias_device    (bias_device),
       .window_base    (window_base),
       .window_en      (window_en),
@@ -578,6 +580,7 @@ module mem_env
   // a picked flip op carries its own line to the table, as the tag pipe does
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_lookup
     assign bias_line[p] = flp_grant[p] ? flp_op[p].line : lookup_drive[p];
+    always_ff @(posedge clk) bias_t1_line[p] <= bias_line[p];
   end
 
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_probe

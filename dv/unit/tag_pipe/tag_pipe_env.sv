@@ -29,6 +29,7 @@ module tag_pipe_env
   logic                                  pick_valid;
   bk_pipe_op_t                           pick_op;
   logic             [     BK_LINE_W-1:0] bias_line;
+  logic             [     BK_LINE_W-1:0] bias_t1_line;
   logic                                  bias_device;
   logic                                  flip_active;
   logic             [BK_PAGE_LINE_W-1:0] flip_page;
@@ -74,6 +75,7 @@ module tag_pipe_env
       .pick_valid        (pick_valid),
       .pick_op           (pick_op),
       .bias_line         (bias_line),
+      .bias_t1_line      (bias_t1_line),
       .bias_device       (bias_device),
       .flip_active       (flip_active),
       .flip_page         (flip_page),
@@ -1357,6 +1359,7 @@ module tag_pipe_env
 
       compare(expected);
       if (bias_line !== pick_op.line && pick_valid) fail("bias_line");
+      if (bias_t1_line !== t1_op.line && t1_valid) fail("bias_t1_line");
       if (t2_valid && vb_look_line !== t2_op.line) fail("vb_look_line");
       if (wo_look_valid !== (t2_valid && t2_op.kind == BK_KIND_REQ)) fail("wo_look_valid");
       if (wo_look_valid && wo_look_op !== t2_op) fail("wo_look_op");
