@@ -69,6 +69,8 @@ module bk_cache
   // arbitration
   logic        [BK_PIPES-1:0] pick_valid;
   bk_pipe_op_t                pick_op        [BK_PIPES];
+  logic        [BK_PIPES-1:0] lookup_enable;
+  logic        [BK_SET_W-1:0] lookup_set     [BK_PIPES];
   logic        [BK_PIPES-1:0] snp_cand_valid;
   bk_pipe_op_t                snp_cand       [BK_PIPES];
   logic        [BK_PIPES-1:0] snp_grant;
@@ -248,6 +250,8 @@ module bk_cache
       .wait_free      (wait_free),
       .pick_valid     (pick_valid),
       .pick_op        (pick_op),
+      .lookup_enable  (lookup_enable),
+      .lookup_set     (lookup_set),
       .fill_book_valid(fill_book_valid),
       .fill_book      (fill_book),
       .fill_book_ready(fill_book_ready),
@@ -272,6 +276,8 @@ module bk_cache
         .rst_n             (rst_sync_n),
         .pick_valid        (pick_valid[pipe]),
         .pick_op           (pick_op[pipe]),
+        .lookup_enable     (lookup_enable[pipe]),
+        .lookup_set        (lookup_set[pipe]),
         .bias_line         (bias_line[pipe]),
         .bias_t1_line      (bias_t1_line[pipe]),
         .bias_device       (bias_device[pipe]),

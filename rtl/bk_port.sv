@@ -39,6 +39,8 @@ module bk_port
     // picks towards the tag pipes, in the arbitration cycle
     output logic        [BK_PIPES-1:0] pick_valid,
     output bk_pipe_op_t                pick_op   [BK_PIPES],
+    output logic        [BK_PIPES-1:0] lookup_enable,
+    output logic        [BK_SET_W-1:0] lookup_set[BK_PIPES],
 
     // fill pass booking
     input  logic          fill_book_valid,
@@ -177,6 +179,8 @@ module bk_port
       .head_pop        (head_pop),
       .pick_valid      (pick_valid),
       .pick_op         (pick_op),
+      .lookup_enable   (lookup_enable),
+      .lookup_set      (lookup_set),
       .picked_valid    (picked_valid),
       .picked_op       (picked_op),
       .credit          (credit),

@@ -35,6 +35,8 @@ module bk_port_arb
     // picks, and those of the previous cycle
     output logic        [BK_PIPES-1:0] pick_valid,
     output bk_pipe_op_t                pick_op     [BK_PIPES],
+    output logic        [BK_PIPES-1:0] lookup_enable,
+    output logic        [BK_SET_W-1:0] lookup_set  [BK_PIPES],
     output logic        [BK_PIPES-1:0] picked_valid,
     output bk_pipe_op_t                picked_op   [BK_PIPES],
 
@@ -175,6 +177,8 @@ module bk_port_arb
       .claim_due     (claim_due),
       .pick_valid    (pick_valid),
       .pick_op       (pick_op),
+      .lookup_enable (lookup_enable),
+      .lookup_set    (lookup_set),
       .pick          (pick),
       .cand_valid    (cand_valid),
       .refused       (refused),

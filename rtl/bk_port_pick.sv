@@ -52,6 +52,8 @@ module bk_port_pick
     // picks
     output logic        [BK_PIPES-1:0] pick_valid,
     output bk_pipe_op_t                pick_op       [BK_PIPES],
+    output logic        [BK_PIPES-1:0] lookup_enable,
+    output logic        [BK_SET_W-1:0] lookup_set    [BK_PIPES],
     output cand_mask_t                 pick          [BK_PIPES],
     output cand_mask_t                 cand_valid    [BK_PIPES],
     output cand_mask_t                 refused       [BK_PIPES],
@@ -333,6 +335,18 @@ module bk_port_pick
     end
   end
 
+  // Tag RAM read, on its own nets so that the macro pins do not load the pick. The enable needs only a
+  // live candidate, and the set comes from the check registers of the candidates.
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      lookup_enable[p] = |(cand_valid[p] & checked_q[p]);
+      lookup_set[p] = '0;
+      for (int i = 0; i < CANDIDATES; i++) begin
+        if (pick[p][i]) lookup_set[p] = lookup_set[p] | line_q[p][i][BK_SET_W-1:0];
+      end
+    end
+  end
+
   // credit taken
   always_comb begin
     for (int q = 0; q < BK_PORTS; q++) begin
@@ -444,6 +458,10 @@ module bk_port_pick
     a_rep_order :
     assert property (@(posedge clk) disable iff (!rst_n) rep_order_q[p] == order_from(rep_pointer_q[p]));
   end
+  a_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pick_valid[0] |-> lookup_enable[0] && lookup_set[0] == pick_op[0].line[BK_SET_W-1:0]) and
+    (pick_valid[1] |-> lookup_enable[1] && lookup_set[1] == pick_op[1].line[BK_SET_W-1:0]));
   a_pick_line_pipe :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pick_valid[0] |-> !pick_op[0].line[0]) and (pick_valid[1] |-> pick_op[1].line[0]));

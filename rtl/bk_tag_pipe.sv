@@ -10,6 +10,11 @@ module bk_tag_pipe
     // pick from the arbiter, in the arbitration cycle
     input logic        pick_valid,
     input bk_pipe_op_t pick_op,
+    // tag RAM read of the pick, set bit 0 selects the pipe
+    input logic                lookup_enable,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [BK_SET_W-1:0] lookup_set,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // bias table, line presented in the arbitration cycle, answer in T1
     output logic [BK_LINE_W-1:0] bias_line,
@@ -122,8 +127,8 @@ module bk_tag_pipe
       .WIDTH(WAYS * TAG_W)
   ) u_tags (
       .clk  (clk),
-      .re   (pick_valid),
-      .raddr(pick_op.line[SET_BITS-1:1]),
+      .re   (lookup_enable),
+      .raddr(lookup_set[SET_BITS-1:1]),
       .rdata(tag_row),
       .we   (tag_write_valid),
       .waddr(tag_write.set),

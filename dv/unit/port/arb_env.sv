@@ -34,6 +34,8 @@ module arb_env
   logic [BK_PORTS-1:0] head_pop[BK_PIPES];
   logic [BK_PIPES-1:0] pick_valid;
   bk_pipe_op_t pick_op[BK_PIPES];
+  logic [BK_PIPES-1:0] lookup_enable;
+  logic [BK_SET_W-1:0] lookup_set[BK_PIPES];
   logic [BK_PIPES-1:0] picked_valid;
   bk_pipe_op_t picked_op[BK_PIPES];
   logic [CREDIT_W-1:0] credit[BK_PORTS];
@@ -84,6 +86,8 @@ module arb_env
       .head_pop        (head_pop),
       .pick_valid      (pick_valid),
       .pick_op         (pick_op),
+      .lookup_enable   (lookup_enable),
+      .lookup_set      (lookup_set),
       .picked_valid    (picked_valid),
       .picked_op       (picked_op),
       .credit          (credit),

@@ -47,6 +47,8 @@ module port_env
   logic [BK_WAIT_W:0] wait_free[BK_PIPES][NP];
   logic [BK_PIPES-1:0] pick_valid;
   bk_pipe_op_t pick_op[BK_PIPES];
+  logic [BK_PIPES-1:0] lookup_enable;
+  logic [BK_SET_W-1:0] lookup_set[BK_PIPES];
   logic fill_book_valid;
   bk_fill_book_t fill_book;
   logic fill_book_ready;
@@ -91,6 +93,8 @@ module port_env
       .wait_free      (wait_free),
       .pick_valid     (pick_valid),
       .pick_op        (pick_op),
+      .lookup_enable  (lookup_enable),
+      .lookup_set     (lookup_set),
       .fill_book_valid(fill_book_valid),
       .fill_book      (fill_book),
       .fill_book_ready(fill_book_ready),

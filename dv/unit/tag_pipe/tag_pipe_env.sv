@@ -28,6 +28,8 @@ module tag_pipe_env
   logic                                  rst_n;
   logic                                  pick_valid;
   bk_pipe_op_t                           pick_op;
+  logic                                  lookup_enable;
+  logic             [      BK_SET_W-1:0] lookup_set;
   logic             [     BK_LINE_W-1:0] bias_line;
   logic             [     BK_LINE_W-1:0] bias_t1_line;
   logic                                  bias_device;
@@ -66,6 +68,10 @@ module tag_pipe_env
   bk_install_t                           install;
   bk_evt_t                               evt;
 
+  // the arbiter's tag RAM read follows its pick
+  assign lookup_enable = pick_valid;
+  assign lookup_set = pick_op.line[BK_SET_W-1:0];
+
   bk_tag_pipe #(
       .CFG (CFG),
       .PIPE(PIPE)
@@ -74,6 +80,8 @@ module tag_pipe_env
       .rst_n             (rst_n),
       .pick_valid        (pick_valid),
       .pick_op           (pick_op),
+      .lookup_enable     (lookup_enable),
+      .lookup_set        (lookup_set),
       .bias_line         (bias_line),
       .bias_t1_line      (bias_t1_line),
       .bias_device       (bias_device),
