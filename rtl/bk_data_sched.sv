@@ -11,7 +11,10 @@ module bk_data_sched
 
     // fill pass booking
     input  logic                         fill_book_valid,
+    // the return offer is left to the credit checks
+    /* verilator lint_off UNUSEDSIGNAL */
     input  bk_fill_book_t                fill_book,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                         fill_book_ready,
     output logic                         fill_ret_ok,
     input  logic          [BK_PORTS-1:0] fill_credit,
@@ -78,7 +81,19 @@ module bk_data_sched
 
   // picks and claims of this cycle keep clear of the offered fill whether it is taken or not, which
   // keeps the fill's own check off their paths
-  assign fill_offer = fill_book_valid ? (fill_core | fill_ret) : '0;
+  // The slots inside the arbiter's window come from the registered offer, the later ones from the decode.
+  always_comb begin
+    fill_offer = fill_book_valid ? (fill_core | fill_ret) : '0;
+    for (int r = 0; r < RESOURCES; r++) begin
+      fill_offer[r][BK_FILL_RD_OFS] = 1'b0;
+    end
+    for (int b = 0; b < BK_SECTORS; b++) begin
+      fill_offer[b][BK_FILL_RD_OFS] = fill_book.offer_read[b];
+    end
+    for (int q = 0; q < BK_PORTS; q++) begin
+      fill_offer[SDB_BASE+q][BK_FILL_RD_OFS] = fill_book.offer_sdb[q];
+    end
+  end
 
   // bookings of this cycle, shifted into the table
   always_comb begin

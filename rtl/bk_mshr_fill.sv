@@ -237,9 +237,50 @@ module bk_mshr_fill
     end
   end
 
+  // The slots of the next offer are decoded from the fill being loaded and registered with its valid,
+  // so that the arbiter checks its candidates against registers.
+  logic                  next_has_target;
+  logic [1:0]            next_port;
+  bk_eng_op_e            next_op;
+  logic                  next_read;
+  logic                  next_store;
+  logic [1:0]            next_sector;
+  logic [BK_SECTORS-1:0] offer_read;
+  logic [BK_PORTS-1:0]   offer_sdb;
+  logic [BK_PORTS-1:0]   offer_ret;
+
+  always_comb begin
+    next_has_target = retry_load ? retry_has_target : head_has_target;
+    next_port = retry_load ? retry_target.port : head_target.port;
+    next_op = retry_load ? retry_target.eng_op : head_target.eng_op;
+    next_sector = retry_load ? retry_sector : head.sector;
+    next_store = next_has_target && (next_op != BK_OP_READ);
+    next_read = next_store && !retry_load && (head.status != BK_STATUS_ERR) && !head.has_data;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_read <= '0;
+      offer_sdb <= '0;
+      offer_ret <= '0;
+    end else if (!book_valid || fill_book_ready) begin
+      offer_read <= '0;
+      offer_sdb <= '0;
+      offer_ret <= '0;
+      if (head_move || retry_load) begin
+        offer_read[next_sector] <= next_read;
+        offer_sdb[next_port] <= next_store;
+        offer_ret[next_port] <= next_has_target;
+      end
+    end
+  end
+
   // booking and the command to the data unit in the same cycle
   always_comb begin
     fill_book_valid = book_valid;
+    fill_book.offer_read = offer_read;
+    fill_book.offer_sdb = offer_sdb;
+    fill_book.offer_ret = offer_ret;
     fill_book.bank = book_fill.sector;
     fill_book.need_ret = book_has_target;
     fill_book.need_sdb = book_has_target && book_store;
@@ -317,6 +358,11 @@ module bk_mshr_fill
   assign pass_host = stage[FILL_STAGES].host;
 
 `ifndef SYNTHESIS
+  a_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (offer_read == ((book_valid && fill_book.need_read) ? BK_SECTORS'(1) << fill_book.bank : '0)) &&
+    (offer_sdb == ((book_valid && fill_book.need_sdb) ? BK_PORTS'(1) << fill_book.target.port : '0)) &&
+    (offer_ret == ((book_valid && fill_book.need_ret) ? BK_PORTS'(1) << fill_book.target.port : '0)));
   a_fill_book_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_book_valid && !booked && !bounced |=> fill_book_valid && $stable(

@@ -392,6 +392,10 @@ package bk_pkg;
     logic                       need_sdb;
     logic                       need_read;
     bk_target_t                 target;
+    // the slots of the offer that the arbiter checks against, already masked by the valid
+    logic [BK_SECTORS-1:0]      offer_read;
+    logic [BK_PORTS-1:0]        offer_sdb;
+    logic [BK_PORTS-1:0]        offer_ret;
   } bk_fill_book_t;
 
   // fill pass command to the data array, issued in the booking cycle

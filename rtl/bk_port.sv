@@ -122,7 +122,7 @@ module bk_port
     for (int q = 0; q < BK_PORTS; q++) begin
       fill_credit[q] = credit[q] != '0;
       fill_take[q] = fill_ret_ok && (32'(fill_book.target.port) == q);
-      fill_ret_offer[q] = fill_book_valid && fill_book.need_ret && (32'(fill_book.target.port) == q);
+      fill_ret_offer[q] = fill_book.offer_ret[q];
     end
   end
 

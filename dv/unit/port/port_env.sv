@@ -52,6 +52,15 @@ module port_env
   logic fill_book_valid;
   bk_fill_book_t fill_book;
   logic fill_book_ready;
+
+  // the fill unit registers the offered slots together with the valid
+  bk_fill_book_t fill_book_shown;
+  always_comb begin
+    fill_book_shown = fill_book;
+    fill_book_shown.offer_read = (fill_book_valid && fill_book.need_read) ? BK_SECTORS'(1) << fill_book.bank : '0;
+    fill_book_shown.offer_sdb = (fill_book_valid && fill_book.need_sdb) ? BK_PORTS'(1) << fill_book.target.port : '0;
+    fill_book_shown.offer_ret = (fill_book_valid && fill_book.need_ret) ? BK_PORTS'(1) << fill_book.target.port : '0;
+  end
   logic fill_ret_ok;
   logic [BK_SECTORS-1:0] st_valid;
   bk_st_data_t st_data[BK_SECTORS];
@@ -96,7 +105,7 @@ module port_env
       .lookup_enable  (lookup_enable),
       .lookup_set     (lookup_set),
       .fill_book_valid(fill_book_valid),
-      .fill_book      (fill_book),
+      .fill_book      (fill_book_shown),
       .fill_book_ready(fill_book_ready),
       .fill_ret_ok    (fill_ret_ok),
       .st_valid       (st_valid),

@@ -51,6 +51,15 @@ module sched_env
   logic fill_book_valid;
   bk_fill_book_t fill_book;
   logic fill_book_ready;
+
+  // the fill unit registers the offered slots together with the valid
+  bk_fill_book_t fill_book_shown;
+  always_comb begin
+    fill_book_shown = fill_book;
+    fill_book_shown.offer_read = (fill_book_valid && fill_book.need_read) ? BK_SECTORS'(1) << fill_book.bank : '0;
+    fill_book_shown.offer_sdb = (fill_book_valid && fill_book.need_sdb) ? BK_PORTS'(1) << fill_book.target.port : '0;
+    fill_book_shown.offer_ret = (fill_book_valid && fill_book.need_ret) ? BK_PORTS'(1) << fill_book.target.port : '0;
+  end
   logic fill_ret_ok;
   logic [CLAIMS-1:0] claim_valid;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder;
@@ -78,7 +87,7 @@ module sched_env
       .book_valid      (book_valid),
       .book            (book),
       .fill_book_valid (fill_book_valid),
-      .fill_book       (fill_book),
+      .fill_book       (fill_book_shown),
       .fill_book_ready (fill_book_ready),
       .fill_ret_ok     (fill_ret_ok),
       .fill_credit     (fill_credit),
