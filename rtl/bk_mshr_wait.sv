@@ -233,8 +233,6 @@ module bk_mshr_wait
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q       <= '0;
-      ready_q       <= '0;
-      flight_q      <= '0;
       seen_sector_q <= '0;
       seen_victim_q <= '0;
       seen_ways_q   <= '0;
@@ -255,62 +253,31 @@ module bk_mshr_wait
           seen_victim_q[i] <= seen_victim_q[i] | victim_free;
           seen_ways_q[i]   <= seen_ways_q[i] | ways_hit[i];
           seen_freed_q[i]  <= seen_freed_q[i] | entry_freed;
-        end else if (valid_q[i] && !ready_q[i]) begin
-          unique case (reason_q[i])
-            BK_WAIT_SECTOR: ready_q[i] <= sector_hit[i];
-            BK_WAIT_VICTIM: ready_q[i] <= victim_free;
-            BK_WAIT_FLIP:   ready_q[i] <= !flip_active;
-            BK_WAIT_HOLD:   ready_q[i] <= !hold_wait;
-            BK_WAIT_WAYS:   ready_q[i] <= ways_hit[i];
-            BK_WAIT_MSHR:   ready_q[i] <= mshr_wake && mshr_oldest[i];
-            default:        ready_q[i] <= 1'b1;
-          endcase
-        end
-
-        if (grant && (grant_entry == index_t'(i))) begin
-          flight_q[i]      <= 1'b1;
-          ready_q[i]       <= 1'b0;
-          seen_sector_q[i] <= 1'b0;
-          seen_victim_q[i] <= 1'b0;
-          seen_ways_q[i]   <= 1'b0;
-          seen_freed_q[i]  <= 1'b0;
         end
       end
 
       // a replay that served some sectors no longer orders the requests that share none of the rest
       if (update) begin
-        flight_q[park_index] <= 1'b0;
         reason_q[park_index] <= park.reason;
         failed_q[park_index] <= park_failed;
         for (int k = 0; k < DEPTH; k++) begin
           ahead_q[k][park_index] <= ahead_q[k][park_index] && same_line[k];
           ahead_q[park_index][k] <= ahead_q[park_index][k] && same_line[k];
         end
-        ready_q[park_index] <= ready_at_park(
-            park.reason,
-            seen_sector_q[park_index] || park_sector,
-            seen_victim_q[park_index] || park_victim,
-            seen_ways_q[park_index] || park_ways,
-            seen_freed_q[park_index] || park_freed
-        );
       end
 
       if (remove) begin
         valid_q[park_index]  <= 1'b0;
-        flight_q[park_index] <= 1'b0;
-        ready_q[park_index]  <= 1'b0;
       end
 
       if (insert && insert_room) begin
         valid_q[insert_index] <= 1'b1;
-        flight_q[insert_index] <= 1'b0;
         reason_q[insert_index] <= park.reason;
         seen_sector_q[insert_index] <= 1'b0;
         seen_victim_q[insert_index] <= 1'b0;
         seen_ways_q[insert_index] <= 1'b0;
         seen_freed_q[insert_index] <= 1'b0;
         failed_q[insert_index] <= park_failed;
-        ready_q[insert_index] <= ready_at_park(park.reason, park_sector, park_victim, park_ways, park_freed);
         for (int k = 0; k < DEPTH; k++) begin
           older_q[k][insert_index] <= valid_q[k] && !remove_mask[k];
           older_q[insert_index][k] <= 1'b0;
@@ -318,6 +285,70 @@ module bk_mshr_wait
           ahead_q[k][insert_index] <= 1'b0;
         end
       end
+
+      // the late replay grant last, which an insert of the same entry would clear as well
+      for (int i = 0; i < DEPTH; i++) begin
+        if (grant && (grant_entry == index_t'(i))) begin
+          seen_sector_q[i] <= 1'b0;
+          seen_victim_q[i] <= 1'b0;
+          seen_ways_q[i]   <= 1'b0;
+          seen_freed_q[i]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The replay grant comes late from the arbiter, so it sets the flight bit and clears the ready bit of its
+  // entry in the last gate, unless a park, removal or insert of the same cycle writes the entry.
+  logic [DEPTH-1:0] ready_next;
+  logic [DEPTH-1:0] ready_written;
+  logic [DEPTH-1:0] grant_hot;
+
+  always_comb begin
+    ready_next = ready_q;
+    ready_written = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (!flight_q[i] && valid_q[i] && !ready_q[i]) begin
+        unique case (reason_q[i])
+          BK_WAIT_SECTOR: ready_next[i] = sector_hit[i];
+          BK_WAIT_VICTIM: ready_next[i] = victim_free;
+          BK_WAIT_FLIP:   ready_next[i] = !flip_active;
+          BK_WAIT_HOLD:   ready_next[i] = !hold_wait;
+          BK_WAIT_WAYS:   ready_next[i] = ways_hit[i];
+          BK_WAIT_MSHR:   ready_next[i] = mshr_wake && mshr_oldest[i];
+          default:        ready_next[i] = 1'b1;
+        endcase
+      end
+    end
+    if (update) begin
+      ready_next[park_index] = ready_at_park(
+          park.reason,
+          seen_sector_q[park_index] || park_sector,
+          seen_victim_q[park_index] || park_victim,
+          seen_ways_q[park_index] || park_ways,
+          seen_freed_q[park_index] || park_freed
+      );
+      ready_written[park_index] = 1'b1;
+    end
+    if (remove) begin
+      ready_next[park_index] = 1'b0;
+      ready_written[park_index] = 1'b1;
+    end
+    if (insert && insert_room) begin
+      ready_next[insert_index] = ready_at_park(park.reason, park_sector, park_victim, park_ways, park_freed);
+      ready_written[insert_index] = 1'b1;
+    end
+    grant_hot = '0;
+    grant_hot[grant_entry] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q  <= '0;
+      flight_q <= '0;
+    end else begin
+      ready_q  <= ready_next & ~({DEPTH{grant}} & grant_hot & ~ready_written);
+      flight_q <= (flight_q & ~ready_written) | ({DEPTH{grant}} & grant_hot & ~ready_written);
     end
   end
 
