@@ -49,6 +49,9 @@ module bk_tag_decide
     output bk_snp_res_t      snp_res,
     output logic             probe_res_valid,
     output bk_probe_res_t    probe_res,
+    // line evicted by a maintenance probe, which the pipe puts into probe_res.line after its register
+    output logic             probe_evict,
+    output logic [BK_LINE_W-1:0] probe_evict_line,
 
     // line, tag and plru writes in T3
     output logic                               write_valid,
@@ -327,6 +330,8 @@ module bk_tag_decide
     probe_res.op = op.maint_op;
     probe_res.set = BK_SET_W'(full_set);
     probe_res.line = op.line;
+    probe_evict = 1'b0;
+    probe_evict_line = {maint_tag, full_set};
 
     write_valid = 1'b0;
     write_state_enable = '0;
@@ -509,7 +514,7 @@ module bk_tag_decide
           probe_res.busy  = ((maint_ways & way_active) != '0) || maint_blocked;
           probe_res.more  = (maint_ways & ~(maint_evict ? maint_chosen : '0)) != '0;
           if (maint_evict) begin
-            probe_res.line = {maint_tag, full_set};
+            probe_evict = 1'b1;
             write_valid = 1'b1;
             write_ways = maint_chosen;
             write_state_enable = '1;

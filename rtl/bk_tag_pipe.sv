@@ -250,6 +250,10 @@ module bk_tag_pipe
   // state flops
   logic line_write_valid;
   line_write_t line_write;
+  // The way enables of the line write reach every set of the state flops. The T2 forwarding takes its own
+  // copy, so that the decision does not wait for that fan-out.
+  (* keep *) logic fix_write_valid;
+  (* keep *) logic [WAYS-1:0] fix_write_ways;
   logic plru_write;
   local_set_t plru_write_set;
   logic [WAYS-2:0] plru_write_bits;
@@ -268,6 +272,8 @@ module bk_tag_pipe
       .read_plru          (t1_plru),
       .fix_set            (t2_set),
       .fix_write_set      (t2_follows_set),
+      .fix_write_valid    (fix_write_valid),
+      .fix_write_ways     (fix_write_ways),
       .fix_state_in       (t2_state_q),
       .fix_pending_in     (t2_pending_q),
       .fix_active_in      (t2_active_q),
@@ -367,6 +373,8 @@ module bk_tag_pipe
   bk_snp_res_t d_snp_res;
   logic d_probe_res_valid;
   bk_probe_res_t d_probe_res;
+  logic d_probe_evict;
+  logic [BK_LINE_W-1:0] d_probe_evict_line;
   logic d_line_write_valid;
   line_write_t d_line_write;
   logic d_tag_write_valid;
@@ -418,6 +426,8 @@ module bk_tag_pipe
       .snp_res            (d_snp_res),
       .probe_res_valid    (d_probe_res_valid),
       .probe_res          (d_probe_res),
+      .probe_evict        (d_probe_evict),
+      .probe_evict_line   (d_probe_evict_line),
       .write_valid        (d_line_write_valid),
       .write_ways         (d_line_write.ways),
       .write_state_enable (d_line_write.state_enable),
@@ -453,6 +463,8 @@ module bk_tag_pipe
   bk_snp_res_t t3_snp_res;
   logic t3_probe_res_valid;
   bk_probe_res_t t3_probe_res;
+  logic t3_probe_evict;
+  logic [BK_LINE_W-1:0] t3_probe_evict_line;
   logic [WAYS-1:0][TAG_W-1:0] t3_tags;
   event_masks_t t3_events;
 
@@ -467,6 +479,7 @@ module bk_tag_pipe
       t3_probe_res_valid    <= 1'b0;
       t3_probe_hold         <= 1'b0;
       line_write_valid      <= 1'b0;
+      fix_write_valid       <= 1'b0;
       tag_write_valid       <= 1'b0;
       tag_write_prev_valid  <= 1'b0;
       plru_write            <= 1'b0;
@@ -481,6 +494,7 @@ module bk_tag_pipe
       t3_probe_res_valid    <= d_probe_res_valid;
       t3_probe_hold         <= t2_valid && (t2_op.kind == BK_KIND_MAINT) && ((t2_in_range & t2_active) != '0);
       line_write_valid      <= d_line_write_valid;
+      fix_write_valid       <= d_line_write_valid;
       tag_write_valid       <= d_tag_write_valid;
       tag_write_prev_valid  <= tag_write_valid;
       plru_write            <= d_plru_write;
@@ -498,10 +512,13 @@ module bk_tag_pipe
     t3_victim_take  <= d_victim_take;
     t3_snp_res      <= d_snp_res;
     t3_probe_res    <= d_probe_res;
+    t3_probe_evict  <= d_probe_evict;
+    t3_probe_evict_line <= d_probe_evict_line;
     t3_tags         <= t2_tags;
     plru_write_set  <= t2_set;
     plru_write_bits <= plru_next;
     line_write      <= d_line_write;
+    fix_write_ways  <= d_line_write.ways;
     tag_write       <= d_tag_write;
     tag_write_prev  <= tag_write;
   end
@@ -524,7 +541,11 @@ module bk_tag_pipe
   assign snp_res_valid = t3_snp_res_valid;
   assign snp_res = t3_snp_res;
   assign probe_res_valid = t3_probe_res_valid;
-  assign probe_res = t3_probe_res;
+  // the line of a probe's eviction is selected after the register, off the T2 decision
+  always_comb begin
+    probe_res = t3_probe_res;
+    if (t3_probe_evict) probe_res.line = t3_probe_evict_line;
+  end
   assign probe_hold = t3_probe_hold;
   // counts of the op in T3
   always_comb begin

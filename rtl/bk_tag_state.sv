@@ -19,6 +19,8 @@ module bk_tag_state
     // line and plru writes of this cycle are to fix_set
     input  logic [bk_clog2(CFG.sets)-2:0]                      fix_set,
     input  logic                                               fix_write_set,
+    input  logic                                               fix_write_valid,
+    input  logic [          CFG.ways-1:0]                      fix_write_ways,
     input  logic [          CFG.ways-1:0][BK_SECTORS-1:0][1:0] fix_state_in,
     input  logic [          CFG.ways-1:0][BK_SECTORS-1:0]      fix_pending_in,
     input  logic [          CFG.ways-1:0]                      fix_active_in,
@@ -72,7 +74,7 @@ module bk_tag_state
   endfunction
 
   function automatic logic write_hits_fix(input logic [WAY_BITS-1:0] way);
-    return write_valid && fix_write_set && write_ways[way];
+    return fix_write_valid && fix_write_set && fix_write_ways[way];
   endfunction
 
   function automatic logic install_hits(input logic [LOCAL_SET_W-1:0] set, input int unsigned way);
