@@ -34,6 +34,7 @@ module bk_data_sched
     output logic    [CLAIMS-1:0]               claim_valid,
     output logic    [CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
     output logic    [CLAIMS-1:0]               claim_due,
+    output logic    [CLAIMS-1:0]               claim_due_pick,
     output foot_t   [CLAIMS-1:0]               claim_foot
 );
 
@@ -43,6 +44,10 @@ module bk_data_sched
   logic [CLAIMS-1:0] claim_valid_q;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder_q;
   logic [CLAIMS-1:0][DELAY_W-1:0] claim_count_q;
+  // Due claims are registered, because the pick would otherwise wait for the fan-out of the valid bits
+  // into the checks. The pick has a copy of its own.
+  (* keep *) logic [CLAIMS-1:0] claim_due_q;
+  (* keep *) logic [CLAIMS-1:0] claim_due_pick_q;
   foot_t [CLAIMS-1:0] claim_foot_q;
 
   // fill footprint
@@ -121,9 +126,12 @@ module bk_data_sched
   // free entry of its index whether or not the claim is placed. That keeps the late claim_set off the wide
   // loads, and a free entry is never read.
   logic  [CLAIMS-1:0] claim_load;
+  logic  [CLAIMS-1:0][DELAY_W-1:0] claim_count_next;
+  logic  [CLAIMS-1:0] claim_due_next;
   always_comb begin
     for (int c = 0; c < CLAIMS; c++) begin
       claim_load[c] = !claim_valid_q[c] && (32'(claim_set_index) == c);
+      claim_count_next[c] = claim_load[c] ? claim_set_delay - DELAY_W'(1) : claim_count_q[c] - DELAY_W'(1);
       if (claim_set && (32'(claim_set_index) == c)) begin
         claim_valid_next[c] = 1'b1;
       end else begin
@@ -132,25 +140,26 @@ module bk_data_sched
       for (int r = 0; r < RESOURCES; r++) begin
         claim_foot_next[c][r] = claim_load[c] ? (claim_set_foot[r] >> 1) : (claim_foot_q[c][r] >> 1);
       end
+      claim_due_next[c] = claim_valid_next[c] && (claim_count_next[c] == '0);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      claim_valid_q  <= '0;
-      claim_holder_q <= '0;
-      claim_count_q  <= '0;
-      claim_foot_q   <= '0;
+      claim_valid_q    <= '0;
+      claim_due_q      <= '0;
+      claim_due_pick_q <= '0;
+      claim_holder_q   <= '0;
+      claim_count_q    <= '0;
+      claim_foot_q     <= '0;
     end else begin
-      claim_valid_q <= claim_valid_next;
-      claim_foot_q  <= claim_foot_next;
+      claim_valid_q    <= claim_valid_next;
+      claim_due_q      <= claim_due_next;
+      claim_due_pick_q <= claim_due_next;
+      claim_foot_q     <= claim_foot_next;
+      claim_count_q    <= claim_count_next;
       for (int c = 0; c < CLAIMS; c++) begin
-        if (claim_load[c]) begin
-          claim_holder_q[c] <= claim_set_holder;
-          claim_count_q[c]  <= claim_set_delay - DELAY_W'(1);
-        end else begin
-          claim_count_q[c] <= claim_count_q[c] - DELAY_W'(1);
-        end
+        if (claim_load[c]) claim_holder_q[c] <= claim_set_holder;
       end
     end
   end
@@ -178,11 +187,8 @@ module bk_data_sched
   assign claim_valid  = claim_valid_q;
   assign claim_holder = claim_holder_q;
   assign claim_foot   = claim_foot_q;
-  always_comb begin
-    for (int c = 0; c < CLAIMS; c++) begin
-      claim_due[c] = claim_valid_q[c] && (claim_count_q[c] == '0);
-    end
-  end
+  assign claim_due = claim_due_q;
+  assign claim_due_pick = claim_due_pick_q;
 
 `ifndef SYNTHESIS
   a_picks_free :

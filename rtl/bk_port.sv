@@ -105,6 +105,7 @@ module bk_port
   logic [CLAIMS-1:0] claim_valid;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder;
   logic [CLAIMS-1:0] claim_due;
+  logic [CLAIMS-1:0] claim_due_pick;
   foot_t [CLAIMS-1:0] claim_foot;
   logic [BK_PORTS-1:0] fill_credit;
   logic [BK_PORTS-1:0] fill_take;
@@ -148,6 +149,7 @@ module bk_port
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
       .claim_due       (claim_due),
+      .claim_due_pick  (claim_due_pick),
       .claim_foot      (claim_foot)
   );
 
@@ -193,6 +195,7 @@ module bk_port
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
       .claim_due       (claim_due),
+      .claim_due_pick  (claim_due_pick),
       .claim_foot      (claim_foot),
       .book_valid      (book_valid),
       .book            (book),

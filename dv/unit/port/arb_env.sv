@@ -100,6 +100,7 @@ module arb_env
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
       .claim_due       (claim_due),
+      .claim_due_pick  (claim_due),
       .claim_foot      (claim_foot),
       .book_valid      (book_valid),
       .book            (book),

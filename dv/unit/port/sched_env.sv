@@ -64,6 +64,7 @@ module sched_env
   logic [CLAIMS-1:0] claim_valid;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder;
   logic [CLAIMS-1:0] claim_due;
+  logic [CLAIMS-1:0] claim_due_pick;
   foot_t [CLAIMS-1:0] claim_foot;
   logic [BK_PIPES-1:0] book_valid;
   foot_t [BK_PIPES-1:0] book;
@@ -103,6 +104,7 @@ module sched_env
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
       .claim_due       (claim_due),
+      .claim_due_pick  (claim_due_pick),
       .claim_foot      (claim_foot)
   );
 
@@ -148,6 +150,7 @@ module sched_env
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
       .claim_due       (claim_due),
+      .claim_due_pick  (claim_due_pick),
       .claim_foot      (claim_foot),
       .book_valid      (book_valid),
       .book            (book),
