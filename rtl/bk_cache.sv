@@ -70,7 +70,7 @@ module bk_cache
   logic        [BK_PIPES-1:0] pick_valid;
   bk_pipe_op_t                pick_op        [BK_PIPES];
   logic        [BK_PIPES-1:0] lookup_enable;
-  logic        [BK_SET_W-1:0] lookup_set     [BK_PIPES];
+  logic        [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set[BK_PIPES];
   logic        [BK_PIPES-1:0] snp_cand_valid;
   bk_pipe_op_t                snp_cand       [BK_PIPES];
   logic        [BK_PIPES-1:0] snp_grant;

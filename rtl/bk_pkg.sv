@@ -24,6 +24,7 @@ package bk_pkg;
   localparam int unsigned BK_TRACKER_W = 7;
   localparam int unsigned BK_SDB_W = 5;
   localparam int unsigned BK_WAIT_W = 3;
+  localparam int unsigned BK_TAG_READ_COPIES = 2;
 
   // fixed slot schedule, in cycles after the arbitration cycle or the fill booking cycle
   localparam int unsigned BK_BANK_OFS = 3;

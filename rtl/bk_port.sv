@@ -37,10 +37,10 @@ module bk_port
     input  logic        [ BK_WAIT_W:0] wait_free[BK_PIPES][BK_PORTS],
 
     // picks towards the tag pipes, in the arbitration cycle
-    output logic        [BK_PIPES-1:0] pick_valid,
-    output bk_pipe_op_t                pick_op   [BK_PIPES],
-    output logic        [BK_PIPES-1:0] lookup_enable,
-    output logic        [BK_SET_W-1:0] lookup_set[BK_PIPES],
+    output logic        [          BK_PIPES-1:0]               pick_valid,
+    output bk_pipe_op_t                                        pick_op      [BK_PIPES],
+    output logic        [          BK_PIPES-1:0]               lookup_enable,
+    output logic        [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set   [BK_PIPES],
 
     // fill pass booking
     input  logic          fill_book_valid,

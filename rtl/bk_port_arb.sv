@@ -36,7 +36,7 @@ module bk_port_arb
     output logic        [BK_PIPES-1:0] pick_valid,
     output bk_pipe_op_t                pick_op     [BK_PIPES],
     output logic        [BK_PIPES-1:0] lookup_enable,
-    output logic        [BK_SET_W-1:0] lookup_set  [BK_PIPES],
+    output logic        [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set[BK_PIPES],
     output logic        [BK_PIPES-1:0] picked_valid,
     output bk_pipe_op_t                picked_op   [BK_PIPES],
 

@@ -50,19 +50,19 @@ module bk_port_pick
     input cand_mask_t              holder_hot_q[BK_PIPES],
 
     // picks
-    output logic        [BK_PIPES-1:0] pick_valid,
-    output bk_pipe_op_t                pick_op       [BK_PIPES],
-    output logic        [BK_PIPES-1:0] lookup_enable,
-    output logic        [BK_SET_W-1:0] lookup_set    [BK_PIPES],
-    output cand_mask_t                 pick          [BK_PIPES],
-    output cand_mask_t                 cand_valid    [BK_PIPES],
-    output cand_mask_t                 refused       [BK_PIPES],
-    output foot_t       [BK_PIPES-1:0] book,
-    output logic        [CREDIT_W-1:0] credit_take   [BK_PORTS],
-    output logic        [BK_PIPES-1:0] picked_valid,
-    output bk_pipe_op_t                picked_op     [BK_PIPES],
-    output logic        [         1:0] replay_pointer[BK_PIPES],
-    output logic        [INFLIGHT-1:0] inflight      [BK_PIPES][BK_PORTS]
+    output logic        [          BK_PIPES-1:0]               pick_valid,
+    output bk_pipe_op_t                                        pick_op       [BK_PIPES],
+    output logic        [          BK_PIPES-1:0]               lookup_enable,
+    output logic        [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set    [BK_PIPES],
+    output cand_mask_t                                         pick          [BK_PIPES],
+    output cand_mask_t                                         cand_valid    [BK_PIPES],
+    output cand_mask_t                                         refused       [BK_PIPES],
+    output foot_t       [          BK_PIPES-1:0]               book,
+    output logic        [          CREDIT_W-1:0]               credit_take   [BK_PORTS],
+    output logic        [          BK_PIPES-1:0]               picked_valid,
+    output bk_pipe_op_t                                        picked_op     [BK_PIPES],
+    output logic        [                   1:0]               replay_pointer[BK_PIPES],
+    output logic        [          INFLIGHT-1:0]               inflight      [BK_PIPES][BK_PORTS]
 );
 
   localparam int unsigned MNT_SHARE = 8;
@@ -335,14 +335,19 @@ module bk_port_pick
     end
   end
 
-  // Tag RAM read, on its own nets so that the macro pins do not load the pick. The enable needs only a
-  // live candidate, and the set comes from the check registers of the candidates.
+  // Tag RAM read, on nets of its own so that the macro pins do not load pick_op. The enable needs only a
+  // live candidate. The set is formed in copies from different registers, the candidates' check registers
+  // and their ops, which synthesis cannot merge, and each copy drives a share of the macros.
   always_comb begin
     for (int p = 0; p < BK_PIPES; p++) begin
       lookup_enable[p] = |(cand_valid[p] & checked_q[p]);
       lookup_set[p] = '0;
       for (int i = 0; i < CANDIDATES; i++) begin
-        if (pick[p][i]) lookup_set[p] = lookup_set[p] | line_q[p][i][BK_SET_W-1:0];
+        for (int copy = 0; copy < BK_TAG_READ_COPIES; copy++) begin
+          logic [BK_SET_W-1:0] set;
+          set = (copy % 2 == 0) ? line_q[p][i][BK_SET_W-1:0] : cand_op[p][i].line[BK_SET_W-1:0];
+          if (pick[p][i]) lookup_set[p][copy] = lookup_set[p][copy] | set;
+        end
       end
     end
   end
@@ -460,8 +465,8 @@ module bk_port_pick
   end
   a_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pick_valid[0] |-> lookup_enable[0] && lookup_set[0] == pick_op[0].line[BK_SET_W-1:0]) and
-    (pick_valid[1] |-> lookup_enable[1] && lookup_set[1] == pick_op[1].line[BK_SET_W-1:0]));
+    (pick_valid[0] |-> lookup_enable[0] && lookup_set[0] == {BK_TAG_READ_COPIES{pick_op[0].line[BK_SET_W-1:0]}}) and
+    (pick_valid[1] |-> lookup_enable[1] && lookup_set[1] == {BK_TAG_READ_COPIES{pick_op[1].line[BK_SET_W-1:0]}}));
   a_pick_line_pipe :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pick_valid[0] |-> !pick_op[0].line[0]) and (pick_valid[1] |-> pick_op[1].line[0]));

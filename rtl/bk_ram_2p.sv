@@ -1,14 +1,16 @@
 module bk_ram_2p #(
     parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH = 32,
+    // equal copies of the read address, spread over the macro columns to share their pin load
+    parameter int unsigned READ_COPIES = 1
 ) (
-    input  logic                     clk,
-    input  logic                     re,
-    input  logic [$clog2(DEPTH)-1:0] raddr,
-    output logic [        WIDTH-1:0] rdata,
-    input  logic                     we,
-    input  logic [$clog2(DEPTH)-1:0] waddr,
-    input  logic [        WIDTH-1:0] wdata
+    input  logic                                        clk,
+    input  logic                                        re,
+    input  logic [  READ_COPIES-1:0][$clog2(DEPTH)-1:0] raddr,
+    output logic [        WIDTH-1:0]                    rdata,
+    input  logic                                        we,
+    input  logic [$clog2(DEPTH)-1:0]                    waddr,
+    input  logic [        WIDTH-1:0]                    wdata
 );
 
   // arrays above 4096 bits go to fakeregfile macros when synthesis asks for them
@@ -27,18 +29,20 @@ module bk_ram_2p #(
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned WIDE = COLUMNS * TILE_WIDTH;
 
-    logic [TILE_ADDR_W-1:0] tile_raddr;
+    logic [TILE_ADDR_W-1:0] tile_raddr [COLUMNS];
     logic [TILE_ADDR_W-1:0] tile_waddr;
     logic [      ROW_W-1:0] rrow;
     logic [      ROW_W-1:0] wrow;
     logic [       WIDE-1:0] wdata_wide;
-    logic [       WIDE-1:0] rdata_wide [ROWS];
+    logic [       WIDE-1:0] rdata_wide [   ROWS];
 
-    assign tile_raddr = TILE_ADDR_W'(raddr);
+    for (genvar c = 0; c < COLUMNS; c++) begin : g_raddr
+      assign tile_raddr[c] = TILE_ADDR_W'(raddr[c*READ_COPIES/COLUMNS]);
+    end
     assign tile_waddr = TILE_ADDR_W'(waddr);
     assign wdata_wide = WIDE'(wdata);
     if (ROWS > 1) begin : g_row
-      assign rrow = ROW_W'(raddr >> TILE_ADDR_W);
+      assign rrow = ROW_W'(raddr[0] >> TILE_ADDR_W);
       assign wrow = ROW_W'(waddr >> TILE_ADDR_W);
     end else begin : g_one_row
       assign rrow = '0;
@@ -56,7 +60,7 @@ module bk_ram_2p #(
           fakeregfile_32x46 u_macro (
               .rclk     (clk),
               .ren_in   (row_re),
-              .raddr_in (tile_raddr),
+              .raddr_in (tile_raddr[c]),
               .rdata_out(rdata_wide[r][c*TILE_WIDTH+:TILE_WIDTH]),
               .wclk     (clk),
               .wen_in   (row_we),
@@ -68,7 +72,7 @@ module bk_ram_2p #(
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .ren_in   (row_re),
-              .raddr_in (tile_raddr),
+              .raddr_in (tile_raddr[c]),
               .rdata_out(rdata_wide[r][c*TILE_WIDTH+:TILE_WIDTH]),
               .wclk     (clk),
               .wen_in   (row_we),
@@ -80,7 +84,7 @@ module bk_ram_2p #(
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
               .ren_in   (row_re),
-              .raddr_in (tile_raddr),
+              .raddr_in (tile_raddr[c]),
               .rdata_out(rdata_wide[r][c*TILE_WIDTH+:TILE_WIDTH]),
               .wclk     (clk),
               .wen_in   (row_we),
@@ -122,14 +126,18 @@ module bk_ram_2p #(
 
     always_ff @(posedge clk) begin
       if (re) begin
-        rdata <= words[raddr];
+        rdata <= words[raddr[0]];
       end
     end
   end
 
 `ifndef SYNTHESIS
   a_read_known :
-  assert property (@(posedge clk) re |-> !$isunknown(raddr) && 32'(raddr) < DEPTH);
+  assert property (@(posedge clk) re |-> !$isunknown(raddr[0]) && 32'(raddr[0]) < DEPTH);
+  for (genvar copy = 1; copy < READ_COPIES; copy++) begin : g_copies
+    a_read_copy :
+    assert property (@(posedge clk) re |-> raddr[copy] == raddr[0]);
+  end
   a_write_known :
   assert property (@(posedge clk) we |-> !$isunknown(waddr) && 32'(waddr) < DEPTH);
 `endif

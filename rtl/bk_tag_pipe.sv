@@ -13,7 +13,7 @@ module bk_tag_pipe
     // tag RAM read of the pick, set bit 0 selects the pipe
     input logic                lookup_enable,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [BK_SET_W-1:0] lookup_set,
+    input logic [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // bias table, line presented in the arbitration cycle, answer in T1
@@ -122,13 +122,20 @@ module bk_tag_pipe
 
   assign bias_line = pick_op.line;
 
+  logic [BK_TAG_READ_COPIES-1:0][LOCAL_SET_W-1:0] lookup_local_set;
+
+  for (genvar copy = 0; copy < BK_TAG_READ_COPIES; copy++) begin : g_lookup
+    assign lookup_local_set[copy] = lookup_set[copy][SET_BITS-1:1];
+  end
+
   bk_ram_2p #(
-      .DEPTH(PIPE_SETS),
-      .WIDTH(WAYS * TAG_W)
+      .DEPTH      (PIPE_SETS),
+      .WIDTH      (WAYS * TAG_W),
+      .READ_COPIES(BK_TAG_READ_COPIES)
   ) u_tags (
       .clk  (clk),
       .re   (lookup_enable),
-      .raddr(lookup_set[SET_BITS-1:1]),
+      .raddr(lookup_local_set),
       .rdata(tag_row),
       .we   (tag_write_valid),
       .waddr(tag_write.set),

@@ -35,7 +35,7 @@ module arb_env
   logic [BK_PIPES-1:0] pick_valid;
   bk_pipe_op_t pick_op[BK_PIPES];
   logic [BK_PIPES-1:0] lookup_enable;
-  logic [BK_SET_W-1:0] lookup_set[BK_PIPES];
+  logic [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set[BK_PIPES];
   logic [BK_PIPES-1:0] picked_valid;
   bk_pipe_op_t picked_op[BK_PIPES];
   logic [CREDIT_W-1:0] credit[BK_PORTS];

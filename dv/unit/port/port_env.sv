@@ -48,7 +48,7 @@ module port_env
   logic [BK_PIPES-1:0] pick_valid;
   bk_pipe_op_t pick_op[BK_PIPES];
   logic [BK_PIPES-1:0] lookup_enable;
-  logic [BK_SET_W-1:0] lookup_set[BK_PIPES];
+  logic [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set[BK_PIPES];
   logic fill_book_valid;
   bk_fill_book_t fill_book;
   logic fill_book_ready;

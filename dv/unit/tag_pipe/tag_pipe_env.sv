@@ -29,7 +29,7 @@ module tag_pipe_env
   logic                                  pick_valid;
   bk_pipe_op_t                           pick_op;
   logic                                  lookup_enable;
-  logic             [      BK_SET_W-1:0] lookup_set;
+  logic             [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set;
   logic             [     BK_LINE_W-1:0] bias_line;
   logic             [     BK_LINE_W-1:0] bias_t1_line;
   logic                                  bias_device;
@@ -70,7 +70,7 @@ module tag_pipe_env
 
   // the arbiter's tag RAM read follows its pick
   assign lookup_enable = pick_valid;
-  assign lookup_set = pick_op.line[BK_SET_W-1:0];
+  assign lookup_set = {BK_TAG_READ_COPIES{pick_op.line[BK_SET_W-1:0]}};
 
   bk_tag_pipe #(
       .CFG (CFG),
