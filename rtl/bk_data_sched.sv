@@ -120,14 +120,14 @@ module bk_data_sched
   end
 
   // claims count down to their pick cycle and end there
-  logic  [CLAIMS-1:0] claim_valid_next;
+  logic [CLAIMS-1:0] claim_valid_next;
   foot_t [CLAIMS-1:0] claim_foot_next;
   // A claim is only placed on a free entry, so the offered footprint, holder and delay are loaded into every
   // free entry of its index whether or not the claim is placed. That keeps the late claim_set off the wide
   // loads, and a free entry is never read.
-  logic  [CLAIMS-1:0] claim_load;
-  logic  [CLAIMS-1:0][DELAY_W-1:0] claim_count_next;
-  logic  [CLAIMS-1:0] claim_due_next;
+  logic [CLAIMS-1:0] claim_load;
+  logic [CLAIMS-1:0][DELAY_W-1:0] claim_count_next;
+  logic [CLAIMS-1:0] claim_due_next;
   always_comb begin
     for (int c = 0; c < CLAIMS; c++) begin
       claim_load[c] = !claim_valid_q[c] && (32'(claim_set_index) == c);
@@ -184,9 +184,9 @@ module bk_data_sched
       busy_ahead[r] = busy_q[r][WINDOW:1] | fill_now[r][WINDOW:1];
     end
   end
-  assign claim_valid  = claim_valid_q;
+  assign claim_valid = claim_valid_q;
   assign claim_holder = claim_holder_q;
-  assign claim_foot   = claim_foot_q;
+  assign claim_foot = claim_foot_q;
   assign claim_due = claim_due_q;
   assign claim_due_pick = claim_due_pick_q;
 

@@ -239,15 +239,15 @@ module bk_mshr_fill
 
   // The slots of the next offer are decoded from the fill being loaded and registered with its valid,
   // so that the arbiter checks its candidates against registers.
-  logic                  next_has_target;
-  logic [1:0]            next_port;
-  bk_eng_op_e            next_op;
-  logic                  next_read;
-  logic                  next_store;
-  logic [1:0]            next_sector;
-  logic [BK_SECTORS-1:0] offer_read;
-  logic [BK_PORTS-1:0]   offer_sdb;
-  logic [BK_PORTS-1:0]   offer_ret;
+  logic                        next_has_target;
+  logic       [           1:0] next_port;
+  bk_eng_op_e                  next_op;
+  logic                        next_read;
+  logic                        next_store;
+  logic       [           1:0] next_sector;
+  logic       [BK_SECTORS-1:0] offer_read;
+  logic       [  BK_PORTS-1:0] offer_sdb;
+  logic       [  BK_PORTS-1:0] offer_ret;
 
   always_comb begin
     next_has_target = retry_load ? retry_has_target : head_has_target;
@@ -261,12 +261,12 @@ module bk_mshr_fill
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_read <= '0;
-      offer_sdb <= '0;
-      offer_ret <= '0;
+      offer_sdb  <= '0;
+      offer_ret  <= '0;
     end else if (!book_valid || fill_book_ready) begin
       offer_read <= '0;
-      offer_sdb <= '0;
-      offer_ret <= '0;
+      offer_sdb  <= '0;
+      offer_ret  <= '0;
       if (head_move || retry_load) begin
         offer_read[next_sector] <= next_read;
         offer_sdb[next_port] <= next_store;
