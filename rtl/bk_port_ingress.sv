@@ -594,8 +594,12 @@ module bk_port_ingress
     wr_data_q.strb <= req.strb & in_range;
   end
 
-  assign sdb_re = merge_flit;
-  assign sdb_raddr = slot;
+  // The merge read is issued for every write flit that may merge, before the header checks and the tail
+  // compare have decided, so that the macro read pins do not wait for them. The read data is used only
+  // behind wr_merge_q.
+  assign sdb_re = req_valid && !sdb_read_busy &&
+      (first ? (req.opcode == 3'(BK_OP_WRITE)) : (mode_q == MODE_MERGE));
+  assign sdb_raddr = first ? tails[req.addr[8]].slot : base_q + SLOT_W'(index_q);
   assign sdb_we = wr_valid_q;
   assign sdb_waddr = wr_slot_q;
   always_comb begin
@@ -620,6 +624,8 @@ module bk_port_ingress
   assert property (@(posedge clk) disable iff (!rst_n) sdb_free |-> !free_q[SLOT_W'(sdb_free_slot)]);
   a_merge_read_port :
   assert property (@(posedge clk) disable iff (!rst_n) sdb_re |-> !sdb_read_busy);
+  a_merge_read :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_flit |-> sdb_re && (sdb_raddr == slot));
   a_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid && $stable(req));
   a_slots_power_of_two :
