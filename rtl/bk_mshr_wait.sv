@@ -233,10 +233,6 @@ module bk_mshr_wait
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q       <= '0;
-      seen_sector_q <= '0;
-      seen_victim_q <= '0;
-      seen_ways_q   <= '0;
-      seen_freed_q  <= '0;
       for (int i = 0; i < DEPTH; i++) failed_q[i] <= '0;
       older_q       <= '0;
       ahead_q       <= '0;
@@ -246,14 +242,6 @@ module bk_mshr_wait
         // a failed fill fails the sectors of every entry parked on them until the entry parks again, so
         // that an entry woken or already replaying still sees the error at T2
         failed_q[i] <= failed_q[i] | error_hit[i];
-
-        // parked entries wake, entries in flight remember
-        if (flight_q[i]) begin
-          seen_sector_q[i] <= seen_sector_q[i] | sector_hit[i];
-          seen_victim_q[i] <= seen_victim_q[i] | victim_free;
-          seen_ways_q[i]   <= seen_ways_q[i] | ways_hit[i];
-          seen_freed_q[i]  <= seen_freed_q[i] | entry_freed;
-        end
       end
 
       // a replay that served some sectors no longer orders the requests that share none of the rest
@@ -273,26 +261,12 @@ module bk_mshr_wait
       if (insert && insert_room) begin
         valid_q[insert_index] <= 1'b1;
         reason_q[insert_index] <= park.reason;
-        seen_sector_q[insert_index] <= 1'b0;
-        seen_victim_q[insert_index] <= 1'b0;
-        seen_ways_q[insert_index] <= 1'b0;
-        seen_freed_q[insert_index] <= 1'b0;
         failed_q[insert_index] <= park_failed;
         for (int k = 0; k < DEPTH; k++) begin
           older_q[k][insert_index] <= valid_q[k] && !remove_mask[k];
           older_q[insert_index][k] <= 1'b0;
           ahead_q[insert_index][k] <= valid_q[k] && !remove_mask[k] && same_line[k];
           ahead_q[k][insert_index] <= 1'b0;
-        end
-      end
-
-      // the late replay grant last, which an insert of the same entry would clear as well
-      for (int i = 0; i < DEPTH; i++) begin
-        if (grant && (grant_entry == index_t'(i))) begin
-          seen_sector_q[i] <= 1'b0;
-          seen_victim_q[i] <= 1'b0;
-          seen_ways_q[i]   <= 1'b0;
-          seen_freed_q[i]  <= 1'b0;
         end
       end
     end
@@ -349,6 +323,41 @@ module bk_mshr_wait
     end else begin
       ready_q  <= ready_next & ~({DEPTH{grant}} & grant_hot & ~ready_written);
       flight_q <= (flight_q & ~ready_written) | ({DEPTH{grant}} & grant_hot & ~ready_written);
+    end
+  end
+
+  // entries in flight remember the events they pass, from the grant on
+  logic [DEPTH-1:0] seen_sector_next;
+  logic [DEPTH-1:0] seen_victim_next;
+  logic [DEPTH-1:0] seen_ways_next;
+  logic [DEPTH-1:0] seen_freed_next;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      seen_sector_next[i] = seen_sector_q[i] || (flight_q[i] && sector_hit[i]);
+      seen_victim_next[i] = seen_victim_q[i] || (flight_q[i] && victim_free);
+      seen_ways_next[i]   = seen_ways_q[i] || (flight_q[i] && ways_hit[i]);
+      seen_freed_next[i]  = seen_freed_q[i] || (flight_q[i] && entry_freed);
+    end
+    if (insert && insert_room) begin
+      seen_sector_next[insert_index] = 1'b0;
+      seen_victim_next[insert_index] = 1'b0;
+      seen_ways_next[insert_index]   = 1'b0;
+      seen_freed_next[insert_index]  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_sector_q <= '0;
+      seen_victim_q <= '0;
+      seen_ways_q   <= '0;
+      seen_freed_q  <= '0;
+    end else begin
+      seen_sector_q <= seen_sector_next & ~({DEPTH{grant}} & grant_hot);
+      seen_victim_q <= seen_victim_next & ~({DEPTH{grant}} & grant_hot);
+      seen_ways_q   <= seen_ways_next & ~({DEPTH{grant}} & grant_hot);
+      seen_freed_q  <= seen_freed_next & ~({DEPTH{grant}} & grant_hot);
     end
   end
 
