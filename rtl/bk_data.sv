@@ -182,6 +182,12 @@ module bk_data
   logic    [Requesters-1:0] bank_requests   [BK_SECTORS];
   logic    [BK_SECTORS-1:0] read_tag_valid;
   access_t                  read_tag        [BK_SECTORS];
+  // The read data of a bank goes to its port behind a select of its own, registered with the read tag in
+  // copies that synthesis keeps apart, one per quarter of the sector, so that the select reaches the
+  // response pins without the tag decode and its fan-out.
+  localparam int unsigned ReturnCopies = 4;
+  localparam int unsigned ReturnSlice = BK_SECTOR_BITS / ReturnCopies;
+  (* keep *) logic [ReturnCopies-1:0] return_read_q[BK_PORTS][BK_SECTORS];
   logic    [BK_SECTORS-1:0] rmw_valid;
   logic    [BK_SECTORS-1:0] fill_merge_here;
 
@@ -281,6 +287,17 @@ module bk_data
       read_tag[b] <= booked_access;
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int q = 0; q < BK_PORTS; q++) return_read_q[q][b] <= '0;
+      end else begin
+        for (int q = 0; q < BK_PORTS; q++) begin
+          return_read_q[q][b] <= {ReturnCopies{read_enable && !fill_read_here && (booked_access.port == 2'(q)) &&
+                                               (booked_access.op == BK_BANK_READ)}};
+        end
+      end
+    end
+
     // merge with store data
     logic                             merge_valid;
     bk_eng_op_e                       merge_op;
@@ -343,7 +360,12 @@ module bk_data
           ret[q].sector  = ret[q].sector | 2'(b);
           ret[q].is_read = ret[q].is_read | (read_tag[b].op == BK_BANK_READ);
           if (read_tag[b].fail) ret[q].status = BK_STATUS_ERR;
-          if (read_tag[b].op == BK_BANK_READ) ret[q].data = ret[q].data | bank_rdata[b];
+        end
+        for (int s = 0; s < ReturnCopies; s++) begin
+          if (return_read_q[q][b][s]) begin
+            ret[q].data[s*ReturnSlice+:ReturnSlice] =
+                ret[q].data[s*ReturnSlice+:ReturnSlice] | bank_rdata[b][s*ReturnSlice+:ReturnSlice];
+          end
         end
         if (free_sources[q][b]) begin
           sdb_free[q] = 1'b1;

@@ -225,6 +225,23 @@ module bk_port_rsp
   assign rsp_valid = |offer;
   assign bypass = (source == SRC_MAIN) && !main_out_valid;
 
+  // The data bits take the main source from registers alone: a beat of the buffer offers itself in any
+  // case, and a returning read without one is served when it would be. This keeps the completion count of
+  // the returning id off the select of the 512 data bits. It relies on the data unit driving zero data in a
+  // cycle without a read completion, so that other beats still carry zero data.
+  logic main_first;
+  always_comb begin
+    if (hold_q) begin
+      main_first = hold_source_q == SRC_MAIN;
+    end else begin
+      case (turn_q)
+        SRC_SIDE: main_first = !offer[1] && !offer[2];
+        SRC_ERR:  main_first = !offer[2];
+        default:  main_first = 1'b1;
+      endcase
+    end
+  end
+
   always_comb begin
     rsp = '0;
     case (source)
@@ -244,6 +261,8 @@ module bk_port_rsp
         rsp = main_out_valid ? main_out : main_beat;
       end
     endcase
+    rsp.data = '0;
+    if (main_first) rsp.data = main_out_valid ? main_out.data : main_beat.data;
   end
 
   assign main_out_ready = rsp_ready && (source == SRC_MAIN);
@@ -319,6 +338,11 @@ module bk_port_rsp
   assign credit = credit_base_q - credit_take_q;
 
 `ifndef SYNTHESIS
+  a_ret_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ret_valid && ret.is_read) |-> ret.data == '0);
+  a_data_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> rsp.data == ((source == SRC_MAIN) ? (main_out_valid ? main_out.data : main_beat.data) : '0));
   a_ret_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
     ret_valid |-> !(acc_valid_q && (ret.eng_id == acc_id_q)) &&

@@ -824,7 +824,8 @@ module port_env
     int slot = cycle % RING;
     for (int q = 0; q < NP; q++) begin
       ret_valid[q] = ret_due[q][slot];
-      ret[q] = ret_item[q][slot];
+      // the data unit drives a zero completion in a cycle without one
+      ret[q] = ret_due[q][slot] ? ret_item[q][slot] : '0;
       sdb_free[q] = free_due[q][slot];
       sdb_free_slot[q] = BK_SDB_W'(free_item[q][slot]);
     end
