@@ -119,6 +119,8 @@ module bk_cache
   logic             [BK_PIPES-1:0]  probe_hold;
   logic             [BK_PIPES-1:0]  install_valid;
   bk_install_t                      install            [BK_PIPES];
+  logic             [BK_PIPES-1:0]  fix_install_valid;
+  bk_install_t                      fix_install        [BK_PIPES];
 
   // data array
   logic            [BK_SECTORS-1:0] st_valid;
@@ -314,6 +316,8 @@ module bk_cache
         .probe_hold        (probe_hold[pipe]),
         .install_valid     (install_valid[pipe]),
         .install           (install[pipe]),
+        .fix_install_valid (fix_install_valid[pipe]),
+        .fix_install       (fix_install[pipe]),
         .evt               (tag_evt[pipe])
     );
   end
@@ -386,6 +390,8 @@ module bk_cache
       .fill_cmd         (fill_cmd),
       .install_valid    (install_valid),
       .install          (install),
+      .fix_install_valid(fix_install_valid),
+      .fix_install      (fix_install),
       .cap_done_valid   (cap_done_valid),
       .cap_done_victim  (cap_done_victim),
       .vb_free          (vb_free),

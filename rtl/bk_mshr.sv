@@ -52,6 +52,9 @@ module bk_mshr
     output bk_fill_cmd_t  fill_cmd,
     output logic          [BK_PIPES-1:0] install_valid,
     output bk_install_t                  install      [BK_PIPES],
+    // the same installs from registers of their own, for the forwarding in the tag pipes
+    output logic          [BK_PIPES-1:0] fix_install_valid,
+    output bk_install_t                  fix_install  [BK_PIPES],
 
     // victim buffer, tracker and flip
     input  logic                      cap_done_valid,
@@ -405,10 +408,15 @@ module bk_mshr
       (entry_pending[pass_index] == sector_bit(pass_sector)) && (entry_deferred[pass_index] == '0) &&
       (entry_ack[pass_index] == '0) && !merge_hit[pass_pipe][pass_index];
 
-  // installs, registered
+  // installs, registered, with copies that synthesis keeps apart for the forwarding of the tag pipes,
+  // because the installs also reach the write decode of every set of the state flops
   logic [BK_PIPES-1:0] install_q;
   bk_install_t install_data[BK_PIPES];
   logic [BK_PIPES-1:0] release_q;
+  (* keep *) logic [BK_PIPES-1:0] fix_install_q;
+  (* keep *) bk_install_t fix_install_data[BK_PIPES];
+  (* keep *) logic [BK_PIPES-1:0] fix_release_q;
+  logic [BK_PIPES-1:0] fix_release_kill;
   index_t release_index[BK_PIPES];
   logic [BK_PIPES-1:0] release_kill;
   logic [BK_PIPES-1:0] release_sent;
@@ -420,15 +428,21 @@ module bk_mshr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      install_q    <= '0;
-      release_q    <= '0;
-      filled_valid <= 1'b0;
+      install_q     <= '0;
+      release_q     <= '0;
+      fix_install_q <= '0;
+      fix_release_q <= '0;
+      filled_valid  <= 1'b0;
     end else begin
       filled_valid <= pass_valid;
       for (int p = 0; p < BK_PIPES; p++) begin
         install_q[p] <= (pass_valid && pass_pipe == 1'(p)) ||
             (release_start && entry_pipe[release_pick] == 1'(p));
         release_q[p] <= (release_start && entry_pipe[release_pick] == 1'(p)) ||
+            (pass_release && pass_pipe == 1'(p));
+        fix_install_q[p] <= (pass_valid && pass_pipe == 1'(p)) ||
+            (release_start && entry_pipe[release_pick] == 1'(p));
+        fix_release_q[p] <= (release_start && entry_pipe[release_pick] == 1'(p)) ||
             (pass_release && pass_pipe == 1'(p));
       end
     end
@@ -449,6 +463,16 @@ module bk_mshr
         install_data[p].error        <= pass_state == BK_I;
         install_data[p].hold_pending <= pass_deferred;
         install_data[p].release_line <= pass_release;
+        fix_install_data[p]          <= '{
+            set: pass_set,
+            way: pass_way,
+            line: pass_line,
+            mask: sector_bit(pass_sector),
+            state: pass_state,
+            error: pass_state == BK_I,
+            hold_pending: pass_deferred,
+            release_line: pass_release
+        };
         release_index[p]             <= pass_index;
       end else begin
         install_data[p].set          <= entry_set[release_pick];
@@ -459,6 +483,16 @@ module bk_mshr
         install_data[p].error        <= 1'b0;
         install_data[p].hold_pending <= 1'b0;
         install_data[p].release_line <= 1'b1;
+        fix_install_data[p]          <= '{
+            set: entry_set[release_pick],
+            way: entry_way[release_pick],
+            line: entry_line[release_pick],
+            mask: '0,
+            state: BK_I,
+            error: 1'b0,
+            hold_pending: 1'b0,
+            release_line: 1'b1
+        };
         release_index[p]             <= release_pick;
       end
     end
@@ -474,6 +508,11 @@ module bk_mshr
       install_valid[p] = install_q[p];
       install[p] = install_data[p];
       install[p].release_line = release_q[p] && !release_kill[p];
+      fix_release_kill[p] = miss_valid[p] && !miss[p].alloc && (miss[p].set == fix_install_data[p].set) &&
+          (miss[p].way == fix_install_data[p].way);
+      fix_install_valid[p] = fix_install_q[p];
+      fix_install[p] = fix_install_data[p];
+      fix_install[p].release_line = fix_release_q[p] && !fix_release_kill[p];
     end
   end
 

@@ -63,6 +63,8 @@ module bk_tag_pipe
     // fill installs and line release from the MSHR file
     input logic        install_valid,
     input bk_install_t install,
+    input logic        fix_install_valid,
+    input bk_install_t fix_install,
 
     output bk_evt_t evt
 );
@@ -305,7 +307,9 @@ module bk_tag_pipe
       .plru_set           (plru_write_set),
       .plru_bits          (plru_write_bits),
       .install_valid      (install_valid),
-      .install            (install)
+      .install            (install),
+      .fix_install_valid  (fix_install_valid),
+      .fix_install        (fix_install)
   );
 
   // victim buffer and wait buffer views, with the op in T3 forwarded

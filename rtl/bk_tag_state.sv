@@ -47,9 +47,11 @@ module bk_tag_state
     input logic [bk_clog2(CFG.sets)-2:0]      plru_set,
     input logic [          CFG.ways-2:0]      plru_bits,
 
-    // fill install and line release
+    // fill install and line release, and a copy of both for the T2 forwarding
     input logic        install_valid,
-    input bk_install_t install
+    input bk_install_t install,
+    input logic        fix_install_valid,
+    input bk_install_t fix_install
 );
 
   localparam int unsigned SET_BITS = bk_clog2(CFG.sets);
@@ -81,32 +83,42 @@ module bk_tag_state
     return install_valid && (install_set == set) && (32'(install.way) == way);
   endfunction
 
+  function automatic logic fix_install_hits(input int unsigned way);
+    return fix_install_valid && (fix_install.set[SET_BITS-1:1] == fix_set) && (32'(fix_install.way) == way);
+  endfunction
+
+  // each update reads only its own fields of the install
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BK_SECTORS-1:0][1:0] next_state(input logic [BK_SECTORS-1:0][1:0] state,
-                                                            input logic by_write, input logic by_install);
+                                                            input logic by_write, input logic by_install,
+                                                            input bk_install_t fill);
     logic [BK_SECTORS-1:0][1:0] result;
     result = state;
     for (int s = 0; s < BK_SECTORS; s++) begin
-      if (by_install && install.mask[s]) result[s] = install.state;
+      if (by_install && fill.mask[s]) result[s] = fill.state;
       else if (by_write && write_state_enable[s]) result[s] = write_state[s];
     end
     return result;
   endfunction
 
   function automatic logic [BK_SECTORS-1:0] next_pending(input logic [BK_SECTORS-1:0] pending,
-                                                         input logic by_write, input logic by_install);
+                                                         input logic by_write, input logic by_install,
+                                                         input bk_install_t fill);
     logic [BK_SECTORS-1:0] result;
     result = pending;
     if (by_write) result = (result & ~write_pending_clear) | write_pending_set;
-    if (by_install && !install.hold_pending) result = result & ~install.mask;
+    if (by_install && !fill.hold_pending) result = result & ~fill.mask;
     return result;
   endfunction
 
   // a merge in T3 keeps the line active even if a release arrives in the same cycle
-  function automatic logic next_active(input logic active, input logic by_write, input logic by_install);
+  function automatic logic next_active(input logic active, input logic by_write, input logic by_install,
+                                       input bk_install_t fill);
     if (by_write && write_active_set) return 1'b1;
-    if (by_install && install.release_line) return 1'b0;
+    if (by_install && fill.release_line) return 1'b0;
     return active;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic next_device(input logic device, input logic by_write);
     if (by_write && write_device_enable) return write_device;
@@ -141,7 +153,8 @@ module bk_tag_state
                   LOCAL_SET_W'(set), WAY_BITS'(way)
               ),
               install_hits(
-                  LOCAL_SET_W'(set), way)
+                  LOCAL_SET_W'(set), way),
+              install
           );
           pending_q[set][way] <= next_pending(
               pending_q[set][way],
@@ -149,7 +162,8 @@ module bk_tag_state
                   LOCAL_SET_W'(set), WAY_BITS'(way)
               ),
               install_hits(
-                  LOCAL_SET_W'(set), way)
+                  LOCAL_SET_W'(set), way),
+              install
           );
           active_q[set][way] <= next_active(
               active_q[set][way],
@@ -157,7 +171,8 @@ module bk_tag_state
                   LOCAL_SET_W'(set), WAY_BITS'(way)
               ),
               install_hits(
-                  LOCAL_SET_W'(set), way)
+                  LOCAL_SET_W'(set), way),
+              install
           );
           device_q[set][way] <= next_device(
               device_q[set][way], write_hits(LOCAL_SET_W'(set), WAY_BITS'(way))
@@ -171,11 +186,11 @@ module bk_tag_state
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       read_state[way] = next_state(state_q[read_set][way], write_hits(read_set, WAY_BITS'(way)),
-                                   install_hits(read_set, way));
+                                   install_hits(read_set, way), install);
       read_pending[way] = next_pending(pending_q[read_set][way], write_hits(read_set, WAY_BITS'(way)),
-                                       install_hits(read_set, way));
+                                       install_hits(read_set, way), install);
       read_active[way] = next_active(active_q[read_set][way], write_hits(read_set, WAY_BITS'(way)),
-                                     install_hits(read_set, way));
+                                     install_hits(read_set, way), install);
       read_device[way] = next_device(device_q[read_set][way], write_hits(read_set, WAY_BITS'(way)));
     end
     read_plru = next_plru(read_set, plru_q[read_set]);
@@ -184,12 +199,12 @@ module bk_tag_state
   // T2 forwarding
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      fix_state[way] =
-          next_state(fix_state_in[way], write_hits_fix(WAY_BITS'(way)), install_hits(fix_set, way));
-      fix_pending[way] =
-          next_pending(fix_pending_in[way], write_hits_fix(WAY_BITS'(way)), install_hits(fix_set, way));
-      fix_active[way] =
-          next_active(fix_active_in[way], write_hits_fix(WAY_BITS'(way)), install_hits(fix_set, way));
+      fix_state[way] = next_state(fix_state_in[way], write_hits_fix(WAY_BITS'(way)), fix_install_hits(way),
+                                  fix_install);
+      fix_pending[way] = next_pending(fix_pending_in[way], write_hits_fix(WAY_BITS'(way)),
+                                      fix_install_hits(way), fix_install);
+      fix_active[way] = next_active(fix_active_in[way], write_hits_fix(WAY_BITS'(way)), fix_install_hits(way),
+                                    fix_install);
       fix_device[way] = next_device(fix_device_in[way], write_hits_fix(WAY_BITS'(way)));
     end
     fix_plru = (plru_write && fix_write_set) ? plru_bits : fix_plru_in;

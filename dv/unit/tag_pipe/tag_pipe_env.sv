@@ -118,6 +118,8 @@ module tag_pipe_env
       .probe_hold        (probe_hold),
       .install_valid     (install_valid),
       .install           (install),
+      .fix_install_valid (install_valid),
+      .fix_install       (install),
       .evt               (evt)
   );
 
