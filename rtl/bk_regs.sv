@@ -224,7 +224,15 @@ module bk_regs
 
   assign err_status_cleared = (write_access && address == ADDR_ERR_STATUS) ? (err_status & ~pwdata[10:1])
                               : err_status;
-  assign err_count_sum = {1'b0, err_count} + 33'(err_new_q);
+  // the add is kept as a carry tree, which synthesis would otherwise fold into a ripple chain
+  bk_data_add #(
+      .WIDTH(33)
+  ) u_err_add (
+      .left    ({1'b0, err_count}),
+      .right   (33'(err_new_q)),
+      .carry_in(1'b0),
+      .sum     (err_count_sum)
+  );
 
   assign irq_set[IRQ_ERROR] = err_any;
   assign irq_set[IRQ_MAINT_DONE] = maint_done;
