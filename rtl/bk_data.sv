@@ -187,7 +187,7 @@ module bk_data
   // response pins without the tag decode and its fan-out.
   localparam int unsigned ReturnCopies = 4;
   localparam int unsigned ReturnSlice = BK_SECTOR_BITS / ReturnCopies;
-  (* keep *) logic [ReturnCopies-1:0] return_read_q[BK_PORTS][BK_SECTORS];
+  logic [ReturnCopies-1:0] return_read[BK_PORTS][BK_SECTORS];
   logic    [BK_SECTORS-1:0] rmw_valid;
   logic    [BK_SECTORS-1:0] fill_merge_here;
 
@@ -287,15 +287,21 @@ module bk_data
       read_tag[b] <= booked_access;
     end
 
+    (* keep *) logic [BK_PORTS-1:0][ReturnCopies-1:0] return_read_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        for (int q = 0; q < BK_PORTS; q++) return_read_q[q][b] <= '0;
+        return_read_q <= '0;
       end else begin
         for (int q = 0; q < BK_PORTS; q++) begin
-          return_read_q[q][b] <= {ReturnCopies{read_enable && !fill_read_here && (booked_access.port == 2'(q)) &&
-                                               (booked_access.op == BK_BANK_READ)}};
+          return_read_q[q] <= {ReturnCopies{read_enable && !fill_read_here && (booked_access.port == 2'(q)) &&
+                                            (booked_access.op == BK_BANK_READ)}};
         end
       end
+    end
+
+    for (genvar q = 0; q < BK_PORTS; q++) begin : g_return
+      assign return_read[q][b] = return_read_q[q];
     end
 
     // merge with store data
@@ -362,7 +368,7 @@ module bk_data
           if (read_tag[b].fail) ret[q].status = BK_STATUS_ERR;
         end
         for (int s = 0; s < ReturnCopies; s++) begin
-          if (return_read_q[q][b][s]) begin
+          if (return_read[q][b][s]) begin
             ret[q].data[s*ReturnSlice+:ReturnSlice] =
                 ret[q].data[s*ReturnSlice+:ReturnSlice] | bank_rdata[b][s*ReturnSlice+:ReturnSlice];
           end

@@ -342,7 +342,7 @@ module bk_port_rsp
   assert property (@(posedge clk) disable iff (!rst_n) !(ret_valid && ret.is_read) |-> ret.data == '0);
   a_data_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid |-> rsp.data == ((source == SRC_MAIN) ? (main_out_valid ? main_out.data : main_beat.data) : '0));
+      rsp_valid |-> rsp.data === ((source == SRC_MAIN) ? (main_out_valid ? main_out.data : main_beat.data) : '0));
   a_ret_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
     ret_valid |-> !(acc_valid_q && (ret.eng_id == acc_id_q)) &&
