@@ -137,6 +137,7 @@ module bk_port_claim
   logic stage_pipe;
   logic stage_live;
   logic claim_offer;
+  logic claim_override;
   logic found_all;
   logic found_snoops;
   logic [DELAY_W-1:0] delay_all;
@@ -170,11 +171,13 @@ module bk_port_claim
         delay_snoops = DELAY_W'(d);
       end
     end
+    claim_override = 1'b0;
     if (stage_index_q >= 2 || found_all) begin
       claim_offer = stage_live && found_all;
       claim_set_delay = delay_all;
     end else begin
       claim_offer = stage_live && found_snoops;
+      claim_override = 1'b1;
       claim_set_delay = delay_snoops;
     end
     claim_set = claim_offer && !pick[stage_pipe][{1'b0, stage_holder_q}];
@@ -183,7 +186,8 @@ module bk_port_claim
     claim_set_foot = foot_shift(stage_foot_q, 32'(claim_set_delay));
   end
 
-  // a claim ends early when its holder goes or leaves
+  // A claim ends early when its holder goes or leaves. A snoop claim that overrides the claims of other
+  // classes ends them, because both would otherwise fall due together and block each other.
   always_comb begin
     for (int c = 0; c < CLAIMS; c++) begin
       logic pipe;
@@ -191,6 +195,7 @@ module bk_port_claim
       pipe = 1'(c % 2);
       holder = (c < 2) ? HOLDER_W'(C_SNP) : claim_holder[c];
       claim_clear[c] = claim_valid[c] && (pick[pipe][{1'b0, holder}] || !cand_valid[pipe][{1'b0, holder}]);
+      if ((c >= 2) && claim_set && claim_override) claim_clear[c] = claim_valid[c];
     end
   end
 
