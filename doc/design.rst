@@ -132,6 +132,11 @@ few cycles under any traffic. A claim placed in cycle c reaches the checks in c+
 delay is at least ``BK_RMW_LAT`` + ``BK_SECTORS`` + 1 cycles (10 with the present constants),
 past every slot that a pick of c+1 can book, and at most 7 more.
 
+A snoop's claim avoids the claims of other classes when a start allows it. When none does, the
+snoop claim is placed over them and ends every claim of another class, whose holders claim
+again later. Otherwise both claims could fall due in the same cycle, and each holder would be
+refused for the other's slots.
+
 A read-modify-write is not picked while a snoop or capture of one of its sectors is offered.
 A merge picked before that holds the snoop back through the hazard check, which places no
 claim. A snoop that holds a claim therefore meets no pending merge of its sectors when the
@@ -189,7 +194,10 @@ therefore reads the bank, and the data is not used. A command counts as a bookin
 when it carries a bank operation. Flip probes reach the data unit with a full mask but
 have booked no slot, and their row would otherwise replace the access of the other pipe
 or of a fill pass. The alternate way of a snoop is taken wherever the
-alternate mask is set, since only snoops carry one.
+alternate mask is set, since only snoops carry one. The select that sends a bank's read data
+to a port is registered with the read tag, in one copy per quarter of the sector, and the data
+unit drives zero data to a port in a cycle without a read completion. The port's response unit
+relies on this and selects the data bits of the response from registered state alone.
 
 A read-modify-write merges the old sector with its store data in the merge unit of the
 bank and writes the result ``BK_RMW_LAT`` (5) cycles after its read. The merge unit has
@@ -450,7 +458,8 @@ room, because APB brings at most one command every other cycle.
 Bias and maintenance
 --------------------
 
-Each pipe reads its own copy of the bias table in T1. A flip writes both copies in
+Each pipe reads its own copy of the bias table in T1. The row address comes from the pick,
+and the column select and the window compare from the pipe's T1 line. A flip writes both copies in
 arbitration slots that the arbiters grant to the flip sequencer: a flip operation with an
 empty sector mask reaches the tag pipe as a no-op, and the bias table uses its cycle to
 write instead of read. The sequencer first reads the page's row through such a slot, so a
@@ -584,17 +593,23 @@ included.
 Synthesis estimates that the layout meets the clock with 23 ps to spare. Most of the slack
 before repair is lost on high fan-out nets (the round-robin pointers and the pick), which the
 repair buffering recovers. The figures before repair move by up to about 250 ps between runs
-of the same RTL. In a run of the port unit alone the pick is decided about 1.45 ns after the
-clock edge, and the remaining 0.5 ns go to its fan-out and to the ``pick_op`` bit that
-drives the address pins of the tag macros of its pipe and ``t1_op``.
+of the same RTL, and by more when another unit changes, because synthesis then buffers the
+high fan-out nets differently. Registers whose fan-out would precede a late decision are
+therefore kept in copies that synthesis does not merge: the due claims, the T3 way enables and
+the installs for the T2 forwarding, the read return selects, and the tag RAM read address.
 
 The arbitration cycle starts from registers alone: the checks formed a cycle ahead (see
 `Checks a cycle ahead`_), the registered queue heads, the slots booked by the previous picks,
-the previous picks themselves for the credit case, and the offered fill, which the MSHR file
-holds in a register. What the picks drive is kept small: the store-data read plans, the
-read-modify-write tracker and the credit count take the picks a cycle later, and a pop only
-moves the first place of a ring. In the ingress, a queue entry is written at the first free
+the previous picks themselves for the credit case, the due claims, which the schedule registers
+in a copy of their own for the pick, and the slots of the offered fill, which the MSHR file
+decodes and registers with the fill. What the picks drive is kept small: the store-data read
+plans, the read-modify-write tracker and the credit count take the picks a cycle later, and a
+pop only moves the first place of a ring. The tag RAM is read whenever a checked candidate is
+live, and its address is formed apart from ``pick_op`` in two copies from different registers,
+each driving a share of the macros. In the ingress, a queue entry is written at the first free
 place whether or not the flit is taken, the held header is loaded while no request is in
 progress, and the checks of a first flit and of a later flit are formed in parallel. The
+store-data merge read is issued for every write flit that may merge, before the header checks
+and the tail compare decide. The
 response unit records accepts and store links a cycle after the handshake, which is safe
 because no return can name the id that early.

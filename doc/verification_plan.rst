@@ -326,8 +326,9 @@ all. On a less loaded machine ``slot_table`` took about 160 s and ``wait_order``
        fill booked in the same cycle, and the fill books no busy slot. A slot of a valid claim is
        booked by no fill and by no pick but the claim's holder, so a slot claimed by a snoop is
        never taken by another class.
-     - none. Every candidate, queue head, head prediction, credit, wait room and fill input is
-       free, which covers every behaviour of the port's other parts.
+     - Every candidate, queue head, head prediction, credit, wait room and fill input is free,
+       which covers every behaviour of the port's other parts, except that the offered fill's
+       registered slots match its booking, as the fill unit registers them.
      - prove (k-induction, depth 2)
      - 210 s
      - pass
