@@ -157,6 +157,21 @@ Directed tests
    * - ``axi_err``
      - AXI read and write errors on chosen sectors and at random under traffic, errors on
        dropped beats, and R or B beats for idle ids
+   * - ``axi_decerr``
+     - the same with every injected error answered DECERR instead of SLVERR
+   * - ``cov_snoop_evict``
+     - stores overfill one set of both instances while the third agent reads, owns and
+       snoops the same lines with every snoop sent to both, and the request channel is held
+       at random, so snoops of both kinds meet dirty sectors in the victim buffer, before and
+       after capture, and in the write-back tracker
+   * - ``cov_flip_storm``
+     - two device-window pages flip back and forth every few hundred cycles under traffic
+       from four ports, so flips in both directions start with misses and fills of the page
+       in flight
+   * - ``cov_device_snoop``
+     - snoops of both kinds to device-bias lines with dirty, clean and absent sectors, each
+       answered with the error bit and error 5, then reads and adds of the line see its data and
+       the flip back to host bias writes the dirty sectors to device memory
    * - ``rand_dev``
      - random traffic over a footprint half in device bias, with flips and flushes under
        traffic
@@ -257,6 +272,98 @@ Each of these must be hit in the test suite:
 * every register and counter read and written
 * a reset during each kind of outstanding transaction
 
+Functional coverage
+-------------------
+
+Covergroups in ``dv/tb/bk_tb_cover.sv`` are sampled from the ports of each instance. A
+monitor per instance keeps the history of every sector the agent has touched, as the host
+port and the AXI channels show it. Grants install S or E, and memory fills install E (only
+the first and last sector of a burst, because the sectors between them may be dropped
+beats). Snoop responses, write-backs and W beats take the sector away. A store's move from E
+to M is taken when the dirty data leaves the agent, because the response of a multi-sector
+store does not tell when each sector took effect. A clean sector that the block drops
+without a message is seen only when the agent requests it again or a snoop finds it absent,
+and it is then counted as a drop. The reference model keeps values only, not states, so it
+is not a source of these points.
+
+Some bins need state that the ports cannot show, and for them ``dv/tb/bk_tb_cover_bind.sv``
+binds a probe to the port list of a unit (never to its logic):
+
+* ``bk_tag_decide``: the tag state, pending mask, victim-buffer and tracker lookups of each
+  snoop as it passes the tag pipe. They tell a snoop-invalidate of an E or S sector from one
+  to an absent sector, a dirty sector in the victim buffer from one in the array, and (with
+  ``victim_take``) whether the victim was still to be captured.
+* ``bk_tag_pipe``: the bank command and miss outputs, which give hit, miss and upgrade per
+  operation.
+* ``bk_mshr``: the replay requests of the wait buffers and the free-entry signal.
+
+Bins are read from Verilator's coverage data: ``make coverage`` ends with ``dv/cover_bins.py``,
+which lists every bin of the ``cg_cov_`` covergroups with its count from the merged
+``coverage.dat`` (in ``bins.txt`` of the coverage folder) and fails on a bin that is neither
+hit nor named in this section as not hit. The default simulator keeps no coverage database,
+so for runs there ``+cover_trace`` makes the bench print every sample (``make test
+TESTS=... TOP_ARGS=+cover_trace``), and ``dv/cover_trace.py`` maps the samples of the run
+logs to the same bins, with the same names and the same check.
+
+The specification gives no port event for the retirement of an MSHR entry, so an entry
+counts as busy from its first request to the completion acknowledge of its last granted
+sector, or to the last beat of its AXI reads. The clause of the victim-buffer row of the race
+table about an entry that loses every sector to snoops and sends no write-back has no bin of
+its own. ``dr4_victim_taken`` checks it.
+
+The counts behind the table come from the default simulator: 27 top-level tests on their
+fixed seeds, run with ``+cover_trace`` and read by ``dv/cover_trace.py``. All 153 bins
+(crosses and the coverpoints under them) are hit. Counts of a Verilator run of ``make
+coverage`` are not recorded here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Covergroup
+     - Bins
+     - Hit by
+   * - ``cg_cov_state``
+     - agent 0 and 1 crossed with 14 moves: grant I to S, I to E and S to E, memory fill I to
+       E, store E to M, snoop M to S, E to S, M to I, E to I and S to I, write-back M to I,
+       memory write M to I, drop S to I and E to I
+     - ``rand_long``, ``rand_share``, ``mshr_full`` (host moves), ``rand_dev``,
+       ``cov_flip_storm``, ``flip_misses`` (memory moves of agent 0) and
+       ``flip_device_owner`` (memory moves of agent 1)
+   * - ``cg_cov_snoop``
+     - snoop kind crossed with where the sector was answered: tags M, E or S, absent,
+       pending read-shared or read-own, S with an upgrade outstanding, victim buffer before
+       and after capture, write-back tracker, device-bias line
+     - ``cov_snoop_evict``, ``rand_share``, ``dr3_snoop_capture``, ``dr4_victim_taken``,
+       ``cov_device_snoop``, ``flip_device_owner`` (device line)
+   * - ``cg_cov_race``
+     - each row of the race table, for each snoop kind that the row names (14 bins)
+     - ``cov_snoop_evict`` hits every bin except the device line, which
+       ``cov_device_snoop`` and ``flip_device_owner`` hit
+   * - ``cg_cov_flip``
+     - direction crossed with misses outstanding to the page at the command, and direction
+       crossed with write-backs outstanding to the page
+     - ``cov_flip_storm``, ``flip_misses``, ``flip_race``, ``rand_dev`` (misses),
+       ``flip_host_wb`` (write-backs)
+   * - ``cg_cov_axi_err``
+     - read SLVERR, read DECERR, write SLVERR, write DECERR
+     - ``axi_err``, ``axi_decerr``
+   * - ``cg_cov_err_code``
+     - every code of ERR_STATUS (1 to 10), seen set in an APB read of the register
+     - ``unexpected``, ``regs_top``, ``flip_device_owner``, ``flip_refused``, ``axi_err``
+   * - ``cg_cov_mshr_full``
+     - the number of ports with a replay request (0 to 4) while the MSHR file is full (every
+       entry busy as the host port and the AXI read channel show them), and the same while the
+       file offers no entry for a new miss
+     - ``mshr_full`` (full while four ports replay), ``pipe_cases``
+   * - ``cg_cov_access``
+     - read, write, add FP32 and add INT32 against hit, miss and upgrade (a read has no
+       upgrade, 11 bins)
+     - ``basic_rw``, ``rand_long``, ``rand_dev``
+   * - ``cg_cov_miss_bias``
+     - each operation's misses under host and under device bias
+     - ``rand_long``, ``rand_dev``, ``axi_err``
+
 Runs
 ----
 
@@ -273,3 +380,177 @@ Formal proofs at the reduced configuration cover the wait-buffer order per port 
 sector, exclusive ownership of a sector between the tag state and the host grants, no
 MSHR target lost or duplicated, and completion within a bound. Each proof states its
 depth when it is bounded, and each property also runs as concurrent SVA in simulation.
+
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys proof per folder of ``dv/formal`` and passes only when every
+proof ends in a pass. Each folder holds the ``.sby`` file and a harness module, which instantiates
+the unit at a small size, holds the assumptions on its inputs and states the properties. The
+proofs read the RTL through Yosys's SystemVerilog front end, which takes immediate assertions and
+clocked assertions of one expression only. Every property is therefore stated again as a
+concurrent assertion at the end of the RTL module, where the unit and top-level tests check it in
+simulation. The harnesses also assert invariants of the unit's internal state through
+hierarchical references, so that k-induction closes at a small depth. Every harness assumes reset
+in the first cycle and nothing else unless its row says so. The run times are wall-clock times
+of one ``make formal`` run with two proofs at a time on a loaded machine, which took 214 s in
+all. On a less loaded machine ``slot_table`` took about 160 s and ``wait_order`` about 20 s, and
+``slot_table`` peaks at about 0.7 GB. A later run of all nine proofs, two at a time, took
+172 s, and the rows of the victim buffer, tracker and tag state proofs give its times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 28 28 8 6 6
+
+   * - Proof
+     - Module and size
+     - Properties
+     - Assumptions
+     - Mode
+     - Run time
+     - Result
+   * - ``fifo``
+     - ``bk_fifo``, 4-bit entries, ``DEPTH`` 1, 3 and 4
+     - No push when full and no pop when empty. The level stays within ``DEPTH`` and equals the
+       pushes less the pops. The head and its data stay while they are not taken. An item marked at a free choice of cycle leaves after exactly the
+       items that were ahead of it, with its own data, so every item leaves once and in order.
+     - none
+     - prove (PDR)
+     - 1 s
+     - pass
+   * - ``rr_arb``
+     - ``bk_rr_arb``, ``N`` 3, 4 and 8
+     - The grant is one-hot or zero, goes only to a requester and is given whenever a request is
+       up. A requester that keeps its request up sees at most ``N`` - 1 taken grants of others, so
+       it is granted within ``N`` grants.
+     - none
+     - prove (PDR)
+     - 1 s
+     - pass
+   * - ``slot_table``
+     - ``bk_data_sched`` with ``bk_port_arb`` (check, pick, claim and read-modify-write tracker),
+       the full table of 12 resources, 32 slots and 4 claims
+     - The two picks of a cycle book disjoint slots. No pick books a busy slot or a slot of the
+       fill booked in the same cycle, and the fill books no busy slot. A slot of a valid claim is
+       booked by no fill and by no pick but the claim's holder, so a slot claimed by a snoop is
+       never taken by another class.
+     - Every candidate, queue head, head prediction, credit, wait room and fill input is free,
+       which covers every behaviour of the port's other parts, except that the offered fill's
+       registered slots match its booking, as the fill unit registers them.
+     - prove (k-induction, depth 2)
+     - 210 s
+     - pass
+   * - ``wait_order``
+     - ``bk_mshr_wait``, ``wait_depth`` 4, 8 sets, with the replay slot of ``bk_mshr_replay``
+       modelled in the harness
+     - Every parked request is held until its replay ends, and a new one takes a free entry. The
+       replay candidate and every grant name a held request that is not replaying, with its own
+       line and open sectors. No request is offered or granted while an older request of its
+       line still needs one of its sectors. The order lookup reports exactly the held requests
+       of the line that share an open sector (for a replay, the older ones only).
+     - The tag pipe parks a new request only when the buffer has a free entry, parks requests in
+       acceptance order, and never both parks and ends one operation. A replay's outcome names a
+       request that was granted and has not ended, carries its line and mask, serves no sector
+       back, and still has an open sector when it parks again. A replay lookup names a request in
+       flight. The replay slot takes the candidate while it is empty and not held by a deferred
+       primary, and keeps it until granted. Wake-up events are free.
+     - prove (k-induction, depth 3)
+     - 68 s
+     - pass
+   * - ``replay_order``
+     - ``bk_mshr_replay`` with its eight wait buffers, ``wait_depth`` 4, 2 MSHR entries, two
+       buffers (pipe 0 port 0, pipe 1 port 2) checked
+     - The ``wait_order`` properties through the unit's own routing and replay slots. A slot that
+       is not a deferred primary holds a request of its own port that its buffer holds, that is
+       not replaying and that no older request of its line holds back.
+     - As for ``wait_order``, on the parks and lookups of the checked buffer's port. MSHR entries,
+       deferred primaries and arbiter grants are free.
+     - prove (k-induction, depth 3)
+     - 104 s
+     - pass
+   * - ``evict_vb``
+     - ``bk_evict_vb`` with ``bk_evict_pick`` and both ``bk_evict_send``, 2 victim entries, 4
+       tracker entries, sector data tied to zero
+     - An allocation takes an idle entry, and the two allocations of a cycle take different
+       entries. An entry stays in use from its allocation until one free, which comes only when
+       no sender holds it and every sector it held has left in its write-back or been taken by
+       a snoop. The picker freezes only an entry in use that holds sectors and that no sender
+       holds, and a sender drops or completes only an entry that it holds, so no completion
+       frees an entry twice or frees a reused entry. No leak, as a consistency invariant: an
+       entry is frozen exactly while a sender holds it, every capture in flight is owed by the
+       bank and every pending snoop read by the snoop reader, an entry is busy only while in use
+       or owed, and an emptied entry is freed within 4 cycles (``victims`` + 2).
+     - The tag pipes allocate only the entry offered to them in the previous cycle, with dirty
+       sectors and a line of their own sets, and never a sector that an entry in use holds for
+       the same line (such a request waits for the entry). The arbiter grants only an offered
+       capture. Capture data comes only for sectors in flight, and snoop reads only for queued
+       jobs. Takes, tracker offers, read grants and ready signals are free. A host write-back
+       is modelled as one beat per sector.
+     - prove (PDR)
+     - 30 s
+     - pass
+   * - ``evict_vb_progress``
+     - as ``evict_vb``, with 1 victim entry
+     - No leak, as bounded progress: an entry keeps uncaptured sectors for fewer than 16 cycles
+       and stays frozen for fewer than 32, and an entry out of use stays busy for fewer than 16.
+       With the properties of ``evict_vb`` this frees every entry and returns it to the offers.
+       With 2 entries, bounds of 12, 24 and 12 and neighbours that answer in the cycle they are
+       asked, the same proof passed in 346 s, too long for the target.
+     - As for ``evict_vb``, and fair neighbours that answer within 2 cycles: the arbiter grants a
+       capture, the bank returns capture data, the snoop reader reads a queued sector, the victim
+       array grants a sender's read, the host or memory takes a sender's beat, and the tracker
+       offers an entry to each pipe at least every other cycle.
+     - prove (PDR)
+     - 27 s
+     - pass
+   * - ``evict_track``
+     - ``bk_evict_track``, 4 entries
+     - Offers and allocations name free entries of the pipe's own half. An entry is in use
+       exactly from its allocation until its write-back acknowledge, its AXI write response or
+       its release as an empty message, so each of these frees it once and nothing else frees
+       it. An acknowledge for an entry not in use, not yet sent, of a device line or beyond the
+       last entry frees nothing and is reported as error 3 two or three cycles later, unless an
+       AXI write error arrives in the same cycle, and every error 3 follows such an
+       acknowledge. No leak, as bounded progress: every entry is freed within 12 cycles of its
+       allocation.
+     - The picker allocates the entry offered to the line's pipe in the previous cycle. The
+       sender settles the mask in the next cycle (never widening it), releases only a settled
+       empty message, and sends the first flit of a settled message with sectors once, from the
+       host sender for a host line and the memory sender for a device line. The memory unit
+       reports a write response only for a write that it carries. Host acknowledges are free
+       (any ``txn`` in any cycle). Fairness: an entry waits at most 3 cycles in each phase.
+     - prove (PDR)
+     - 1 s
+     - pass
+   * - ``tag_state``
+     - ``bk_tag_state`` with ``bk_tag_decide``, 4 sets (2 per pipe), 4 ways, lines of 4 tags
+       per set, the tag array and the T3 registers of the pipe in the harness
+     - A pending sector belongs to an active line, is never M, and is E only while held for a
+       deferred primary. A line write names exactly one way, and every sector it writes goes to
+       I, or from E or M to S or M. A line sits in one way of its set at most. A request or a
+       snoop never reports a hit (in its bank command or in the hit count) on a sector pending
+       in the MSHR file. The T2 view of any set, read from the flops and forwarded with the
+       line write, PLRU write and install of its cycle, equals the flops a cycle later.
+     - Ops belong to the pipe. A request carries its served sectors inside its mask with an open
+       sector left, and failed sectors only on a replay. A deferred primary names sectors that
+       its fill installed and left pending, in E or M for a store. Installs are for pending
+       sectors of the pipe, install I on an error, hold nothing pending when they complete a
+       store in M, never touch a sector that the line write of the same cycle writes, and
+       release a line only when nothing else of it is pending and not in the cycle of a merge
+       into it. Victim buffer, tracker, wait buffer, flip, walker and resource inputs and the
+       set of the T2 view are free.
+     - prove (k-induction, depth 4)
+     - 8 s
+     - pass
+
+The concurrent copies of the last four proofs sit at the end of ``bk_evict_vb`` (allocations,
+owed captures and snoop reads, busy entries, emptied entries), ``bk_evict`` (the entry life
+cycle across the senders), ``bk_evict_track`` (offers, settling, sending, write responses and
+error 3) and ``bk_tag_state`` and ``bk_tag_decide`` (written and stored sector states, T2
+forwarding, hits on pending sectors). The bounds of the progress properties hold only under the
+fair neighbours of the proofs, so simulation checks the emptied-entry bound alone. The neighbour
+assumptions are asserted in the RTL too, with three exceptions: the release rule of
+``tag_state``, because the install model of the ``tag_pipe`` bench releases a line while a merge
+into it is in flight, which the MSHR file withdraws; the rule that a deferred primary names only
+sectors that its fill left pending; and the victim buffer's capture data and snoop reads, which
+are checked through the owed captures and snoop reads instead.

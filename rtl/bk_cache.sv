@@ -69,6 +69,8 @@ module bk_cache
   // arbitration
   logic        [BK_PIPES-1:0] pick_valid;
   bk_pipe_op_t                pick_op        [BK_PIPES];
+  logic        [BK_PIPES-1:0] lookup_enable;
+  logic        [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set[BK_PIPES];
   logic        [BK_PIPES-1:0] snp_cand_valid;
   bk_pipe_op_t                snp_cand       [BK_PIPES];
   logic        [BK_PIPES-1:0] snp_grant;
@@ -88,6 +90,7 @@ module bk_cache
 
   // tag pipes
   logic             [BK_LINE_W-1:0] bias_line          [BK_PIPES];
+  logic             [BK_LINE_W-1:0] bias_t1_line       [BK_PIPES];
   logic             [BK_PIPES-1:0]  bias_device;
   logic             [BK_LINE_W-1:0] vb_look_line       [BK_PIPES];
   bk_vb_look_t                      vb_look            [BK_PIPES];
@@ -116,6 +119,8 @@ module bk_cache
   logic             [BK_PIPES-1:0]  probe_hold;
   logic             [BK_PIPES-1:0]  install_valid;
   bk_install_t                      install            [BK_PIPES];
+  logic             [BK_PIPES-1:0]  fix_install_valid;
+  bk_install_t                      fix_install        [BK_PIPES];
 
   // data array
   logic            [BK_SECTORS-1:0] st_valid;
@@ -247,6 +252,8 @@ module bk_cache
       .wait_free      (wait_free),
       .pick_valid     (pick_valid),
       .pick_op        (pick_op),
+      .lookup_enable  (lookup_enable),
+      .lookup_set     (lookup_set),
       .fill_book_valid(fill_book_valid),
       .fill_book      (fill_book),
       .fill_book_ready(fill_book_ready),
@@ -271,7 +278,10 @@ module bk_cache
         .rst_n             (rst_sync_n),
         .pick_valid        (pick_valid[pipe]),
         .pick_op           (pick_op[pipe]),
+        .lookup_enable     (lookup_enable[pipe]),
+        .lookup_set        (lookup_set[pipe]),
         .bias_line         (bias_line[pipe]),
+        .bias_t1_line      (bias_t1_line[pipe]),
         .bias_device       (bias_device[pipe]),
         .flip_active       (flip_active),
         .flip_page         (flip_page),
@@ -306,6 +316,8 @@ module bk_cache
         .probe_hold        (probe_hold[pipe]),
         .install_valid     (install_valid[pipe]),
         .install           (install[pipe]),
+        .fix_install_valid (fix_install_valid[pipe]),
+        .fix_install       (fix_install[pipe]),
         .evt               (tag_evt[pipe])
     );
   end
@@ -378,6 +390,8 @@ module bk_cache
       .fill_cmd         (fill_cmd),
       .install_valid    (install_valid),
       .install          (install),
+      .fix_install_valid(fix_install_valid),
+      .fix_install      (fix_install),
       .cap_done_valid   (cap_done_valid),
       .cap_done_victim  (cap_done_victim),
       .vb_free          (vb_free),
@@ -518,6 +532,7 @@ module bk_cache
       .mwb_done_valid (mwb_done_valid),
       .mwb_done       (mwb_done),
       .bias_line      (bias_line),
+      .bias_t1_line   (bias_t1_line),
       .bias_device    (bias_device),
       .window_base    (window_base),
       .window_en      (window_en),

@@ -35,6 +35,8 @@ module bk_port_arb
     // picks, and those of the previous cycle
     output logic        [BK_PIPES-1:0] pick_valid,
     output bk_pipe_op_t                pick_op     [BK_PIPES],
+    output logic        [BK_PIPES-1:0] lookup_enable,
+    output logic        [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set[BK_PIPES],
     output logic        [BK_PIPES-1:0] picked_valid,
     output bk_pipe_op_t                picked_op   [BK_PIPES],
 
@@ -51,6 +53,7 @@ module bk_port_arb
     input  logic    [        CLAIMS-1:0]               claim_valid,
     input  logic    [        CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
     input  logic    [        CLAIMS-1:0]               claim_due,
+    input  logic    [        CLAIMS-1:0]               claim_due_pick,
     input  foot_t   [        CLAIMS-1:0]               claim_foot,
     output logic    [      BK_PIPES-1:0]               book_valid,
     output foot_t   [      BK_PIPES-1:0]               book,
@@ -172,9 +175,11 @@ module bk_port_arb
       .fill_offer    (fill_offer),
       .fill_ret_offer(fill_ret_offer),
       .credit_back   (credit_back),
-      .claim_due     (claim_due),
+      .claim_due     (claim_due_pick),
       .pick_valid    (pick_valid),
       .pick_op       (pick_op),
+      .lookup_enable (lookup_enable),
+      .lookup_set    (lookup_set),
       .pick          (pick),
       .cand_valid    (cand_valid),
       .refused       (refused),
@@ -293,6 +298,57 @@ module bk_port_arb
     assert property (@(posedge clk) disable iff (!rst_n) reads |-> !read_too_early(
         pick_op[p].line, pick_op[p].mask, history_rmw[p], history_line[p], history_mask[p]
     ));
+  end
+`endif
+
+`ifndef SYNTHESIS
+  // A claimed slot is booked by its own holder alone, so never by an operation of a lower class. A
+  // registered slot check still holds in the cycle of the pick against the table less the picks of the
+  // cycle before, and against every claim that it was checked against.
+  window_t busy_now;
+  window_t booked_before;
+  window_t claim_now[CLAIMS];
+
+  always_comb begin
+    for (int r = 0; r < RESOURCES; r++) begin
+      busy_now[r] = busy[r][WINDOW-1:0];
+      for (int c = 0; c < CLAIMS; c++) claim_now[c][r] = claim_foot[c][r][WINDOW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < RESOURCES; r++) booked_before[r] <= book[0][r][WINDOW:1] | book[1][r][WINDOW:1];
+  end
+
+  function automatic logic claim_owner(input int unsigned pipe, input int unsigned claim,
+                                       input cand_mask_t picked);
+    if (claim < 2) return (claim == pipe) && picked[C_SNP];
+    return (claim == 2 + pipe) && picked[{1'b0, claim_holder[claim]}];
+  endfunction
+
+  function automatic logic checked_against(input int unsigned pipe, input int unsigned candidate,
+                                           input int unsigned claim);
+    if (candidate == C_SNP) return claim != pipe;
+    if (candidate < C_NEW) return (claim != 2 + pipe) || !holder_hot_q[pipe][candidate];
+    return 1'b1;
+  endfunction
+
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_claims_kept
+    for (genvar c = 0; c < CLAIMS; c++) begin : g_claim
+      a_claim_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        claim_valid[c] && !claim_owner(p, c, pick[p]) |-> ~|(book[p] & claim_foot[c]));
+    end
+    for (genvar i = 0; i < CANDIDATES; i++) begin : g_candidate
+      a_slot_still_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && slot_q[p][i] |-> ~|(window_q[p][i] & busy_now & ~booked_before));
+      for (genvar c = 0; c < CLAIMS; c++) begin : g_claim
+        a_slot_clear_of_claim :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          slot_q[p][i] && claim_valid[c] && checked_against(p, i, c) |-> ~|(window_q[p][i] & claim_now[c]));
+      end
+    end
   end
 `endif
 

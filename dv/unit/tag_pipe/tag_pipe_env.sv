@@ -28,7 +28,10 @@ module tag_pipe_env
   logic                                  rst_n;
   logic                                  pick_valid;
   bk_pipe_op_t                           pick_op;
+  logic                                  lookup_enable;
+  logic             [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set;
   logic             [     BK_LINE_W-1:0] bias_line;
+  logic             [     BK_LINE_W-1:0] bias_t1_line;
   logic                                  bias_device;
   logic                                  flip_active;
   logic             [BK_PAGE_LINE_W-1:0] flip_page;
@@ -65,6 +68,10 @@ module tag_pipe_env
   bk_install_t                           install;
   bk_evt_t                               evt;
 
+  // the arbiter's tag RAM read follows its pick
+  assign lookup_enable = pick_valid;
+  assign lookup_set = {BK_TAG_READ_COPIES{pick_op.line[BK_SET_W-1:0]}};
+
   bk_tag_pipe #(
       .CFG (CFG),
       .PIPE(PIPE)
@@ -73,7 +80,10 @@ module tag_pipe_env
       .rst_n             (rst_n),
       .pick_valid        (pick_valid),
       .pick_op           (pick_op),
+      .lookup_enable     (lookup_enable),
+      .lookup_set        (lookup_set),
       .bias_line         (bias_line),
+      .bias_t1_line      (bias_t1_line),
       .bias_device       (bias_device),
       .flip_active       (flip_active),
       .flip_page         (flip_page),
@@ -108,6 +118,8 @@ module tag_pipe_env
       .probe_hold        (probe_hold),
       .install_valid     (install_valid),
       .install           (install),
+      .fix_install_valid (install_valid),
+      .fix_install       (install),
       .evt               (evt)
   );
 
@@ -977,6 +989,8 @@ module tag_pipe_env
       way = int'(below(WAYS));
       usable = ~state_mask(set, way, BK_I) & (~model_pending[set][way] | model_held[set][way]);
       if (model_held[set][way] != '0 && chance(70)) usable = usable & model_held[set][way];
+      // a store's fill is exclusive, so its deferred primary finds the sector in E or M
+      if (op.eng_op != BK_OP_READ) usable = usable & (state_mask(set, way, BK_E) | state_mask(set, way, BK_M));
       if (!way_live(set, way) || usable == '0) valid = 1'b0;
       if (t1_valid && int'(local_set(t1_op.line)) == set) valid = 1'b0;
       if (t2_valid && int'(local_set(t2_op.line)) == set) valid = 1'b0;
@@ -1050,6 +1064,8 @@ module tag_pipe_env
           value.state = mshr_fill[set][way][s];
           mshr_pending[set][way][s] = 1'b0;
           value.hold_pending = (value.state != BK_I) && chance(10);
+          // a deferred store fills exclusive, and its primary then makes the sector M
+          if (value.hold_pending && value.state == BK_M) value.state = BK_E;
           value.release_line = mshr_pending[set][way] == '0 && !value.hold_pending
                                && model_held[set][way] == '0;
         end
@@ -1357,6 +1373,7 @@ module tag_pipe_env
 
       compare(expected);
       if (bias_line !== pick_op.line && pick_valid) fail("bias_line");
+      if (bias_t1_line !== t1_op.line && t1_valid) fail("bias_t1_line");
       if (t2_valid && vb_look_line !== t2_op.line) fail("vb_look_line");
       if (wo_look_valid !== (t2_valid && t2_op.kind == BK_KIND_REQ)) fail("wo_look_valid");
       if (wo_look_valid && wo_look_op !== t2_op) fail("wo_look_op");
