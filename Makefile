@@ -68,7 +68,7 @@ MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/t
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
   test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))
 
-.PHONY: tools lint test elab coverage model formal synth clean
+.PHONY: tools lint test elab coverage model formal synth layout clean
 
 tools:
 	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format yosys sby python3 gcc g++; do \
@@ -188,6 +188,32 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $(BUILD)/synth
 	cat $(BUILD)/synth/results.rpt $(BUILD)/synth/macros.rpt
+
+# Layout by the stock flow from the synthesized netlist of LAYOUT_TOP, which is bk_cache_reduced (bk_cache
+# at reduced size) unless bk_cache is named. Each variant keeps its own flow folders and starts afresh, and -o
+# keeps the flow from synthesizing again.
+LAYOUT_TOP ?= bk_cache_reduced
+LAYOUT_VARIANT ?= base
+LAYOUT_CORES ?= 4
+LAYOUT_DIR = $(abspath $(BUILD))/layout/$(LAYOUT_TOP)
+LAYOUT_NETLIST = $(LAYOUT_DIR)/synth/$(LAYOUT_TOP).v
+LAYOUT_RESULTS = $(LAYOUT_DIR)/results/asap7/$(LAYOUT_TOP)/$(LAYOUT_VARIANT)
+LAYOUT_FLOW = $(LAYOUT_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(LAYOUT_DIR) \
+  FLOW_VARIANT=$(LAYOUT_VARIANT) DESIGN_NAME=$(LAYOUT_TOP) SYNTH_NETLIST_FILES=$(LAYOUT_NETLIST) \
+  NUM_CORES=$(LAYOUT_CORES) -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc
+
+$(LAYOUT_NETLIST): $(shell cat $(CACHE_LIST)) $(wildcard syn/$(LAYOUT_TOP).sv) syn/bk_cache.sdc tools/synth.tcl
+	mkdir -p $(@D)
+	{ cat $(CACHE_LIST); printf '%s\n' $(wildcard syn/$(LAYOUT_TOP).sv); } > $(LAYOUT_DIR)/files.f
+	SYNTH_THREADS=$(LAYOUT_CORES) $(SYNTH_CMD) $(LAYOUT_DIR)/files.f syn/bk_cache.sdc $(@D) $(LAYOUT_TOP)
+
+layout: $(LAYOUT_NETLIST)
+	rm -rf $(foreach folder,results logs reports objects,$(LAYOUT_DIR)/$(folder)/asap7/$(LAYOUT_TOP)/$(LAYOUT_VARIANT))
+	mkdir -p $(LAYOUT_RESULTS)
+	cp -p $(LAYOUT_NETLIST) $(LAYOUT_RESULTS)/1_2_yosys.v
+	cp -p syn/layout.sdc $(LAYOUT_RESULTS)/1_2_yosys.sdc
+	$(LAYOUT_FLOW) finish
+	python3 syn/layout_report.py $(LAYOUT_DIR) $(LAYOUT_TOP) $(LAYOUT_VARIANT)
 
 clean:
 	rm -rf $(BUILD)
