@@ -392,6 +392,14 @@ module bk_data
   end
 
 `ifndef SYNTHESIS
+  for (genvar q = 0; q < BK_PORTS; q++) begin : g_return_checks
+    for (genvar b = 0; b < BK_SECTORS; b++) begin : g_bank
+      a_return_select :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          return_read[q][b] == {ReturnCopies{read_tag_valid[b] && (read_tag[b].port == 2'(q)) &&
+                                             (read_tag[b].op == BK_BANK_READ)}});
+    end
+  end
   for (genvar b = 0; b < BK_SECTORS; b++) begin : g_bank_checks
     a_bank_once :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_requests[b]));

@@ -688,6 +688,11 @@ module bk_mshr
   assign evt = '0;
 
 `ifndef SYNTHESIS
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_fix_install
+    a_fix_install_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fix_install_valid[p] == install_valid[p] && (!install_valid[p] || fix_install[p] == install[p]));
+  end
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_check
     a_alloc_offered :
     assert property (@(posedge clk) disable iff (!rst_n) alloc[p] |-> offer_valid[p]);

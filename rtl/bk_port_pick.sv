@@ -463,6 +463,11 @@ module bk_port_pick
     a_rep_order :
     assert property (@(posedge clk) disable iff (!rst_n) rep_order_q[p] == order_from(rep_pointer_q[p]));
   end
+  // a due snoop claim is booked by its snoop, so a refused snoop claims once
+  a_snoop_claim_booked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (claim_due[0] && cand_valid[0][C_SNP] |-> pick[0][C_SNP]) and
+    (claim_due[1] && cand_valid[1][C_SNP] |-> pick[1][C_SNP]));
   a_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pick_valid[0] |-> lookup_enable[0] && lookup_set[0] == {BK_TAG_READ_COPIES{pick_op[0].line[BK_SET_W-1:0]}}) and

@@ -570,6 +570,9 @@ module bk_tag_pipe
   end
 
 `ifndef SYNTHESIS
+  a_fix_write_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fix_write_valid == line_write_valid && (!line_write_valid || fix_write_ways == line_write.ways));
   a_pick_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick_op.line[0] == 1'(PIPE));
   a_park_alone :

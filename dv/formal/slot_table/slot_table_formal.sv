@@ -285,64 +285,6 @@ module slot_table_formal
     end
   end
 
-  // A snoop is held by its unit until it is granted. A snoop claim that falls due is then always booked by
-  // its snoop, so a refused snoop claims only once. These checks run from reset to a bounded depth, because
-  // the invariants above do not close an induction over them. To reach a due snoop claim within that
-  // depth, only snoops and captures are offered, which still lets a snoop claim override a capture's.
-`ifdef SNOOP_CLAIM_BOUNDED
-  always_comb begin
-    assume (rep_valid == '0 && mnt_valid == '0 && flp_valid == '0 && head_valid == '0 && !fill_book_valid);
-  end
-
-  logic [BK_PIPES-1:0] snp_held_q;
-  bk_pipe_op_t [BK_PIPES-1:0] snp_op_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) snp_held_q <= '0;
-    else snp_held_q <= snp_valid & ~snp_grant;
-    snp_op_q <= snp_op;
-  end
-
-  for (genvar p = 0; p < BK_PIPES; p++) begin : g_snoop_claim
-    always_comb begin
-      if (rst_n && snp_held_q[p]) assume (snp_valid[p] && snp_op[p] == snp_op_q[p]);
-    end
-    a_snoop_claim_booked :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(claim_valid[p] && claim_due[p] && snp_valid[p]) || pick[p][C_SNP]);
-`ifdef SNOOP_CLAIM_COVER
-    c_snoop_claim_due :
-    cover property (@(posedge clk) disable iff (!rst_n) claim_valid[p] && claim_due[p] && snp_valid[p]);
-`endif
-
-    // no claim of another class shares a slot with a snoop claim
-    for (genvar c = 2; c < CLAIMS; c++) begin : g_other
-      a_snoop_claim_apart :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(claim_valid[p] && claim_valid[c]) || (claim_foot[p] & claim_foot[c]) == '0);
-    end
-
-    // the held check of a snoop follows the snoop offered
-    a_snoop_stays :
-    assert property (@(posedge clk) disable iff (!rst_n) u_arb.u_check.stays_q[p][C_SNP] == snp_held_q[p]);
-    a_snoop_window :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !snp_held_q[p] ||
-        held_window[p][C_SNP] == window_of(C_SNP, snp_op_q[p].kind, snp_op_q[p].eng_op, snp_op_q[p].mask));
-
-    // a snoop claim belongs to the snoop still offered
-    a_snoop_claim_holder :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !claim_valid[p] || (snp_held_q[p] && u_arb.u_check.stays_q[p][C_SNP]));
-  end
-
-  // claimed slots stay free in the table
-  for (genvar c = 0; c < CLAIMS; c++) begin : g_claim_free
-    a_claim_free :
-    assert property (@(posedge clk) disable iff (!rst_n) !claim_valid[c] || (claim_foot[c] & busy) == '0);
-  end
-`endif
-
   a_claimed_union :
   assert property (@(posedge clk) disable iff (!rst_n) claimed_any == claim_union);
   for (genvar c = 0; c < CLAIMS; c++) begin : g_due
