@@ -104,17 +104,20 @@ module bk_port_ingress
     ) && ((offset[1:0] != '0) || (len[1:0] != '0)));
   endfunction
 
-  function automatic logic [BK_SECTOR_BYTES-1:0] in_range_of(input logic [1:0] sector,
-                                                             input logic [7:0] offset, input logic [8:0] len);
-    logic [9:0] range_end;
+  function automatic logic [BK_SECTOR_BYTES-1:0] in_range_to(input logic [1:0] sector,
+                                                             input logic [7:0] offset, input logic [9:0] range_end);
     logic [BK_SECTOR_BYTES-1:0] result;
-    range_end = 10'(offset) + 10'(len);
     for (int b = 0; b < BK_SECTOR_BYTES; b++) begin
       logic [9:0] position;
       position  = {2'b00, sector, 6'(b)};
       result[b] = (position >= 10'(offset)) && (position < range_end);
     end
     return result;
+  endfunction
+
+  function automatic logic [BK_SECTOR_BYTES-1:0] in_range_of(input logic [1:0] sector,
+                                                             input logic [7:0] offset, input logic [8:0] len);
+    return in_range_to(sector, offset, 10'(offset) + 10'(len));
   endfunction
 
   function automatic logic [2:0] flits_of(input logic [2:0] opcode, input logic [8:0] len,
@@ -145,12 +148,15 @@ module bk_port_ingress
   mode_e mode_q;
   logic [BK_ENG_ID_W-1:0] id_q;
   logic [8:0] addr_q;
-  logic [8:0] len_q;
   logic [2:0] opcode_q;
   logic [BK_SECTORS-1:0] mask_q;
   logic [1:0] index_q;
   logic [SLOT_W-1:0] base_q;
   logic error_q;
+  // checks of the held header, formed when it is loaded so that later flits take them from registers
+  logic held_error_q;
+  logic [9:0] held_end_q;
+  logic [2:0] held_flits_q;
 
   // store-data write stage
   logic wr_valid_q;
@@ -188,22 +194,18 @@ module bk_port_ingress
   assign is_store = first ? store_op(req.opcode) : store_op(opcode_q);
   assign is_add = first ? add_op(req.opcode) : add_op(opcode_q);
   assign req_flits = flits_of(req.opcode, req.len, req_mask);
-  assign held_flits = flits_of(opcode_q, len_q, mask_q);
+  assign held_flits = held_flits_q;
   assign flits = first ? req_flits : held_flits;
   assign last = first ? (req_flits == 3'd1) : (({1'b0, index_q} + 3'd1) == held_flits);
   assign pipe = first ? req.addr[8] : addr_q[8];
 
   // engine request errors
-  assign header_error = first ? header_error_of(
-      req.opcode, req.addr[7:0], req.len
-  ) : header_error_of(
-      opcode_q, addr_q[7:0], len_q
-  );
+  assign header_error = first ? header_error_of(req.opcode, req.addr[7:0], req.len) : held_error_q;
   // the first flit is always the lowest covered sector, which is the address's own sector
   assign in_range = first ? in_range_of(
       req.addr[7:6], req.addr[7:0], req.len
-  ) : in_range_of(
-      bk_nth_sector(mask_q, index_q), addr_q[7:0], len_q
+  ) : in_range_to(
+      bk_nth_sector(mask_q, index_q), addr_q[7:0], held_end_q
   );
 
   always_comb begin
@@ -518,20 +520,24 @@ module bk_port_ingress
       mode_q <= MODE_STORE;
       id_q <= '0;
       addr_q <= '0;
-      len_q <= '0;
       opcode_q <= '0;
       mask_q <= '0;
       index_q <= '0;
       base_q <= '0;
       error_q <= 1'b0;
+      held_error_q <= 1'b0;
+      held_end_q <= '0;
+      held_flits_q <= '0;
     end else begin
       // the header is loaded while no request is in progress, taken or not, since it is read only later
       if (first) begin
         index_q <= 2'd1;
         error_q <= any_error;
+        held_error_q <= header_error;
+        held_end_q <= 10'(req.addr[7:0]) + 10'(req.len);
+        held_flits_q <= req_flits;
         id_q <= req.id;
         addr_q <= req.addr[8:0];
-        len_q <= req.len;
         opcode_q <= req.opcode;
         mask_q <= mask;
         base_q <= slot;
