@@ -609,7 +609,8 @@ live, and its address is formed apart from ``pick_op`` in two copies from differ
 each driving a share of the macros. In the ingress, a queue entry is written at the first free
 place whether or not the flit is taken, the held header is loaded while no request is in
 progress, and the checks of a first flit and of a later flit are formed in parallel. The
-store-data merge read is issued for every write flit that may merge, before the header checks
+header error, the end of the byte range and the flit count of a request are registered with its
+header, so a later flit takes them from registers. The store-data merge read is issued for every write flit that may merge, before the header checks
 and the tail compare decide. The
 response unit records accepts and store links a cycle after the handshake, which is safe
 because no return can name the id that early.
