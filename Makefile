@@ -86,6 +86,8 @@ lint:
 	done
 	$(VERILATOR_LINT) -f $(CACHE_LIST) --top-module bk_cache | { grep -v '^- ' || true; }
 	$(SLANG_LINT) -f $(CACHE_LIST) --top bk_cache
+	$(VERILATOR_LINT) -f $(CACHE_LIST) syn/bk_cache_reduced.sv --top-module bk_cache_reduced | { grep -v '^- ' || true; }
+	$(SLANG_LINT) -f $(CACHE_LIST) syn/bk_cache_reduced.sv --top bk_cache_reduced
 
 test:
 	$(shell mkdir -p $(BUILD)/test/$(SIM))$(file >$(BUILD)/test/$(SIM)/manifest.tsv,$(MANIFEST))
