@@ -22,6 +22,8 @@ UNITS = [
 GOAL = 90.0
 # simulation models of the library's memories, reported but not held to the goal
 NO_GOAL = {"macro models"}
+# wiring and package functions, which may carry no line or branch points at all
+MAY_BE_EMPTY = {"top and package", "macro models"}
 
 DATA_RECORD = re.compile(r"^C '(.*)' (\d+)$")
 # keys and values of a point are separated by the control characters 0x01 and 0x02
@@ -155,7 +157,7 @@ def main():
         line_hit, line_all, branch_hit, branch_all = totals[unit]
         if line_all == 0:
             print("%-16s %20s %20s" % (unit, "no points", "no points"))
-            if unit not in NO_GOAL:
+            if unit not in MAY_BE_EMPTY:
                 under.append(unit)
             continue
         line_pct = 100.0 * line_hit / line_all
