@@ -43,14 +43,17 @@ ifeq ($(SIM),verilator)
   SIM_CMD = $(VERILATOR_SIM_CMD)
   SIM_INIT = $(VERILATOR_INIT)
   SIM_C_COMPILE = $(VERILATOR_C_COMPILE)
+  SIM_BUILD_CHECK =
 else
   SIM_BUILD_CMD =
   SIM_CMD = $(SIM_DEFAULT_CMD)
   SIM_INIT = $(SIM_DEFAULT_INIT)
   SIM_C_COMPILE =
+  SIM_BUILD_CHECK = $(SIM_DEFAULT_BUILD_CHECK)
 endif
 
-# runner manifest, one row a test
+# runner manifest, one row a test; TOP_ARGS adds plusargs to every top-level test, such as
+# +cover_trace for dv/cover_trace.py
 TAB := $(subst ,,	)
 define NEWLINE
 
@@ -63,12 +66,12 @@ unit_c_files = $(wildcard dv/unit/$(1)/*.c) $(if $(wildcard dv/unit/$(1)/c_files
   grep -v '^#' dv/unit/$(1)/c_files.txt))
 MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/test.f,$(call \
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
-  test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES))$(NEWLINE))
+  test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))
 
-.PHONY: tools lint test elab coverage model formal synth clean
+.PHONY: tools lint test elab coverage model formal synth layout clean
 
 tools:
-	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format python3 gcc g++; do \
+	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format yosys sby python3 gcc g++; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool is not on PATH" >&2; exit 1; }; \
 	done
 
@@ -92,16 +95,25 @@ test:
 
 # one-line faults of the mutant table, each on a copy of rtl/, for the rows of UNITS or all of them
 MUTANTS_TABLE ?= dv/mutants/mutants.tsv
-# the mutated design is elaborated on its own, because some testbenches are too large for slang
-MUTANTS_CHECK ?= slang -q --top bk_cache -f rtl/bk_cache.f
+# the mutated design is elaborated on its own, because some testbenches are too large for slang, and
+# the simulator then checks that the testbench builds, because it builds as it runs
+MUTANTS_CHECK ?= slang -q --top bk_cache -f rtl/bk_cache.f$(if $(SIM_BUILD_CHECK), && $(SIM_BUILD_CHECK))
 UNITS ?=
 
-.PHONY: mutants
+.PHONY: mutants mutant-proofs
 mutants:
 	$(shell mkdir -p $(BUILD)/mutants)$(file >$(BUILD)/mutants/manifest.tsv,$(MANIFEST))
-	@SIM_BUILD_CMD='$(SIM_BUILD_CMD)' SIM_CMD='$(SIM_CMD)' SIM_C_COMPILE='$(SIM_C_COMPILE)' \
+	@status=0; $(MAKE) --no-print-directory mutant-proofs || status=1; \
+	  SIM_BUILD_CMD='$(SIM_BUILD_CMD)' SIM_CMD='$(SIM_CMD)' SIM_C_COMPILE='$(SIM_C_COMPILE)' \
 	  python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --manifest $(BUILD)/mutants/manifest.tsv \
-	  --out $(BUILD)/mutants --check '$(MUTANTS_CHECK)' --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)')
+	  --out $(BUILD)/mutants --proofs $(BUILD)/mutants/proofs --check '$(MUTANTS_CHECK)' --jobs $(JOBS) \
+	  $(if $(UNITS),--units '$(UNITS)') || status=1; exit $$status
+
+# equivalence proofs of the mutants that no test can tell apart, and of control mutants that must fail
+mutant-proofs:
+	@mkdir -p $(BUILD)/mutants/proofs
+	@python3 dv/mutants/prove.py --table $(MUTANTS_TABLE) --proofs dv/mutants/proofs.tsv \
+	  --out $(BUILD)/mutants/proofs --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)')
 
 elab:
 	$(foreach build,$(PRIM_BUILDS),$(call ELAB_CMD,$(call top_of,$(build)),$(PRIMS_LIST),$(call \
@@ -126,17 +138,33 @@ coverage:
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat
 	python3 dv/coverage_report.py --holes $(COVERAGE_DIR)/holes.txt $(COVERAGE_DIR)/merged.info \
 	  $(COVERAGE_DIR)/merged.dat
+	python3 dv/cover_bins.py --prefix cg_cov_ --plan doc/verification_plan.rst $(COVERAGE_DIR)/merged.dat \
+	  | tee $(COVERAGE_DIR)/bins.txt
+
+# protocol models at full size, or at the reduced size of CI with MODEL_SIZE=ci; rumur's verifier uses
+# every hardware thread when MODEL_THREADS is 0
+MODEL_SIZE ?= full
+MODEL_THREADS ?= $(if $(filter ci,$(MODEL_SIZE)),2,0)
+MODEL_TIMEOUT ?= $(if $(filter ci,$(MODEL_SIZE)),300,1800)
 
 model:
+	@case "$(MODEL_SIZE)" in full|ci) ;; *) echo "MODEL_SIZE is full or ci, not $(MODEL_SIZE)" >&2; exit 1;; esac
 	@mkdir -p $(BUILD)/model
 	@for model in model/*.m; do \
 	  name=$$(basename $$model .m); \
-	  rumur --output $(BUILD)/model/$$name.c $$model; \
+	  grep -q '^  CI_SIZE: false;$$' $$model || { echo "model $$name: no CI_SIZE constant" >&2; exit 1; }; \
+	  if [ "$(MODEL_SIZE)" = ci ]; then value=true; else value=false; fi; \
+	  sed "s/^  CI_SIZE: false;$$/  CI_SIZE: $$value;/" $$model > $(BUILD)/model/$$name.m; \
+	  rumur --threads $(MODEL_THREADS) --output $(BUILD)/model/$$name.c $(BUILD)/model/$$name.m; \
 	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
-	  echo "model $$name"; \
-	  timeout 300 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log \
-	    || { tail -n 20 $(BUILD)/model/$$name.log; echo "model $$name failed or ran past 300 s"; exit 1; }; \
-	  tail -n 5 $(BUILD)/model/$$name.log; \
+	  echo "model $$name, $(MODEL_SIZE) size"; \
+	  start=$$(date +%s); \
+	  timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name > $(BUILD)/model/$$name.log \
+	    && grep -q 'No error found' $(BUILD)/model/$$name.log \
+	    || { tail -n 20 $(BUILD)/model/$$name.log; \
+	         echo "model $$name, $(MODEL_SIZE) size: failed or ran past $(MODEL_TIMEOUT) s"; exit 1; }; \
+	  tail -n 3 $(BUILD)/model/$$name.log; \
+	  echo "model $$name, $(MODEL_SIZE) size: passed in $$(( $$(date +%s) - start )) s"; \
 	done
 
 # formal proofs, one folder each under dv/formal with a .sby file of the same name; an undecided or
@@ -160,6 +188,32 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $(BUILD)/synth
 	cat $(BUILD)/synth/results.rpt $(BUILD)/synth/macros.rpt
+
+# Layout by the stock flow from the synthesized netlist of LAYOUT_TOP, which is bk_cache_reduced (bk_cache
+# at reduced size) unless bk_cache is named. Each variant keeps its own flow folders and starts afresh, and -o
+# keeps the flow from synthesizing again.
+LAYOUT_TOP ?= bk_cache_reduced
+LAYOUT_VARIANT ?= base
+LAYOUT_CORES ?= 4
+LAYOUT_DIR = $(abspath $(BUILD))/layout/$(LAYOUT_TOP)
+LAYOUT_NETLIST = $(LAYOUT_DIR)/synth/$(LAYOUT_TOP).v
+LAYOUT_RESULTS = $(LAYOUT_DIR)/results/asap7/$(LAYOUT_TOP)/$(LAYOUT_VARIANT)
+LAYOUT_FLOW = $(LAYOUT_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(LAYOUT_DIR) \
+  FLOW_VARIANT=$(LAYOUT_VARIANT) DESIGN_NAME=$(LAYOUT_TOP) SYNTH_NETLIST_FILES=$(LAYOUT_NETLIST) \
+  NUM_CORES=$(LAYOUT_CORES) -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc
+
+$(LAYOUT_NETLIST): $(shell cat $(CACHE_LIST)) $(wildcard syn/$(LAYOUT_TOP).sv) syn/bk_cache.sdc tools/synth.tcl
+	mkdir -p $(@D)
+	{ cat $(CACHE_LIST); printf '%s\n' $(wildcard syn/$(LAYOUT_TOP).sv); } > $(LAYOUT_DIR)/files.f
+	SYNTH_THREADS=$(LAYOUT_CORES) $(SYNTH_CMD) $(LAYOUT_DIR)/files.f syn/bk_cache.sdc $(@D) $(LAYOUT_TOP)
+
+layout: $(LAYOUT_NETLIST)
+	rm -rf $(foreach folder,results logs reports objects,$(LAYOUT_DIR)/$(folder)/asap7/$(LAYOUT_TOP)/$(LAYOUT_VARIANT))
+	mkdir -p $(LAYOUT_RESULTS)
+	cp -p $(LAYOUT_NETLIST) $(LAYOUT_RESULTS)/1_2_yosys.v
+	cp -p syn/layout.sdc $(LAYOUT_RESULTS)/1_2_yosys.sdc
+	$(LAYOUT_FLOW) finish
+	python3 syn/layout_report.py $(LAYOUT_DIR) $(LAYOUT_TOP) $(LAYOUT_VARIANT)
 
 clean:
 	rm -rf $(BUILD)

@@ -263,3 +263,20 @@ TOP_TESTS += perf_store_miss_dev
 perf_store_miss_dev_ARGS := +test=perf_store_miss_dev
 perf_store_miss_dev_SEED := 61
 perf_store_miss_dev_TIMEOUT := 1200
+
+# functional coverage
+TOP_TESTS += axi_decerr
+axi_decerr_ARGS := +test=axi_err +cycles=12000 +axi_decerr
+axi_decerr_SEED := 81
+
+TOP_TESTS += cov_snoop_evict
+cov_snoop_evict_ARGS := +test=cov_snoop_evict +cycles=20000
+cov_snoop_evict_SEED := 82
+
+TOP_TESTS += cov_flip_storm
+cov_flip_storm_ARGS := +test=cov_flip_storm +cycles=20000
+cov_flip_storm_SEED := 83
+
+TOP_TESTS += cov_device_snoop
+cov_device_snoop_ARGS := +test=cov_device_snoop
+cov_device_snoop_SEED := 84

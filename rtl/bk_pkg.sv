@@ -24,6 +24,7 @@ package bk_pkg;
   localparam int unsigned BK_TRACKER_W = 7;
   localparam int unsigned BK_SDB_W = 5;
   localparam int unsigned BK_WAIT_W = 3;
+  localparam int unsigned BK_TAG_READ_COPIES = 2;
 
   // fixed slot schedule, in cycles after the arbitration cycle or the fill booking cycle
   localparam int unsigned BK_BANK_OFS = 3;
@@ -68,7 +69,7 @@ package bk_pkg;
       init_cycles: 256
   };
 
-  // reduced size for proofs, quick tests and the layout at reduced size
+  // reduced size for proofs and quick tests
   localparam bk_cfg_t BK_CFG_SMALL = '{
       sets: 8,
       ways: 4,
@@ -81,6 +82,22 @@ package bk_pkg;
       queue_depth: 2,
       bias_pages: 256,
       init_cycles: 16
+  };
+
+  // Layout at reduced size. Every array that passes 4,096 bits in the full build still does, so each keeps
+  // its macros.
+  localparam bk_cfg_t BK_CFG_REDUCED = '{
+      sets: 32,
+      ways: 8,
+      mshrs: 32,
+      victims: 8,
+      trackers: 32,
+      sdb_slots: 32,
+      wait_depth: 4,
+      rsp_depth: 8,
+      queue_depth: 4,
+      bias_pages: 65536,
+      init_cycles: 256
   };
 
   function automatic int unsigned bk_clog2(input int unsigned value);
@@ -392,6 +409,10 @@ package bk_pkg;
     logic                       need_sdb;
     logic                       need_read;
     bk_target_t                 target;
+    // the slots of the offer that the arbiter checks against, already masked by the valid
+    logic [BK_SECTORS-1:0]      offer_read;
+    logic [BK_PORTS-1:0]        offer_sdb;
+    logic [BK_PORTS-1:0]        offer_ret;
   } bk_fill_book_t;
 
   // fill pass command to the data array, issued in the booking cycle
