@@ -364,6 +364,121 @@ coverage`` are not recorded here.
      - each operation's misses under host and under device bias
      - ``rand_long``, ``rand_dev``, ``axi_err``
 
+Line and branch coverage
+------------------------
+
+``make coverage`` builds every unit bench and the top-level bench in Verilator with line and
+branch coverage (``--coverage-line``) and with the covergroups of the top-level bench
+(``--coverage-user``), runs every test of ``make test`` on its fixed seed, merges the coverage
+files with ``verilator_coverage`` and prints line and branch coverage per unit with
+``dv/coverage_report.py``. The testbenches are left out by ``dv/coverage.vlt``. A failed test,
+a missing coverage file or a line the script cannot read fails the target. The uncovered lines
+and branches are written to ``build/coverage/holes.txt``, and the annotated sources to
+``build/coverage/annotated``.
+
+A source line counts as covered when any point on it is hit in any instance and parameter set.
+A branch is an if or else arm, an arm of a conditional operator or a case item, counted once
+over all instances and parameter sets. Verilator places no point on continuous assignments, so
+they are not measured. The goal is 90 % line and 90 % branch coverage in every unit. The
+simulation models of the library memories (``rtl/asap7``) are reported but not held to it,
+and ``bk_cache`` and the packages carry no points. Every unit meets the goal in the figures
+below, measured over the 18 unit tests and the 59 top-level tests, all passing under Verilator,
+before the merge of the timing changes to the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 16 16
+
+   * - Unit
+     - Files
+     - Line
+     - Branch
+   * - port
+     - ``bk_port*``
+     - 99.5 % (1101/1106)
+     - 98.4 % (310/315)
+   * - tag
+     - ``bk_tag*``
+     - 100.0 % (509/509)
+     - 95.9 % (118/123)
+   * - data
+     - ``bk_data*``
+     - 100.0 % (348/348)
+     - 100.0 % (139/139)
+   * - mshr
+     - ``bk_mshr*``
+     - 98.9 % (817/826)
+     - 96.2 % (230/239)
+   * - host
+     - ``bk_host*``
+     - 100.0 % (335/335)
+     - 99.3 % (143/144)
+   * - mem
+     - ``bk_mem*``
+     - 99.6 % (271/272)
+     - 99.3 % (151/152)
+   * - evict
+     - ``bk_evict*``
+     - 100.0 % (509/509)
+     - 100.0 % (168/168)
+   * - maint and regs
+     - ``bk_maint``, ``bk_regs``
+     - 99.5 % (190/191)
+     - 99.2 % (119/120)
+   * - primitives
+     - ``bk_fifo``, ``bk_rr_arb``, ``bk_ram_sp``, ``bk_ram_2p``, ``bk_rst_sync``
+     - 100.0 % (46/46)
+     - 100.0 % (32/32)
+   * - macro models
+     - ``rtl/asap7``
+     - 100.0 % (30/30)
+     - 100.0 % (20/20)
+
+Verilator 5.052 records no count on a branch or case item whose whole body is a ``return``
+in a function, so such arms show as holes even when they run (checked on a small model). The
+remaining holes and their reasons:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Unit
+     - Place
+     - Reason
+   * - port
+     - ``bk_port_claim.sv`` 77 to 82
+     - a refused maintenance or flip claim in a pipe with no capture or replay claim refused beside it; no test refuses those claims
+   * - port
+     - ``bk_port_arb.sv`` 282, if arm
+     - a read booked no later than the write of the same sector in the early-read check; not reached
+   * - port
+     - ``bk_port_pick.sv`` 400, else arm
+     - the maintenance wait count at its ceiling; no test holds the walker back that long
+   * - port
+     - ``bk_port_rsp.sv`` 219 and 220, first arms
+     - an error beat offered together with main and side beats in the two source orders; not reached
+   * - tag
+     - ``bk_tag_decide.sv`` 436, else arm
+     - an operation whose mask holds no valid sector at this check; not reached
+   * - tag
+     - ``bk_tag_state.sv`` 104, 105, 110 and 116, if arms
+     - arms whose body is a ``return``, not counted by Verilator
+   * - mshr
+     - ``bk_mshr_wait.sv`` 200 to 207
+     - case items whose body is a ``return``, not counted by Verilator
+   * - mshr
+     - ``bk_mshr_wait.sv`` 266, default
+     - unreachable: an entry parked for order is ready at once, and the eighth code is never stored
+   * - host
+     - ``bk_host_snp.sv`` 297, else arm
+     - an error slot picked while the error path is busy; not reached
+   * - mem
+     - ``bk_mem_flip.sv`` 289, default
+     - unreachable: unused state codes of the flip machine, which reset leaves
+   * - maint and regs
+     - ``bk_maint.sv`` 174, default
+     - unreachable: the fourth code of the walker state
+
 Runs
 ----
 
