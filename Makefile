@@ -34,7 +34,7 @@ VERILATOR_COVERAGE := $(if $(COVERAGE),--coverage-line --coverage-user $(CURDIR)
 VERILATOR_BUILD_CMD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
   --hierarchical $(CURDIR)/dv/verilator_build.vlt $(VERILATOR_COVERAGE) -j $(VERILATOR_JOBS) -Mdir {build}/obj \
   --top-module {top} -f {files} {c_files}
-VERILATOR_SIM_CMD = {build}/obj/V{top} +verilator+seed+{seed} {args}
+VERILATOR_SIM_CMD = {build}/obj/V{top} +verilator+seed+{seed} +verilator+error+limit+1000 {args}
 VERILATOR_INIT = +verilator+rand+reset+2
 VERILATOR_C_COMPILE := gcc -O2 -I$(VERILATOR_ROOT)/include/vltstd -c {src} -o {obj}
 

@@ -143,6 +143,10 @@ def run_test(test, args, build_folder):
         return test["name"], "fail", "timed out after %d s" % test["timeout"]
     if code != 0:
         return test["name"], "fail", first_error(lines) or "exit code %d" % code
+    # Verilator runs past its errors so that a failing test still writes its coverage
+    reported = next((l.strip() for l in lines if "%Error" in l), "")
+    if reported:
+        return test["name"], "fail", reported[:160]
     if "PASS" not in (l.strip() for l in lines):
         return test["name"], "fail", "no PASS line"
     return test["name"], "pass", "%.0f s" % elapsed
