@@ -382,8 +382,9 @@ over all instances and parameter sets. Verilator places no point on continuous a
 they are not measured. The goal is 90 % line and 90 % branch coverage in every unit. The
 simulation models of the library memories (``rtl/asap7``) are reported but not held to it,
 and ``bk_cache`` and the packages carry no points. Every unit meets the goal in the figures
-below, measured over the 18 unit tests and the 59 top-level tests, all passing under Verilator,
-before the merge of the timing changes to the RTL.
+below, measured over the 18 unit tests and the 59 top-level tests under Verilator, before the
+merge of the timing changes to the RTL. Every test passed but ``perf_miss_dev``, which misses
+its throughput target as it does in the default simulator.
 
 .. list-table::
    :header-rows: 1
