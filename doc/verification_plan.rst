@@ -483,19 +483,22 @@ remaining holes and their reasons:
 Runs
 ----
 
-CI runs ``make lint`` (Verilator and slang on each shipped build), ``make test`` (every
-unit and top-level test on fixed seeds) and ``make elab`` (synthesis lint: no latch,
-combinational loop, undriven or multiply driven net). Outside CI, ``make model`` runs the
-Murphi models of the host protocol and the tag pipeline, ``make coverage`` measures line
-and branch coverage in Verilator against a 90 % goal, ``make formal`` runs the SymbiYosys
-proofs at reduced size, ``make mutants`` runs the 30 one-line faults of the mutant table
-against their tests, and ``make synth`` and ``make pnr`` build and time the netlist and
-the layout.
+CI runs ``make lint`` (Verilator and slang on each shipped build, the reduced layout build
+included), ``make test`` (every unit and top-level test on fixed seeds in the default
+simulator), ``make elab`` (synthesis lint: no latch, combinational loop, undriven or multiply
+driven net), the ``smoke`` test under Verilator, ``make model MODEL_SIZE=ci`` (both Murphi
+models at their reduced size), ``make formal`` and ``make mutants`` (every row of the mutant
+table, and the equivalence proofs of ``make mutant-proofs``). Outside CI, ``make model`` runs
+the models at full size, ``make coverage`` runs the whole suite under Verilator for line,
+branch and covergroup coverage, ``make synth`` synthesizes the full design, ``make layout``
+lays out the reduced build, ``make eqcheck`` checks the synthesized netlist against the RTL
+and ``make gls`` runs top-level tests on the synthesized netlist.
 
-Formal proofs at the reduced configuration cover the wait-buffer order per port and
-sector, exclusive ownership of a sector between the tag state and the host grants, no
-MSHR target lost or duplicated, and completion within a bound. Each proof states its
-depth when it is bounded, and each property also runs as concurrent SVA in simulation.
+The formal proofs cover the FIFO, the round-robin arbiter, the reservation table, the replay
+order of the wait buffers, the life cycle of victim entries and tracker entries, and the
+per-sector state update of the tag pipes. Exclusive ownership across agents and the
+completion bound are checked by the Murphi models and in simulation, not by a proof of the
+RTL.
 
 Formal proofs
 -------------
