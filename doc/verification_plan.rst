@@ -10,10 +10,12 @@ Reference model
 ---------------
 
 The reference model is written in C and called from the testbench over DPI. It keeps,
-for every sector that a test touches, the global value history and the ownership
-history: the value in each agent's copy (the two instances and the host model's own
-agent) and in memory, and which agent holds the sector in which state as seen in grants
-and snoop responses at the host ports. Every engine read beat is checked against it.
+for every sector that a test touches, the global value history: the values each agent's
+copy (the two instances and the host model's own agent) and memory may hold. Every engine
+read beat is checked against it. The ownership history, which agent holds the sector in
+which state as seen in grants and snoop responses at the host ports, is kept by the host
+model of the bench, which checks the single-writer invariant at every grant and snoop
+response.
 
 The specification leaves some orders free, so the model keeps per sector the bounded
 set of values a read may legally return, and narrows it as completions are observed.
