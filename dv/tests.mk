@@ -156,6 +156,19 @@ TOP_TESTS += contention_slow_host
 contention_slow_host_ARGS := +test=contention +cycles=40000 +rt=600
 contention_slow_host_SEED := 38
 
+# starvation patterns of a full set, merging entries and refused replays
+TOP_TESTS += fp_ways
+fp_ways_ARGS := +test=fp_ways +cycles=30000
+fp_ways_SEED := 94
+
+TOP_TESTS += fp_merge
+fp_merge_ARGS := +test=fp_merge +cycles=30000
+fp_merge_SEED := 95
+
+TOP_TESTS += fp_replay
+fp_replay_ARGS := +test=fp_replay +cycles=30000
+fp_replay_SEED := 96
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000

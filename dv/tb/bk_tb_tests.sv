@@ -935,6 +935,7 @@ module bk_tb_tests
   `include "bk_tb_tests_bias.svh"
   `include "bk_tb_tests_regs.svh"
   `include "bk_tb_tests_race.svh"
+  `include "bk_tb_tests_progress.svh"
 
   // test selection
 
@@ -1060,6 +1061,9 @@ module bk_tb_tests
       "rand_dev": test_rand_dev();
       "contention": test_contention();
       "pipe_cases": test_pipe_cases();
+      "fp_ways": fp_test_ways();
+      "fp_merge": fp_test_merge();
+      "fp_replay": fp_test_replay();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -100,6 +100,9 @@ module tb_top
     logic apb_pready;
     logic apb_pslverr;
     logic irq;
+    // parks of the tag pipes, so that a directed test can show that it built its pattern
+    logic [BK_PIPES-1:0] fp_park_valid;
+    bk_park_t fp_park[BK_PIPES];
 
     if (FAKE) begin : g_fake
       bk_tb_fake_cache #(
@@ -139,7 +142,15 @@ module tb_top
       assign apb_pready = !init_busy;
       assign apb_pslverr = 1'b0;
       assign irq = 1'b0;
+      assign fp_park_valid = '0;
+      for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_fp_park
+        assign fp_park[pipe] = '0;
+      end
     end else begin : g_dut
+      assign fp_park_valid = u_dut.park_valid;
+      for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_fp_park
+        assign fp_park[pipe] = u_dut.park[pipe];
+      end
       bk_cache #(
           .AGENT_ID(BK_AGENT_W'(inst)),
           .CFG     (CFG)
