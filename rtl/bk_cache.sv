@@ -95,6 +95,7 @@ module bk_cache
   bk_pipe_op_t                      wo_look_op         [BK_PIPES];
   logic             [BK_PIPES-1:0]  wo_conflict;
   logic             [BK_SECTORS-1:0] wo_failed          [BK_PIPES];
+  logic             [BK_PIPES-1:0]  wo_ways;
   logic             [BK_PIPES-1:0]  mshr_avail_new;
   logic             [BK_PIPES-1:0]  mshr_avail_replay;
   logic             [BK_PIPES-1:0]  vb_avail;
@@ -285,6 +286,7 @@ module bk_cache
         .wo_look_op        (wo_look_op[pipe]),
         .wo_conflict       (wo_conflict[pipe]),
         .wo_failed         (wo_failed[pipe]),
+        .wo_ways           (wo_ways[pipe]),
         .mshr_avail_new    (mshr_avail_new[pipe]),
         .mshr_avail_replay (mshr_avail_replay[pipe]),
         .vb_avail          (vb_avail[pipe]),
@@ -351,6 +353,7 @@ module bk_cache
       .wo_look_op       (wo_look_op),
       .wo_conflict      (wo_conflict),
       .wo_failed        (wo_failed),
+      .wo_ways          (wo_ways),
       .wait_free        (wait_free),
       .rep_valid        (rep_valid),
       .rep_op           (rep_op),

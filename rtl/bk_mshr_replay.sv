@@ -36,6 +36,7 @@ module bk_mshr_replay
     input  bk_pipe_op_t                wo_look_op  [BK_PIPES],
     output logic        [BK_PIPES-1:0] wo_conflict,
     output logic        [BK_SECTORS-1:0] wo_failed [BK_PIPES],
+    output logic        [BK_PIPES-1:0] wo_ways,
     output logic        [BK_WAIT_W:0]  wait_free   [BK_PIPES][BK_PORTS],
     output logic        [BK_PORTS-1:0] rep_valid   [BK_PIPES],
     output bk_pipe_op_t                rep_op      [BK_PIPES][BK_PORTS],
@@ -51,6 +52,7 @@ module bk_mshr_replay
 );
 
   localparam int unsigned BUFFERS = BK_PIPES * BK_PORTS;
+  localparam int unsigned SET_BITS = bk_clog2(CFG.sets);
   localparam int unsigned PRIMARY_STAGES = BK_BANK_OFS;
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -145,6 +147,17 @@ module bk_mshr_replay
   logic [BUFFERS-1:0] buffer_grant;
   logic [BUFFERS-1:0] look_conflict;
   logic [BK_SECTORS-1:0] look_failed[BUFFERS];
+  logic [BUFFERS-1:0] look_ways;
+  logic [BUFFERS-1:0] look_exempt;
+
+  // way events, way wake-ups and ways passed on
+  logic [BK_PIPES-1:0] ways_event;
+  logic [SET_BITS-1:0] ways_event_set[BK_PIPES];
+  logic [BK_PIPES-1:0] ways_free;
+  logic [BUFFERS-1:0] ways_waiting;
+  logic [BUFFERS-1:0] ways_wake;
+  logic [BUFFERS-1:0] ways_pass;
+  logic [SET_BITS-1:0] ways_pass_set[BUFFERS];
 
   // replay slots
   logic [BK_PORTS-1:0] slot_valid[BK_PIPES];
@@ -175,8 +188,13 @@ module bk_mshr_replay
           .done_line    (primary_flight_line[p][PRIMARY_STAGES-1]),
           .done_mask    (sector_bit(primary_flight_sector[p][PRIMARY_STAGES-1])),
           .entry_freed  (|release_sent),
-          .release_valid(release_sent[p]),
-          .release_set  (install[p].set[bk_clog2(CFG.sets)-1:0]),
+          .release_valid(ways_event[p]),
+          .release_set  (ways_event_set[p]),
+          .ways_free    (ways_free[p]),
+          .ways_wake    (ways_wake[B]),
+          .ways_waiting (ways_waiting[B]),
+          .ways_pass    (ways_pass[B]),
+          .ways_pass_set(ways_pass_set[B]),
           .victim_free  (vb_free[p]),
           .flip_active  (flip_active),
           .hold_wait    (hold_wait),
@@ -193,7 +211,9 @@ module bk_mshr_replay
           .look_replay  (wo_look_op[p].replay),
           .look_wait_idx(wo_look_op[p].wait_idx[bk_clog2(CFG.wait_depth)-1:0]),
           .look_conflict(look_conflict[B]),
-          .look_failed  (look_failed[B])
+          .look_failed  (look_failed[B]),
+          .look_ways    (look_ways[B]),
+          .look_exempt  (look_exempt[B])
       );
 
       assign mshr_wake_req[B] = mshr_waiting[B] && avail[p];
@@ -202,13 +222,62 @@ module bk_mshr_replay
     always_comb begin
       wo_conflict[p] = 1'b0;
       wo_failed[p] = '0;
+      wo_ways[p] = 1'b0;
       for (int q = 0; q < BK_PORTS; q++) begin
         if (wo_look_op[p].port == 2'(q)) begin
           wo_conflict[p] = wo_look_valid[p] && look_conflict[p*BK_PORTS+q];
           if (wo_look_valid[p]) wo_failed[p] = look_failed[p*BK_PORTS+q];
+          wo_ways[p] = wo_look_valid[p] && (|look_ways[p*BK_PORTS+:BK_PORTS]) && !look_exempt[p*BK_PORTS+q];
         end
       end
     end
+
+    // A line release of the set, or else a way that a woken waiter passed on, wakes the oldest way waiter
+    // of one buffer, taking the ports in turn. Passes wait in a set mask behind releases.
+    logic [CFG.sets-1:0] pass_pending;
+    logic [CFG.sets-1:0] pass_taken;
+    logic [SET_BITS-1:0] pass_first;
+
+    always_comb begin
+      pass_first = '0;
+      for (int set = CFG.sets - 1; set >= 0; set--) begin
+        if (pass_pending[set]) pass_first = SET_BITS'(set);
+      end
+      ways_event[p] = release_sent[p] || (|pass_pending);
+      ways_event_set[p] = release_sent[p] ? install[p].set[SET_BITS-1:0] : pass_first;
+      pass_taken = '0;
+      if (!release_sent[p] && (|pass_pending)) pass_taken[pass_first] = 1'b1;
+      ways_free[p] = ways_event[p] && !(|ways_waiting[p*BK_PORTS+:BK_PORTS]);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pass_pending <= '0;
+      end else begin
+        pass_pending <= pass_pending & ~pass_taken;
+        for (int q = 0; q < BK_PORTS; q++) begin
+          if (ways_pass[p*BK_PORTS+q]) pass_pending[ways_pass_set[p*BK_PORTS+q]] <= 1'b1;
+        end
+      end
+    end
+
+    bk_rr_arb #(
+        .N(BK_PORTS)
+    ) u_ways_wake (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .req  (ways_waiting[p*BK_PORTS+:BK_PORTS]),
+        .grant(ways_wake[p*BK_PORTS+:BK_PORTS]),
+        .take (1'b1)
+    );
+
+`ifndef SYNTHESIS
+    a_ways_one_pass :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ways_pass[p*BK_PORTS+:BK_PORTS]));
+    a_ways_wake_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (|ways_wake[p*BK_PORTS+:BK_PORTS]) |-> ways_event[p] && !ways_free[p]);
+`endif
   end
 
   // a freed entry wakes one request parked for want of an entry, taking the buffers in turn

@@ -21,6 +21,11 @@ module bk_mshr_wait
     input  logic                          entry_freed,
     input  logic                          release_valid,
     input  logic [bk_clog2(CFG.sets)-1:0] release_set,
+    input  logic                          ways_free,
+    input  logic                          ways_wake,
+    output logic                          ways_waiting,
+    output logic                          ways_pass,
+    output logic [bk_clog2(CFG.sets)-1:0] ways_pass_set,
     input  logic                          victim_free,
     input  logic                          flip_active,
     input  logic                          hold_wait,
@@ -41,7 +46,9 @@ module bk_mshr_wait
     input  logic                                look_replay,
     input  logic [bk_clog2(CFG.wait_depth)-1:0] look_wait_idx,
     output logic                                look_conflict,
-    output logic [              BK_SECTORS-1:0] look_failed
+    output logic [              BK_SECTORS-1:0] look_failed,
+    output logic                                look_ways,
+    output logic                                look_exempt
 );
 
   localparam int unsigned DEPTH = CFG.wait_depth;
@@ -105,6 +112,7 @@ module bk_mshr_wait
   logic [BK_SECTORS-1:0] last_done_mask;
   logic last_release_valid;
   logic [SET_BITS-1:0] last_release_set;
+  logic last_ways_free;
   logic last_victim_free;
   logic last_entry_freed;
 
@@ -114,6 +122,7 @@ module bk_mshr_wait
       last_install_error <= 1'b0;
       last_done_valid    <= 1'b0;
       last_release_valid <= 1'b0;
+      last_ways_free     <= 1'b0;
       last_victim_free   <= 1'b0;
       last_entry_freed   <= 1'b0;
     end else begin
@@ -121,6 +130,7 @@ module bk_mshr_wait
       last_install_error <= install_error;
       last_done_valid    <= done_valid;
       last_release_valid <= release_valid;
+      last_ways_free     <= ways_free;
       last_victim_free   <= victim_free;
       last_entry_freed   <= entry_freed;
     end
@@ -147,8 +157,8 @@ module bk_mshr_wait
         sector_event(park.op.line, park_open, last_install_valid, last_install_line, last_install_mask) ||
         sector_event(park.op.line, park_open, last_done_valid, last_done_line, last_done_mask);
     park_victim = victim_free || last_victim_free;
-    park_ways = (release_valid && (park.op.line[SET_BITS-1:0] == release_set)) ||
-        (last_release_valid && (park.op.line[SET_BITS-1:0] == last_release_set));
+    park_ways = (release_valid && ways_free && (park.op.line[SET_BITS-1:0] == release_set)) ||
+        (last_release_valid && last_ways_free && (park.op.line[SET_BITS-1:0] == last_release_set));
     park_freed = entry_freed || last_entry_freed;
     park_failed = '0;
     if (park.reason == BK_WAIT_SECTOR) begin
@@ -229,6 +239,23 @@ module bk_mshr_wait
     end
   end
 
+  // oldest waiter parked for a way of the event's set
+  logic [DEPTH-1:0] ways_parked;
+  logic [DEPTH-1:0] ways_oldest;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      ways_parked[i] = valid_q[i] && !ready_q[i] && !flight_q[i] && (reason_q[i] == BK_WAIT_WAYS) && ways_hit[i];
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      ways_oldest[i] = ways_parked[i];
+      for (int j = 0; j < DEPTH; j++) begin
+        if (ways_parked[j] && older_q[j][i]) ways_oldest[i] = 1'b0;
+      end
+    end
+    ways_waiting = |ways_parked;
+  end
+
   // entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,7 +280,7 @@ module bk_mshr_wait
         if (flight_q[i]) begin
           seen_sector_q[i] <= seen_sector_q[i] | sector_hit[i];
           seen_victim_q[i] <= seen_victim_q[i] | victim_free;
-          seen_ways_q[i]   <= seen_ways_q[i] | ways_hit[i];
+          seen_ways_q[i]   <= seen_ways_q[i] | (ways_hit[i] && ways_free);
           seen_freed_q[i]  <= seen_freed_q[i] | entry_freed;
         end else if (valid_q[i] && !ready_q[i]) begin
           unique case (reason_q[i])
@@ -261,7 +288,7 @@ module bk_mshr_wait
             BK_WAIT_VICTIM: ready_q[i] <= victim_free;
             BK_WAIT_FLIP:   ready_q[i] <= !flip_active;
             BK_WAIT_HOLD:   ready_q[i] <= !hold_wait;
-            BK_WAIT_WAYS:   ready_q[i] <= ways_hit[i];
+            BK_WAIT_WAYS:   ready_q[i] <= ways_wake && ways_oldest[i];
             BK_WAIT_MSHR:   ready_q[i] <= mshr_wake && mshr_oldest[i];
             default:        ready_q[i] <= 1'b1;
           endcase
@@ -360,6 +387,24 @@ module bk_mshr_wait
     end
   end
 
+  // A woken way waiter that ends without taking a way, or parks for another reason, passes the way on to
+  // the next waiter of its set, because no other event may come for that set.
+  assign ways_pass = (update || remove) && (reason_q[park_index] == BK_WAIT_WAYS) &&
+      (remove ? !park.way_taken : (park.reason != BK_WAIT_WAYS));
+  assign ways_pass_set = op_q[park_index].line[SET_BITS-1:0];
+
+  // way waiters of the looked-up set, and whether the looked-up replay waited for a way or an entry itself
+  always_comb begin
+    look_ways = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (valid_q[i] && !remove_mask[i] && (reason_q[i] == BK_WAIT_WAYS) &&
+          (op_q[i].line[SET_BITS-1:0] == look_line[SET_BITS-1:0])) begin
+        look_ways = 1'b1;
+      end
+    end
+    look_exempt = look_replay && ((reason_q[look_index] == BK_WAIT_WAYS) || (reason_q[look_index] == BK_WAIT_MSHR));
+  end
+
   // failed sectors of a replay at T2, with this cycle's error install
   always_comb begin
     look_failed = '0;
@@ -392,6 +437,10 @@ module bk_mshr_wait
   a_served_grows :
   assert property (@(posedge clk) disable iff (!rst_n)
       update |-> (op_q[park_index].served & ~park.op.served) == '0 && park_open != '0);
+  a_ways_wake_one :
+  assert property (@(posedge clk) disable iff (!rst_n) ways_wake |-> $onehot(ways_oldest));
+  a_ways_pass_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) ways_pass |-> valid_q[park_index] && flight_q[park_index]);
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) free_count == (BK_WAIT_W + 1)'(DEPTH - $countones(
       valid_q

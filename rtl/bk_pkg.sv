@@ -358,6 +358,8 @@ package bk_pkg;
   typedef struct packed {
     logic                   park;
     logic                   done;
+    // a replay that ends by allocating an MSHR entry in a way of its set
+    logic                   way_taken;
     bk_wait_e               reason;
     bk_pipe_op_t            op;
   } bk_park_t;

@@ -29,6 +29,7 @@ module bk_tag_decide
     input logic [ BK_SECTORS-1:0] failed,
     input logic                   flip_match,
     input logic                   hold_match,
+    input logic                   ways_queued,
     input logic                   mshr_avail_new,
     input logic                   mshr_avail_replay,
     input logic                   vb_avail,
@@ -230,6 +231,8 @@ module bk_tag_decide
       wait_reason = BK_WAIT_FLIP;
     end else if (hold_match) begin
       wait_reason = BK_WAIT_HOLD;
+    end else if (need_mshr && ways_queued) begin
+      wait_reason = BK_WAIT_WAYS;
     end else if (need_new && !(op.replay ? mshr_avail_replay : mshr_avail_new)) begin
       wait_reason = BK_WAIT_MSHR;
     end else if (!present && !plru_victim_valid) begin
@@ -244,7 +247,7 @@ module bk_tag_decide
     // sectors of a waiting request that can go ahead on their own
     blocked_sectors = open_sectors & ((present ? line_pending : '0) | held | tracked);
     split_hits = hit_sectors & ~blocked_sectors;
-    split_misses = line_active ? ((read_sectors | upgrade_sectors) & ~blocked_sectors) : '0;
+    split_misses = (line_active && !ways_queued) ? ((read_sectors | upgrade_sectors) & ~blocked_sectors) : '0;
     split = must_wait && present && !order_conflict && !flip_match && !hold_match && ((split_hits | split_misses) != '0);
 
     maint_ways = way_in_range & live;
@@ -393,6 +396,7 @@ module bk_tag_decide
           end else begin
             park_valid = op.replay;
             park.done = 1'b1;
+            park.way_taken = need_new;
             bank_cmd.hit = hit_sectors;
             if (hit_sectors != '0) begin
               bank_cmd.op = is_store ? BK_BANK_RMW : BK_BANK_READ;
@@ -557,6 +561,9 @@ module bk_tag_decide
   a_failed_replayed :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && op.kind == BK_KIND_REQ && failed_sectors != '0 |-> op.replay);
+  a_ways_queue_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op.kind == BK_KIND_REQ && ways_queued |-> !miss_valid);
 `endif
 
 endmodule

@@ -30,6 +30,7 @@ module bk_tag_pipe
     output bk_pipe_op_t                 wo_look_op,
     input  logic                        wo_conflict,
     input  logic       [BK_SECTORS-1:0] wo_failed,
+    input  logic                        wo_ways,
 
     // resources for T3
     input logic mshr_avail_new,
@@ -393,6 +394,7 @@ module bk_tag_pipe
       .failed             (wo_failed),
       .flip_match         (flip_match),
       .hold_match         (hold_match),
+      .ways_queued        (wo_ways),
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),
       .vb_avail           (vb_avail),

@@ -27,6 +27,8 @@ module wait_order_formal
     input logic                         flip_active,
     input logic                         hold_wait,
     input logic                         mshr_wake,
+    input logic                         ways_free,
+    input logic                         ways_wake,
 
     // replay slot: held by a deferred primary, granted by the arbiter
     input logic slot_busy,
@@ -67,6 +69,11 @@ module wait_order_formal
   logic [BK_WAIT_W:0] free_count;
   logic look_conflict;
   logic [BK_SECTORS-1:0] look_failed;
+  logic ways_waiting;
+  logic ways_pass;
+  logic [2:0] ways_pass_set;
+  logic look_ways;
+  logic look_exempt;
 
   bk_mshr_wait #(
       .CFG(CFG)
@@ -85,6 +92,11 @@ module wait_order_formal
       .entry_freed  (entry_freed),
       .release_valid(release_valid),
       .release_set  (release_set),
+      .ways_free    (ways_free),
+      .ways_wake    (ways_wake),
+      .ways_waiting (ways_waiting),
+      .ways_pass    (ways_pass),
+      .ways_pass_set(ways_pass_set),
       .victim_free  (victim_free),
       .flip_active  (flip_active),
       .hold_wait    (hold_wait),
@@ -101,7 +113,9 @@ module wait_order_formal
       .look_replay  (look_replay),
       .look_wait_idx(look_wait_idx),
       .look_conflict(look_conflict),
-      .look_failed  (look_failed)
+      .look_failed  (look_failed),
+      .look_ways    (look_ways),
+      .look_exempt  (look_exempt)
   );
 
   // replay slot as the replay unit keeps it: the candidate is taken while the slot is empty and held until
@@ -150,6 +164,7 @@ module wait_order_formal
   // their line and sectors
   always_comb begin
     assume (!(park_valid && park.park && park.done));
+    assume (!ways_wake || ways_waiting);
     assume (!insert || (free_count != '0));
     assume (!outcome || (held_q[park_index] && flight_q[park_index]));
     assume (!outcome || (park.op.line == line_q[park_index] && park.op.mask == mask_q[park_index]));

@@ -37,6 +37,7 @@ module mshr_env
   bk_pipe_op_t                        wo_look_op        [BK_PIPES];
   logic          [      BK_PIPES-1:0] wo_conflict;
   logic          [    BK_SECTORS-1:0] wo_failed         [BK_PIPES];
+  logic          [      BK_PIPES-1:0] wo_ways;
   logic          [       BK_WAIT_W:0] wait_free         [BK_PIPES] [BK_PORTS];
   logic          [      BK_PORTS-1:0] rep_valid         [BK_PIPES];
   bk_pipe_op_t                        rep_op            [BK_PIPES] [BK_PORTS];
@@ -89,6 +90,7 @@ module mshr_env
       .wo_look_op       (wo_look_op),
       .wo_conflict      (wo_conflict),
       .wo_failed        (wo_failed),
+      .wo_ways          (wo_ways),
       .wait_free        (wait_free),
       .rep_valid        (rep_valid),
       .rep_op           (rep_op),

@@ -43,6 +43,8 @@ module tag_pipe_env
   bk_pipe_op_t                           wo_look_op;
   logic                                  wo_conflict;
   logic             [    BK_SECTORS-1:0] wo_failed;
+  // way waiters are not modelled here, the top-level tests cover them
+  logic                                  wo_ways;
   logic                                  mshr_avail_new;
   logic                                  mshr_avail_replay;
   logic                                  vb_avail;
@@ -87,6 +89,7 @@ module tag_pipe_env
       .wo_look_op        (wo_look_op),
       .wo_conflict       (wo_conflict),
       .wo_failed         (wo_failed),
+      .wo_ways           (wo_ways),
       .mshr_avail_new    (mshr_avail_new),
       .mshr_avail_replay (mshr_avail_replay),
       .vb_avail          (vb_avail),
@@ -582,6 +585,7 @@ module tag_pipe_env
         end else if (op.replay) begin
           out.park_valid = 1'b1;
           out.park.done = 1'b1;
+          out.park.way_taken = alloc_new && ((fetch | upgrade) != '0);
           model_waits[op.port][int'(op.wait_idx)].valid = 1'b0;
           count_replay_done++;
         end
@@ -1303,6 +1307,7 @@ module tag_pipe_env
     vb_look <= '0;
     wo_conflict <= 1'b0;
     wo_failed <= '0;
+    wo_ways <= 1'b0;
     bias_device <= 1'b0;
   endtask
 
