@@ -137,6 +137,30 @@ module bk_port_check
     end
   end
 
+  // The sectors of a replay that holds a claim. Stores of other ports stand back from them until it is
+  // picked, so that their read-modify-writes cannot refuse it at every claim.
+  logic [BK_PIPES-1:0] rep_claim_valid;
+  cand_mask_t rep_claim_self[BK_PIPES];
+  logic [HAZARD_LINE_W-1:0] rep_claim_line[BK_PIPES];
+  logic [BK_SECTORS-1:0] rep_claim_mask[BK_PIPES];
+
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      rep_claim_valid[p] = 1'b0;
+      rep_claim_self[p] = '0;
+      rep_claim_line[p] = '0;
+      rep_claim_mask[p] = '0;
+      for (int q = 0; q < BK_PORTS; q++) begin
+        if (claim_valid[2+p] && (32'(claim_holder[2+p]) == C_REP + q) && rep_valid[p][q]) begin
+          rep_claim_valid[p] = 1'b1;
+          rep_claim_self[p][C_REP+q] = 1'b1;
+          rep_claim_line[p] = rep_op[p][q].line[HAZARD_LINE_W-1:0];
+          rep_claim_mask[p] = rep_op[p][q].mask & ~rep_op[p][q].served;
+        end
+      end
+    end
+  end
+
   // slots each candidate may not book
   window_t blocked[BK_PIPES][CANDIDATES];
   always_comb begin
@@ -162,7 +186,8 @@ module bk_port_check
       input rmw_entry_t [TRACK-1:1] entries, input logic snoop_valid,
       input logic [HAZARD_LINE_W-1:0] snoop_line, input logic [BK_SECTORS-1:0] snoop_mask,
       input logic capture_valid, input logic [HAZARD_LINE_W-1:0] capture_line,
-      input logic [BK_SECTORS-1:0] capture_mask, input logic claimed);
+      input logic [BK_SECTORS-1:0] capture_mask, input logic claimed, input logic replay_valid,
+      input logic [HAZARD_LINE_W-1:0] replay_line, input logic [BK_SECTORS-1:0] replay_mask);
     check_t result;
     result.window = window_of(candidate, kind, eng_op, mask);
     result.slot   = ~|(result.window & blocked_slots);
@@ -187,6 +212,9 @@ module bk_port_check
         result.clear = 1'b0;
       end
       if (capture_valid && (capture_line == line) && (|(capture_mask & mask))) begin
+        result.clear = 1'b0;
+      end
+      if (replay_valid && (replay_line == line) && (|(replay_mask & mask))) begin
         result.clear = 1'b0;
       end
     end
@@ -228,7 +256,10 @@ module bk_port_check
           cap_valid[p],
           cap_op[p].line[HAZARD_LINE_W-1:0],
           cap_op[p].mask,
-          1'b0
+          1'b0,
+          rep_claim_valid[p] && !rep_claim_self[p][i],
+          rep_claim_line[p],
+          rep_claim_mask[p]
         );
         other_check[p][i].behind = behind_of(
           reads_bank(
@@ -265,7 +296,10 @@ module bk_port_check
             cap_valid[p],
             cap_op[p].line[HAZARD_LINE_W-1:0],
             cap_op[p].mask,
-            replay_claimed[q]
+            replay_claimed[q],
+            rep_claim_valid[p] && !rep_claim_self[p][C_REP+q],
+            rep_claim_line[p],
+            rep_claim_mask[p]
           );
           head_check[p][q][k].behind = behind_of(
             reads_bank(
@@ -519,6 +553,19 @@ module bk_port_check
     for (genvar q = 0; q < BK_PORTS; q++) begin : g_port
       a_replay_own_port :
       assert property (@(posedge clk) disable iff (!rst_n) rep_valid[p][q] |-> rep_op[p][q].port == 2'(q));
+      a_claimed_replay_first :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rep_claim_valid[p] && !rep_claim_self[p][C_REP+q] && rmw(rep_op[p][q].kind, rep_op[p][q].eng_op) &&
+        (rep_op[p][q].line[HAZARD_LINE_W-1:0] == rep_claim_line[p]) && (|(rep_op[p][q].mask & rep_claim_mask[p]))
+        |-> !other_check[p][C_REP+q].clear);
+      for (genvar k = 0; k < HEAD_CASES; k++) begin : g_head
+        a_claimed_replay_before_heads :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          rep_claim_valid[p] && !rep_claim_self[p][C_REP+q] &&
+          rmw(head_next_op[p][q][k].kind, head_next_op[p][q][k].eng_op) &&
+          (head_next_op[p][q][k].line[HAZARD_LINE_W-1:0] == rep_claim_line[p]) &&
+          (|(head_next_op[p][q][k].mask & rep_claim_mask[p])) |-> !head_check[p][q][k].clear);
+      end
     end
   end
 `endif
