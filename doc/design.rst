@@ -137,6 +137,10 @@ A merge picked before that holds the snoop back through the hazard check, which 
 claim. A snoop that holds a claim therefore meets no pending merge of its sectors when the
 claim comes due, and it reads the merged data.
 
+A read-modify-write of another port is not picked either while a replay that holds a claim still
+needs one of its sectors. The stores picked before the claim reached the checks have written by
+the time it comes due, so stores of other ports cannot refuse the replay at every claim.
+
 Checks a cycle ahead
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -297,6 +301,19 @@ entry per pipe for the allocations that the count does not yet include. The coun
 in use is kept from allocations and releases, and each wait buffer reports its number of
 waiters.
 
+A request parks for a way (``BK_WAIT_WAYS``) when its line is absent and every way of the set
+has an active entry. The order lookup in T2 also reports whether any wait buffer of the pipe
+holds a way waiter of the op's set. While one does, a request that needs an entry in that set,
+either a new one or a merge into the line's active entry, parks for a way as well, so that
+neither new misses nor merges keep the waiters from the ways. Replays of requests that last
+waited for a way or for an entry are exempt, because the rotation below has already given them
+their turn. A line release of the set wakes the oldest way waiter of that set in one wait
+buffer of the pipe, taking the ports in turn. A woken waiter that ends without allocating an
+entry, or parks for another reason, passes the way on: the wait buffer reports the set, and the
+replay unit wakes the next waiter in a cycle without a release. A release or pass that finds no
+parked waiter of its set is seen by the ops in flight and by the parks of that cycle and the
+next, as before.
+
 The MSHR file sends a sector request once the victim of a new entry has been captured. A new
 entry with no capture to wait for loads the request register in its allocation cycle when no
 picked entry needs the register, and otherwise waits for the round-robin send pick, which
@@ -374,7 +391,14 @@ wait buffer for the pipe holds *W* requests, so a request waits for at most *W* 
 requests of its port on the same sector, and each of them and the request itself takes at most
 2 · *G*, which gives 2 · *W* · *G*. A request that waits for an entry is behind at most
 2 · *P* · *W* other waiters, and freed entries go to waiters before new misses, so it needs
-⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each. One more *G* covers a write-back
+⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each. A request that waits for a way of a
+set with *N* ways is behind at most *P* · *W* - 1 other way waiters, because only the buffers
+of its pipe hold them and later requests that need an entry in the set park behind it. Every
+active entry of the set retires within about *G*, since no merge extends it while a way waiter
+exists, and each release or pass wakes one waiter, the ports in turn and the oldest of a port
+first. The request is therefore woken within ⌈*P* · *W* / *N*⌉ entry lifetimes (two with the
+default configuration, four with ``BK_CFG_SMALL``). This term is not in the formula of the
+specification. One more *G* covers a write-back
 acknowledge that a sector in the victim buffer or tracker waits for, one the time in the request
 queue, and one is kept as margin. The constant of 1,000 cycles covers the pipe, captures, fill
 bookings and replays.

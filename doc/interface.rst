@@ -1056,6 +1056,14 @@ The default configuration gives 13,000 cycles with a 200-cycle round trip, and
 ``BK_CFG_SMALL`` gives 10,000 cycles. The bound holds while the host keeps its obligations
 and serves the transactions of a sector in the order it receives them.
 
+Two rules of the block give the bound where requests compete for a set or for MSHR entries.
+A freed MSHR entry goes to a request that waits for an entry before any new miss, taking the
+ports in turn. A request that waits for a way of its set, because every way holds a line with
+an outstanding miss, is served before every request that arrives later and needs an MSHR entry
+in that set, whether a new entry or a merge into an active one. The ways freed in the set go
+to the waiting requests one at a time, taking the ports in turn and the oldest request of a
+port first.
+
 Reset and initialization
 ------------------------
 
