@@ -330,6 +330,7 @@ module mshr_env
   int count_bogus;
   int count_capture_waits;
   int count_order_checks;
+  int count_ways_queued;
   int count_bounces;
   int count_races;
   int count_splits;
@@ -454,6 +455,28 @@ module mshr_env
     return found;
   endfunction
 
+  // a way waiter of the op's set in any buffer of the pipe, unless the op replays a way or entry waiter
+  function automatic logic expect_ways(input int pipe, input bk_pipe_op_t op, input int rid);
+    logic found;
+    found = 1'b0;
+    foreach (buffers[pipe][op.port][i]) begin
+      if (buffers[pipe][op.port][i].rid == rid &&
+          buffers[pipe][op.port][i].reason inside {BK_WAIT_WAYS, BK_WAIT_MSHR}) begin
+        return 1'b0;
+      end
+    end
+    for (int q = 0; q < BK_PORTS; q++) begin
+      foreach (buffers[pipe][q][i]) begin
+        if (t3_park_valid[pipe] && t3_park[pipe].done && t3_rid[pipe] == buffers[pipe][q][i].rid) continue;
+        if (buffers[pipe][q][i].reason == BK_WAIT_WAYS &&
+            set_of_line(buffers[pipe][q][i].op.line) == set_of_line(op.line)) begin
+          found = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
+
   // the T2 decision of a request, as the tag pipe takes it
   task automatic decide_request(input int pipe, input stage_t st);
     bk_pipe_op_t op;
@@ -509,6 +532,11 @@ module mshr_env
     if (wo_conflict[pipe] !== expected) begin
       fail($sformatf("pipe %0d wo_conflict %0b expected %0b for %p", pipe, wo_conflict[pipe], expected, op));
     end
+    // this bench's pipe does not queue behind way waiters, it only checks the lookup
+    if (wo_ways[pipe] !== expect_ways(pipe, op, st.op.replay ? st.rid : -1)) begin
+      fail($sformatf("pipe %0d wo_ways %0b for %p", pipe, wo_ways[pipe], op));
+    end
+    if (wo_ways[pipe] === 1'b1) count_ways_queued++;
     order = expected || (t3_park_valid[pipe] && t3_park[pipe].park && !t3_park[pipe].op.replay &&
         !st.op.replay && t3_park[pipe].op.port == op.port && t3_park[pipe].op.line == op.line &&
         (open_of(t3_park[pipe].op) & open) != '0);
@@ -1577,6 +1605,7 @@ module mshr_env
     $display("[%0d] parks sector %0d order %0d victim %0d flip %0d mshr %0d ways %0d", SEED, count_parks[0],
              count_parks[1], count_parks[2], count_parks[3], count_parks[4], count_parks[5]);
     $display("[%0d] wake-ups in the park cycle %0d, requests served in part %0d", SEED, count_races, count_splits);
+    $display("[%0d] requests behind a way waiter of their set %0d", SEED, count_ways_queued);
     $display("[%0d] replays with failed sectors %0d, done by them alone %0d", SEED, count_failed_waits,
              count_failed_done);
     if (count_failed_waits == 0) fail("no waiting request saw its sector fail");
