@@ -1058,11 +1058,11 @@ and serves the transactions of a sector in the order it receives them.
 
 Two rules of the block give the bound where requests compete for a set or for MSHR entries.
 A freed MSHR entry goes to a request that waits for an entry before any new miss, taking the
-ports in turn. A request that waits for a way of its set, because every way holds a line with
-an outstanding miss, is served before every request that arrives later and needs an MSHR entry
-in that set, whether a new entry or a merge into an active one. The ways freed in the set go
-to the waiting requests one at a time, taking the ports in turn and the oldest request of a
-port first.
+ports in turn. While a request waits for a way of its set, because every way holds a line with
+an outstanding miss, the requests that need an MSHR entry in that set after it has parked wait
+behind it, whether they need a new entry or a merge into an active one. The ways freed in the
+set go to the waiting requests one at a time, taking the ports in turn and the oldest request
+of a port first.
 
 Reset and initialization
 ------------------------
