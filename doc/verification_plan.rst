@@ -133,6 +133,16 @@ Directed tests
      - both instances and the third agent write and add whole lines of four lines while the host
        snoops them, at a 200-cycle and (``contention_slow_host``) a 600-cycle round trip,
        worst request latency against the completion bound
+   * - ``fp_ways``
+     - all four ports miss on fresh lines of one set, so that the set stays full and every
+       freed way is wanted by parked and new misses
+   * - ``fp_merge``
+     - three ports read single sectors of as many lines as the set has ways while the third
+       agent takes them away, so that their entries keep merging, and port 0 misses on other
+       lines of the set
+   * - ``fp_replay``
+     - three ports add to one sector of two lines while port 0 reads it and the third agent
+       snoops the lines, so that the reads replay among the adds
    * - ``flip_misses``
      - bias flips to device bias and back with misses outstanding to the page and engine
        traffic to it during the flip
