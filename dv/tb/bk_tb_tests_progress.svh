@@ -3,12 +3,15 @@
   localparam int FP_REASONS = 8;
 
   longint fp_parks[BK_PORTS][FP_REASONS];
+  longint fp_claims;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int port = 0; port < BK_PORTS; port++)
       for (int reason = 0; reason < FP_REASONS; reason++) fp_parks[port][reason] = 0;
+      fp_claims = 0;
     end else begin
+      fp_claims += longint'($countones(tb_top.g_inst[0].fp_replay_claim));
       for (int pipe = 0; pipe < BK_PIPES; pipe++) begin
         if (tb_top.g_inst[0].fp_park_valid[pipe] && tb_top.g_inst[0].fp_park[pipe].park &&
             tb_top.g_inst[0].fp_park[pipe].op.kind == BK_KIND_REQ) begin
@@ -87,26 +90,33 @@
     fp_expect_parks(0, 0, BK_WAIT_WAYS, "port 0 behind entries that keep merging");
   endtask
 
-  // three ports add to sector 0 of two lines while port 0 reads it, and the third agent snoops the
-  // lines so that the reads park and replay between the adds
+  // three ports add to sector 0 of two lines while port 0 reads it, and the host snoops the lines so
+  // that the reads park and replay between the adds
   task automatic fp_test_replay();
     eng_cfg_t fp_config;
+    longint fp_limit;
     fp_config = fp_set_traffic(BASE_LINE + 13, 2, 2);
     fp_config.read_pct = 0;
     fp_config.int_pct = 100;
     fp_config.fixed_sector = 0;
-    // one add a port keeps the unordered adds to a sector within what the reference model tracks
+    // one request a port keeps the unordered adds to a sector within what the reference model tracks
     fp_config.max_outstanding = 1;
     set_traffic(1, BK_PORTS - 1, ENG_RANDOM, fp_config);
-    fp_config = fp_set_traffic(BASE_LINE + 13, 2, 2);
-    fp_config.fixed_sector = 0;
-    fp_config.max_outstanding = 2;
+    fp_config.read_pct = 100;
+    fp_config.int_pct = 0;
     set_traffic(0, 0, ENG_RANDOM, fp_config);
-    host_third_base_line = BASE_LINE + 13;
-    host_third_stride = 2;
-    host_third_lines = 2;
-    host_third_permille = 10;
-    fp_run_and_drain("replays among adds");
-    host_third_permille = 0;
+    fp_limit = cycle + run_cycles;
+    while (cycle < fp_limit && tb_errors < 20) begin
+      wait_cycles(longint'($urandom_range(160, 64)));
+      third_q.push_back('{op: rand_pct(50) ? THIRD_SNOOP_INV : THIRD_SNOOP_SHARED,
+                        line: line_of(BASE_LINE + 13 + 2 * int'($urandom_range(1))), mask: 4'b0001,
+                        broadcast: 1'b1, write: 1'b0});
+    end
+    stop_traffic();
+    wait_idle(4 * wd_bound);
+    $display("replays among adds: worst request latency %0d cycles (%s), bound %0d", latency_worst,
+             latency_worst_what, completion_bound());
     fp_expect_parks(0, 0, BK_WAIT_SECTOR, "port 0 reads parked on a pending sector");
+    $display("%0d cycles with a replay holding a claim", fp_claims);
+    if (fp_claims == 0) tb_error("pattern not built: no replay held a claim");
   endtask

@@ -103,6 +103,8 @@ module tb_top
     // parks of the tag pipes, so that a directed test can show that it built its pattern
     logic [BK_PIPES-1:0] fp_park_valid;
     bk_park_t fp_park[BK_PIPES];
+    // replays of each pipe that hold a claim on the slot table
+    logic [BK_PIPES-1:0] fp_replay_claim;
 
     if (FAKE) begin : g_fake
       bk_tb_fake_cache #(
@@ -143,11 +145,17 @@ module tb_top
       assign apb_pslverr = 1'b0;
       assign irq = 1'b0;
       assign fp_park_valid = '0;
+      assign fp_replay_claim = '0;
       for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_fp_park
         assign fp_park[pipe] = '0;
       end
     end else begin : g_dut
       assign fp_park_valid = u_dut.park_valid;
+      for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_fp_claim
+        assign fp_replay_claim[pipe] = u_dut.u_port.claim_valid[2+pipe] &&
+            u_dut.u_port.claim_holder[2+pipe] >= 3'(bk_port_pkg::C_REP) &&
+            u_dut.u_port.claim_holder[2+pipe] < 3'(bk_port_pkg::C_REP + BK_PORTS);
+      end
       for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_fp_park
         assign fp_park[pipe] = u_dut.park[pipe];
       end
