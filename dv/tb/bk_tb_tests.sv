@@ -936,6 +936,7 @@ module bk_tb_tests
   `include "bk_tb_tests_regs.svh"
   `include "bk_tb_tests_race.svh"
   `include "bk_tb_tests_progress.svh"
+  `include "bk_tb_tests_cover.svh"
 
   // one method a test: Verilator inlines every task a process calls, and the tests inlined into the
   // selection below made one function too large to compile
@@ -1190,6 +1191,18 @@ module bk_tb_tests
     static task fp_replay();
       fp_test_replay();
     endtask
+
+    static task cov_snoop_evict();
+      test_cov_snoop_evict();
+    endtask
+
+    static task cov_flip_storm();
+      test_cov_flip_storm();
+    endtask
+
+    static task cov_device_snoop();
+      test_cov_device_snoop();
+    endtask
   endclass
 
   // test selection
@@ -1213,6 +1226,7 @@ module bk_tb_tests
     if ($value$plusargs("third=%d", value)) host_third_permille = value;
     if ($value$plusargs("grant_err=%d", value)) host_grant_err_pct = value;
     if ($value$plusargs("axi_err=%d", value)) mem_err_pct = value;
+    if ($test$plusargs("axi_decerr")) mem_err_resp = 2'b11;
     if ($value$plusargs("split=%d", value)) host_split_pct = value;
     if ($value$plusargs("upgrade_data=%d", value)) host_upgrade_data_pct = value;
     allow_saturation = $test$plusargs("allow_saturation");
@@ -1288,6 +1302,9 @@ module bk_tb_tests
       "fp_ways": test_list::fp_ways();
       "fp_merge": test_list::fp_merge();
       "fp_replay": test_list::fp_replay();
+      "cov_snoop_evict": test_list::cov_snoop_evict();
+      "cov_flip_storm": test_list::cov_flip_storm();
+      "cov_device_snoop": test_list::cov_device_snoop();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
