@@ -11,7 +11,10 @@ module bk_data_sched
 
     // fill pass booking
     input  logic                         fill_book_valid,
+    // the return offer is left to the credit checks
+    /* verilator lint_off UNUSEDSIGNAL */
     input  bk_fill_book_t                fill_book,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                         fill_book_ready,
     output logic                         fill_ret_ok,
     input  logic          [BK_PORTS-1:0] fill_credit,
@@ -31,6 +34,7 @@ module bk_data_sched
     output logic    [CLAIMS-1:0]               claim_valid,
     output logic    [CLAIMS-1:0][HOLDER_W-1:0] claim_holder,
     output logic    [CLAIMS-1:0]               claim_due,
+    output logic    [CLAIMS-1:0]               claim_due_pick,
     output foot_t   [CLAIMS-1:0]               claim_foot
 );
 
@@ -40,6 +44,10 @@ module bk_data_sched
   logic [CLAIMS-1:0] claim_valid_q;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder_q;
   logic [CLAIMS-1:0][DELAY_W-1:0] claim_count_q;
+  // Due claims are registered, because the pick would otherwise wait for the fan-out of the valid bits
+  // into the checks. The pick has a copy of its own.
+  (* keep *) logic [CLAIMS-1:0] claim_due_q;
+  (* keep *) logic [CLAIMS-1:0] claim_due_pick_q;
   foot_t [CLAIMS-1:0] claim_foot_q;
 
   // fill footprint
@@ -78,7 +86,19 @@ module bk_data_sched
 
   // picks and claims of this cycle keep clear of the offered fill whether it is taken or not, which
   // keeps the fill's own check off their paths
-  assign fill_offer = fill_book_valid ? (fill_core | fill_ret) : '0;
+  // The slots inside the arbiter's window come from the registered offer, the later ones from the decode.
+  always_comb begin
+    fill_offer = fill_book_valid ? (fill_core | fill_ret) : '0;
+    for (int r = 0; r < RESOURCES; r++) begin
+      fill_offer[r][BK_FILL_RD_OFS] = 1'b0;
+    end
+    for (int b = 0; b < BK_SECTORS; b++) begin
+      fill_offer[b][BK_FILL_RD_OFS] = fill_book.offer_read[b];
+    end
+    for (int q = 0; q < BK_PORTS; q++) begin
+      fill_offer[SDB_BASE+q][BK_FILL_RD_OFS] = fill_book.offer_sdb[q];
+    end
+  end
 
   // bookings of this cycle, shifted into the table
   always_comb begin
@@ -100,15 +120,18 @@ module bk_data_sched
   end
 
   // claims count down to their pick cycle and end there
-  logic  [CLAIMS-1:0] claim_valid_next;
+  logic [CLAIMS-1:0] claim_valid_next;
   foot_t [CLAIMS-1:0] claim_foot_next;
   // A claim is only placed on a free entry, so the offered footprint, holder and delay are loaded into every
   // free entry of its index whether or not the claim is placed. That keeps the late claim_set off the wide
   // loads, and a free entry is never read.
-  logic  [CLAIMS-1:0] claim_load;
+  logic [CLAIMS-1:0] claim_load;
+  logic [CLAIMS-1:0][DELAY_W-1:0] claim_count_next;
+  logic [CLAIMS-1:0] claim_due_next;
   always_comb begin
     for (int c = 0; c < CLAIMS; c++) begin
       claim_load[c] = !claim_valid_q[c] && (32'(claim_set_index) == c);
+      claim_count_next[c] = claim_load[c] ? claim_set_delay - DELAY_W'(1) : claim_count_q[c] - DELAY_W'(1);
       if (claim_set && (32'(claim_set_index) == c)) begin
         claim_valid_next[c] = 1'b1;
       end else begin
@@ -117,25 +140,26 @@ module bk_data_sched
       for (int r = 0; r < RESOURCES; r++) begin
         claim_foot_next[c][r] = claim_load[c] ? (claim_set_foot[r] >> 1) : (claim_foot_q[c][r] >> 1);
       end
+      claim_due_next[c] = claim_valid_next[c] && (claim_count_next[c] == '0);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      claim_valid_q  <= '0;
-      claim_holder_q <= '0;
-      claim_count_q  <= '0;
-      claim_foot_q   <= '0;
+      claim_valid_q    <= '0;
+      claim_due_q      <= '0;
+      claim_due_pick_q <= '0;
+      claim_holder_q   <= '0;
+      claim_count_q    <= '0;
+      claim_foot_q     <= '0;
     end else begin
-      claim_valid_q <= claim_valid_next;
-      claim_foot_q  <= claim_foot_next;
+      claim_valid_q    <= claim_valid_next;
+      claim_due_q      <= claim_due_next;
+      claim_due_pick_q <= claim_due_next;
+      claim_foot_q     <= claim_foot_next;
+      claim_count_q    <= claim_count_next;
       for (int c = 0; c < CLAIMS; c++) begin
-        if (claim_load[c]) begin
-          claim_holder_q[c] <= claim_set_holder;
-          claim_count_q[c]  <= claim_set_delay - DELAY_W'(1);
-        end else begin
-          claim_count_q[c] <= claim_count_q[c] - DELAY_W'(1);
-        end
+        if (claim_load[c]) claim_holder_q[c] <= claim_set_holder;
       end
     end
   end
@@ -160,14 +184,11 @@ module bk_data_sched
       busy_ahead[r] = busy_q[r][WINDOW:1] | fill_now[r][WINDOW:1];
     end
   end
-  assign claim_valid  = claim_valid_q;
+  assign claim_valid = claim_valid_q;
   assign claim_holder = claim_holder_q;
-  assign claim_foot   = claim_foot_q;
-  always_comb begin
-    for (int c = 0; c < CLAIMS; c++) begin
-      claim_due[c] = claim_valid_q[c] && (claim_count_q[c] == '0);
-    end
-  end
+  assign claim_foot = claim_foot_q;
+  assign claim_due = claim_due_q;
+  assign claim_due_pick = claim_due_pick_q;
 
 `ifndef SYNTHESIS
   a_picks_free :

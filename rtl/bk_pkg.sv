@@ -24,6 +24,7 @@ package bk_pkg;
   localparam int unsigned BK_TRACKER_W = 7;
   localparam int unsigned BK_SDB_W = 5;
   localparam int unsigned BK_WAIT_W = 3;
+  localparam int unsigned BK_TAG_READ_COPIES = 2;
 
   // fixed slot schedule, in cycles after the arbitration cycle or the fill booking cycle
   localparam int unsigned BK_BANK_OFS = 3;
@@ -394,6 +395,10 @@ package bk_pkg;
     logic                       need_sdb;
     logic                       need_read;
     bk_target_t                 target;
+    // the slots of the offer that the arbiter checks against, already masked by the valid
+    logic [BK_SECTORS-1:0]      offer_read;
+    logic [BK_PORTS-1:0]        offer_sdb;
+    logic [BK_PORTS-1:0]        offer_ret;
   } bk_fill_book_t;
 
   // fill pass command to the data array, issued in the booking cycle

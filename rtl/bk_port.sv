@@ -37,8 +37,10 @@ module bk_port
     input  logic        [ BK_WAIT_W:0] wait_free[BK_PIPES][BK_PORTS],
 
     // picks towards the tag pipes, in the arbitration cycle
-    output logic        [BK_PIPES-1:0] pick_valid,
-    output bk_pipe_op_t                pick_op   [BK_PIPES],
+    output logic        [          BK_PIPES-1:0]               pick_valid,
+    output bk_pipe_op_t                                        pick_op      [BK_PIPES],
+    output logic        [          BK_PIPES-1:0]               lookup_enable,
+    output logic        [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set   [BK_PIPES],
 
     // fill pass booking
     input  logic          fill_book_valid,
@@ -103,6 +105,7 @@ module bk_port
   logic [CLAIMS-1:0] claim_valid;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder;
   logic [CLAIMS-1:0] claim_due;
+  logic [CLAIMS-1:0] claim_due_pick;
   foot_t [CLAIMS-1:0] claim_foot;
   logic [BK_PORTS-1:0] fill_credit;
   logic [BK_PORTS-1:0] fill_take;
@@ -120,7 +123,7 @@ module bk_port
     for (int q = 0; q < BK_PORTS; q++) begin
       fill_credit[q] = credit[q] != '0;
       fill_take[q] = fill_ret_ok && (32'(fill_book.target.port) == q);
-      fill_ret_offer[q] = fill_book_valid && fill_book.need_ret && (32'(fill_book.target.port) == q);
+      fill_ret_offer[q] = fill_book.offer_ret[q];
     end
   end
 
@@ -146,6 +149,7 @@ module bk_port
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
       .claim_due       (claim_due),
+      .claim_due_pick  (claim_due_pick),
       .claim_foot      (claim_foot)
   );
 
@@ -177,6 +181,8 @@ module bk_port
       .head_pop        (head_pop),
       .pick_valid      (pick_valid),
       .pick_op         (pick_op),
+      .lookup_enable   (lookup_enable),
+      .lookup_set      (lookup_set),
       .picked_valid    (picked_valid),
       .picked_op       (picked_op),
       .credit          (credit),
@@ -189,6 +195,7 @@ module bk_port
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
       .claim_due       (claim_due),
+      .claim_due_pick  (claim_due_pick),
       .claim_foot      (claim_foot),
       .book_valid      (book_valid),
       .book            (book),

@@ -10,9 +10,15 @@ module bk_tag_pipe
     // pick from the arbiter, in the arbitration cycle
     input logic        pick_valid,
     input bk_pipe_op_t pick_op,
+    // tag RAM read of the pick, set bit 0 selects the pipe
+    input logic                lookup_enable,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // bias table, line presented in the arbitration cycle, answer in T1
     output logic [BK_LINE_W-1:0] bias_line,
+    output logic [BK_LINE_W-1:0] bias_t1_line,
     input  logic                 bias_device,
 
     // page being flipped and the maintenance range
@@ -58,6 +64,8 @@ module bk_tag_pipe
     // fill installs and line release from the MSHR file
     input logic        install_valid,
     input bk_install_t install,
+    input logic        fix_install_valid,
+    input bk_install_t fix_install,
 
     output bk_evt_t evt
 );
@@ -117,13 +125,20 @@ module bk_tag_pipe
 
   assign bias_line = pick_op.line;
 
+  logic [BK_TAG_READ_COPIES-1:0][LOCAL_SET_W-1:0] lookup_local_set;
+
+  for (genvar copy = 0; copy < BK_TAG_READ_COPIES; copy++) begin : g_lookup
+    assign lookup_local_set[copy] = lookup_set[copy][SET_BITS-1:1];
+  end
+
   bk_ram_2p #(
-      .DEPTH(PIPE_SETS),
-      .WIDTH(WAYS * TAG_W)
+      .DEPTH      (PIPE_SETS),
+      .WIDTH      (WAYS * TAG_W),
+      .READ_COPIES(BK_TAG_READ_COPIES)
   ) u_tags (
       .clk  (clk),
-      .re   (pick_valid),
-      .raddr(pick_op.line[SET_BITS-1:1]),
+      .re   (lookup_enable),
+      .raddr(lookup_local_set),
       .rdata(tag_row),
       .we   (tag_write_valid),
       .waddr(tag_write.set),
@@ -157,6 +172,7 @@ module bk_tag_pipe
   end
 
   assign t1_set = t1_op.line[SET_BITS-1:1];
+  assign bias_t1_line = t1_op.line;
   assign t1_tag = t1_op.line[BK_LINE_W-1:SET_BITS];
 
   // the read missed the tag writes of the last two cycles, so those ways are patched after the compare
@@ -244,6 +260,10 @@ module bk_tag_pipe
   // state flops
   logic line_write_valid;
   line_write_t line_write;
+  // The way enables of the line write reach every set of the state flops. The T2 forwarding takes its own
+  // copy, so that the decision does not wait for that fan-out.
+  (* keep *) logic fix_write_valid;
+  (* keep *) logic [WAYS-1:0] fix_write_ways;
   logic plru_write;
   local_set_t plru_write_set;
   logic [WAYS-2:0] plru_write_bits;
@@ -262,6 +282,8 @@ module bk_tag_pipe
       .read_plru          (t1_plru),
       .fix_set            (t2_set),
       .fix_write_set      (t2_follows_set),
+      .fix_write_valid    (fix_write_valid),
+      .fix_write_ways     (fix_write_ways),
       .fix_state_in       (t2_state_q),
       .fix_pending_in     (t2_pending_q),
       .fix_active_in      (t2_active_q),
@@ -286,7 +308,9 @@ module bk_tag_pipe
       .plru_set           (plru_write_set),
       .plru_bits          (plru_write_bits),
       .install_valid      (install_valid),
-      .install            (install)
+      .install            (install),
+      .fix_install_valid  (fix_install_valid),
+      .fix_install        (fix_install)
   );
 
   // victim buffer and wait buffer views, with the op in T3 forwarded
@@ -361,6 +385,8 @@ module bk_tag_pipe
   bk_snp_res_t d_snp_res;
   logic d_probe_res_valid;
   bk_probe_res_t d_probe_res;
+  logic d_probe_evict;
+  logic [BK_LINE_W-1:0] d_probe_evict_line;
   logic d_line_write_valid;
   line_write_t d_line_write;
   logic d_tag_write_valid;
@@ -413,6 +439,8 @@ module bk_tag_pipe
       .snp_res            (d_snp_res),
       .probe_res_valid    (d_probe_res_valid),
       .probe_res          (d_probe_res),
+      .probe_evict        (d_probe_evict),
+      .probe_evict_line   (d_probe_evict_line),
       .write_valid        (d_line_write_valid),
       .write_ways         (d_line_write.ways),
       .write_state_enable (d_line_write.state_enable),
@@ -448,6 +476,8 @@ module bk_tag_pipe
   bk_snp_res_t t3_snp_res;
   logic t3_probe_res_valid;
   bk_probe_res_t t3_probe_res;
+  logic t3_probe_evict;
+  logic [BK_LINE_W-1:0] t3_probe_evict_line;
   logic [WAYS-1:0][TAG_W-1:0] t3_tags;
   event_masks_t t3_events;
 
@@ -462,6 +492,7 @@ module bk_tag_pipe
       t3_probe_res_valid    <= 1'b0;
       t3_probe_hold         <= 1'b0;
       line_write_valid      <= 1'b0;
+      fix_write_valid       <= 1'b0;
       tag_write_valid       <= 1'b0;
       tag_write_prev_valid  <= 1'b0;
       plru_write            <= 1'b0;
@@ -476,6 +507,7 @@ module bk_tag_pipe
       t3_probe_res_valid    <= d_probe_res_valid;
       t3_probe_hold         <= t2_valid && (t2_op.kind == BK_KIND_MAINT) && ((t2_in_range & t2_active) != '0);
       line_write_valid      <= d_line_write_valid;
+      fix_write_valid       <= d_line_write_valid;
       tag_write_valid       <= d_tag_write_valid;
       tag_write_prev_valid  <= tag_write_valid;
       plru_write            <= d_plru_write;
@@ -493,10 +525,13 @@ module bk_tag_pipe
     t3_victim_take  <= d_victim_take;
     t3_snp_res      <= d_snp_res;
     t3_probe_res    <= d_probe_res;
+    t3_probe_evict  <= d_probe_evict;
+    t3_probe_evict_line <= d_probe_evict_line;
     t3_tags         <= t2_tags;
     plru_write_set  <= t2_set;
     plru_write_bits <= plru_next;
     line_write      <= d_line_write;
+    fix_write_ways  <= d_line_write.ways;
     tag_write       <= d_tag_write;
     tag_write_prev  <= tag_write;
   end
@@ -519,7 +554,11 @@ module bk_tag_pipe
   assign snp_res_valid = t3_snp_res_valid;
   assign snp_res = t3_snp_res;
   assign probe_res_valid = t3_probe_res_valid;
-  assign probe_res = t3_probe_res;
+  // the line of a probe's eviction is selected after the register, off the T2 decision
+  always_comb begin
+    probe_res = t3_probe_res;
+    if (t3_probe_evict) probe_res.line = t3_probe_evict_line;
+  end
   assign probe_hold = t3_probe_hold;
   // counts of the op in T3
   always_comb begin

@@ -126,6 +126,8 @@ module tag_state_formal
       .read_plru          (read_plru),
       .fix_set            (probe_set),
       .fix_write_set      (t3_set == probe_set),
+      .fix_write_valid    (t3_write_valid),
+      .fix_write_ways     (t3_ways),
       .fix_state_in       (probe_state),
       .fix_pending_in     (probe_pending),
       .fix_active_in      (probe_active),
@@ -150,7 +152,9 @@ module tag_state_formal
       .plru_set           (t3_set),
       .plru_bits          (t3_plru),
       .install_valid      (install_valid),
-      .install            (install)
+      .install            (install),
+      .fix_install_valid  (install_valid),
+      .fix_install        (install)
   );
 
   // tags, with the tag write of T3 forwarded as the pipe does

@@ -47,9 +47,20 @@ module port_env
   logic [BK_WAIT_W:0] wait_free[BK_PIPES][NP];
   logic [BK_PIPES-1:0] pick_valid;
   bk_pipe_op_t pick_op[BK_PIPES];
+  logic [BK_PIPES-1:0] lookup_enable;
+  logic [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set[BK_PIPES];
   logic fill_book_valid;
   bk_fill_book_t fill_book;
   logic fill_book_ready;
+
+  // the fill unit registers the offered slots together with the valid
+  bk_fill_book_t fill_book_shown;
+  always_comb begin
+    fill_book_shown = fill_book;
+    fill_book_shown.offer_read = (fill_book_valid && fill_book.need_read) ? BK_SECTORS'(1) << fill_book.bank : '0;
+    fill_book_shown.offer_sdb = (fill_book_valid && fill_book.need_sdb) ? BK_PORTS'(1) << fill_book.target.port : '0;
+    fill_book_shown.offer_ret = (fill_book_valid && fill_book.need_ret) ? BK_PORTS'(1) << fill_book.target.port : '0;
+  end
   logic fill_ret_ok;
   logic [BK_SECTORS-1:0] st_valid;
   bk_st_data_t st_data[BK_SECTORS];
@@ -91,8 +102,10 @@ module port_env
       .wait_free      (wait_free),
       .pick_valid     (pick_valid),
       .pick_op        (pick_op),
+      .lookup_enable  (lookup_enable),
+      .lookup_set     (lookup_set),
       .fill_book_valid(fill_book_valid),
-      .fill_book      (fill_book),
+      .fill_book      (fill_book_shown),
       .fill_book_ready(fill_book_ready),
       .fill_ret_ok    (fill_ret_ok),
       .st_valid       (st_valid),
@@ -811,7 +824,8 @@ module port_env
     int slot = cycle % RING;
     for (int q = 0; q < NP; q++) begin
       ret_valid[q] = ret_due[q][slot];
-      ret[q] = ret_item[q][slot];
+      // the data unit drives a zero completion in a cycle without one
+      ret[q] = ret_due[q][slot] ? ret_item[q][slot] : '0;
       sdb_free[q] = free_due[q][slot];
       sdb_free_slot[q] = BK_SDB_W'(free_item[q][slot]);
     end

@@ -36,6 +36,8 @@ module sched_env
   logic [BK_PORTS-1:0] head_pop[BK_PIPES];
   logic [BK_PIPES-1:0] pick_valid;
   bk_pipe_op_t pick_op[BK_PIPES];
+  logic [BK_PIPES-1:0] lookup_enable;
+  logic [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set[BK_PIPES];
   logic [BK_PIPES-1:0] picked_valid;
   bk_pipe_op_t picked_op[BK_PIPES];
   logic [CREDIT_W-1:0] credit[BK_PORTS];
@@ -49,10 +51,20 @@ module sched_env
   logic fill_book_valid;
   bk_fill_book_t fill_book;
   logic fill_book_ready;
+
+  // the fill unit registers the offered slots together with the valid
+  bk_fill_book_t fill_book_shown;
+  always_comb begin
+    fill_book_shown = fill_book;
+    fill_book_shown.offer_read = (fill_book_valid && fill_book.need_read) ? BK_SECTORS'(1) << fill_book.bank : '0;
+    fill_book_shown.offer_sdb = (fill_book_valid && fill_book.need_sdb) ? BK_PORTS'(1) << fill_book.target.port : '0;
+    fill_book_shown.offer_ret = (fill_book_valid && fill_book.need_ret) ? BK_PORTS'(1) << fill_book.target.port : '0;
+  end
   logic fill_ret_ok;
   logic [CLAIMS-1:0] claim_valid;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder;
   logic [CLAIMS-1:0] claim_due;
+  logic [CLAIMS-1:0] claim_due_pick;
   foot_t [CLAIMS-1:0] claim_foot;
   logic [BK_PIPES-1:0] book_valid;
   foot_t [BK_PIPES-1:0] book;
@@ -76,7 +88,7 @@ module sched_env
       .book_valid      (book_valid),
       .book            (book),
       .fill_book_valid (fill_book_valid),
-      .fill_book       (fill_book),
+      .fill_book       (fill_book_shown),
       .fill_book_ready (fill_book_ready),
       .fill_ret_ok     (fill_ret_ok),
       .fill_credit     (fill_credit),
@@ -92,6 +104,7 @@ module sched_env
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
       .claim_due       (claim_due),
+      .claim_due_pick  (claim_due_pick),
       .claim_foot      (claim_foot)
   );
 
@@ -123,6 +136,8 @@ module sched_env
       .head_pop        (head_pop),
       .pick_valid      (pick_valid),
       .pick_op         (pick_op),
+      .lookup_enable   (lookup_enable),
+      .lookup_set      (lookup_set),
       .picked_valid    (picked_valid),
       .picked_op       (picked_op),
       .credit          (credit),
@@ -135,6 +150,7 @@ module sched_env
       .claim_valid     (claim_valid),
       .claim_holder    (claim_holder),
       .claim_due       (claim_due),
+      .claim_due_pick  (claim_due_pick),
       .claim_foot      (claim_foot),
       .book_valid      (book_valid),
       .book            (book),
