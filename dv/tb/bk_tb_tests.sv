@@ -935,6 +935,7 @@ module bk_tb_tests
   `include "bk_tb_tests_bias.svh"
   `include "bk_tb_tests_regs.svh"
   `include "bk_tb_tests_race.svh"
+  `include "bk_tb_tests_progress.svh"
   `include "bk_tb_tests_cover.svh"
 
   // one method a test: Verilator inlines every task a process calls, and the tests inlined into the
@@ -1179,6 +1180,18 @@ module bk_tb_tests
       test_pipe_cases();
     endtask
 
+    static task fp_ways();
+      fp_test_ways();
+    endtask
+
+    static task fp_merge();
+      fp_test_merge();
+    endtask
+
+    static task fp_replay();
+      fp_test_replay();
+    endtask
+
     static task cov_snoop_evict();
       test_cov_snoop_evict();
     endtask
@@ -1286,6 +1299,9 @@ module bk_tb_tests
       "rand_dev": test_list::rand_dev();
       "contention": test_list::contention();
       "pipe_cases": test_list::pipe_cases();
+      "fp_ways": test_list::fp_ways();
+      "fp_merge": test_list::fp_merge();
+      "fp_replay": test_list::fp_replay();
       "cov_snoop_evict": test_list::cov_snoop_evict();
       "cov_flip_storm": test_list::cov_flip_storm();
       "cov_device_snoop": test_list::cov_device_snoop();
