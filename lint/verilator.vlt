@@ -4,5 +4,6 @@
 // asynchronous reset. No logic uses the reset both ways.
 lint_off -rule SYNCASYNCNET -file "*.sv" -match "Signal flopped as both synchronous and async: '*rst*n*'"
 
-// The reduced configuration is only used by the proofs and the layout at reduced size.
+// The reduced configurations are only used by the proofs, the layout at reduced size and their tests.
 lint_off -rule UNUSEDPARAM -file "*rtl/bk_pkg.sv" -match "Parameter is not used: 'BK_CFG_SMALL'"
+lint_off -rule UNUSEDPARAM -file "*rtl/bk_pkg.sv" -match "Parameter is not used: 'BK_CFG_REDUCED'"
