@@ -1,15 +1,27 @@
-# usage: gatesyn tools/synth.tcl FILE_LIST SDC OUT_DIR
-lassign $argv file_list sdc out_dir
+# usage: gatesyn tools/synth.tcl FILE_LIST SDC OUT_DIR [TOP [NAME=VALUE..]]
+# A top other than bk_cache is one unit built alone for a unit-by-unit equivalence check.
+lassign $argv file_list sdc out_dir top
+set parameters [lrange $argv 4 end]
+if {$top eq ""} {
+  set top bk_cache
+}
+if {[info exists env(SYNTH_THREADS)]} {
+  set_thread_count $env(SYNTH_THREADS)
+}
 
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # slow corner cells first, since the first library sets the time unit, then the macros
+set libraries {}
 foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz
                SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz} {
-  read_liberty $lib_dir/asap7sc7p5t_$group
+  lappend libraries $lib_dir/asap7sc7p5t_$group
 }
 foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_32x46 fakeregfile_128x64} {
-  read_liberty $lib_dir/$macro.lib
+  lappend libraries $lib_dir/$macro.lib
+}
+foreach library $libraries {
+  read_liberty $library
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
@@ -28,11 +40,19 @@ close $handle
 # RAM written outside them.
 set_memory_limit 16384
 
-read_rtl -top bk_cache -define BK_ASAP7_MACROS $sources
+# registers hold the value of the text, never its complement, so that the equivalence check can pair them
+set_design_rules -same_polarity
+
+set options {}
+foreach parameter $parameters {
+  lappend options -parameter $parameter
+}
+read_rtl -top $top -define BK_ASAP7_MACROS {*}$options $sources
 set_reset_inputs rst_n
 
 read_sdc $sdc
-synthesize
+# the inner stages guide the equivalence check and leave the netlist as it is
+synthesize -stages $out_dir/stages
 
 # worst path and register count per unit, by its endpoints and cell names, and the arbitration stage from
 # the port unit into T1
@@ -99,7 +119,12 @@ report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
 report_checks -path_count 20 > $out_dir/paths.rpt
-write_netlist $out_dir/bk_cache.v
+write_netlist $out_dir/$top.v
+
+# the libraries in the order read, for the equivalence check
+set handle [open $out_dir/libraries.txt w]
+puts $handle [join $libraries "\n"]
+close $handle
 
 # macro count, taken from the cell report
 set macros [open $out_dir/macros.rpt w]
@@ -112,4 +137,6 @@ foreach line [split [read $handle] "\n"] {
 close $handle
 close $macros
 
-report_units $out_dir
+if {$top eq "bk_cache"} {
+  report_units $out_dir
+}
