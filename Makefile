@@ -63,7 +63,7 @@ MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/t
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
   test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES))$(NEWLINE))
 
-.PHONY: tools lint test elab coverage model formal synth clean
+.PHONY: tools lint test elab coverage model formal synth eqcheck eqcheck-routed eqcheck-units gls clean
 
 tools:
 	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format python3 gcc g++; do \
@@ -141,10 +141,80 @@ formal:
 	  else echo "FAIL  $$proof  $${result:-no result} (log $(BUILD)/formal/$$proof.log)"; status=1; fi; \
 	done; exit $$status
 
+# synthesis of bk_cache; the netlist of agent 1 differs only in its constant agent id and serves the
+# gate-level simulation of the second instance
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_INPUTS := $(shell grep -v '^#' $(CACHE_LIST)) syn/bk_cache.sdc $(SYNTH_SCRIPT)
+
 synth:
-	@mkdir -p $(BUILD)/synth
-	$(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $(BUILD)/synth
-	cat $(BUILD)/synth/results.rpt $(BUILD)/synth/macros.rpt
+	@mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $(SYNTH_DIR)
+	cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/macros.rpt
+
+$(SYNTH_DIR)/libraries.txt: $(SYNTH_INPUTS)
+	@mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $(SYNTH_DIR) > $(SYNTH_DIR).log 2>&1 \
+	  || { tail -n 20 $(SYNTH_DIR).log; exit 1; }
+
+$(BUILD)/synth_agent1/libraries.txt: $(SYNTH_INPUTS)
+	@mkdir -p $(BUILD)/synth_agent1
+	$(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $(BUILD)/synth_agent1 bk_cache AGENT_ID=1 \
+	  > $(BUILD)/synth_agent1.log 2>&1 || { tail -n 20 $(BUILD)/synth_agent1.log; exit 1; }
+
+# equivalence of the synthesized netlist with the RTL, the macros compared at their pins; EQ_NETLIST names
+# another netlist derived from the same synthesis run
+EQ_NETLIST ?= $(SYNTH_DIR)/bk_cache.v
+
+eqcheck: $(SYNTH_DIR)/libraries.txt
+	$(EQ_CMD) $(CACHE_LIST) $(SYNTH_DIR) bk_cache $(BUILD)/eqcheck/bk_cache $(EQ_NETLIST)
+
+# the routed netlist of the layout against the RTL of its top, guided by the stages of the synthesis run that
+# the layout started from
+ROUTED_TOP ?= bk_cache_reduced
+ROUTED_DIR ?= $(abspath $(BUILD))/layout/$(ROUTED_TOP)
+ROUTED_NETLIST ?= $(ROUTED_DIR)/results/asap7/$(ROUTED_TOP)/base/6_final.v
+
+eqcheck-routed:
+	$(EQ_CMD) $(ROUTED_DIR)/files.f $(ROUTED_DIR)/synth $(ROUTED_TOP) $(BUILD)/eqcheck/routed_$(ROUTED_TOP) \
+	  $(ROUTED_NETLIST)
+
+# the same check unit by unit, each unit synthesized alone by the same script and constraints at the
+# parameters that bk_cache gives it
+EQ_UNITS := bk_rst_sync bk_port bk_tag_pipe,PIPE=0 bk_tag_pipe,PIPE=1 bk_data bk_mshr bk_host bk_evict bk_mem \
+  bk_maint bk_regs
+
+eqcheck-units:
+	@status=0; for unit in $(EQ_UNITS); do \
+	  top=$${unit%%,*}; params=$$(tr , ' ' <<< "$${unit#$$top}"); name=$$(tr ',=' '__' <<< "$$unit"); \
+	  folder=$(BUILD)/eqcheck/units/$$name; mkdir -p $$folder/synth; \
+	  started=$$(date +%s); \
+	  if ! $(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $$folder/synth $$top $$params > $$folder/synth.log 2>&1; then \
+	    echo "FAIL $$name: synthesis failed ($$folder/synth.log)"; status=1; continue; \
+	  fi; \
+	  echo "synthesized $$name in $$(( $$(date +%s) - started )) s"; \
+	  $(EQ_CMD) $(CACHE_LIST) $$folder/synth $$top $$folder/check "" $$params || status=1; \
+	done; exit $$status
+
+# top-level tests on the netlists of both agents, from unknown register state, zero delay
+GLS_DIR := $(BUILD)/gls
+GLS_LIST := $(GLS_DIR)/gates.f
+GLS_TIMEOUT ?= 1800
+GLS_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_MANIFEST = $(foreach t,$(GLS_TESTS),gls_$(t)$(TAB)tb_top$(TAB)$(abspath $(GLS_LIST))$(TAB)$(TB_C_FILES)$(TAB)$(or \
+  $($(t)_SEED),1)$(TAB)$(GLS_TIMEOUT)$(TAB)$(GLS_SIM_ARGS) $(or \
+  $($(t)_GLS_ARGS),$($(t)_ARGS))$(NEWLINE))
+
+gls: $(SYNTH_DIR)/libraries.txt $(BUILD)/synth_agent1/libraries.txt
+	$(shell mkdir -p $(GLS_DIR))$(file >$(GLS_DIR)/manifest.tsv,$(GLS_MANIFEST))
+	sed 's/^module bk_cache(/module bk_cache_agent0(/' $(SYNTH_DIR)/bk_cache.v > $(GLS_DIR)/bk_cache_agent0.v
+	sed 's/^module bk_cache(/module bk_cache_agent1(/' $(BUILD)/synth_agent1/bk_cache.v > $(GLS_DIR)/bk_cache_agent1.v
+	{ echo "+incdir+dv/tb"; grep -E '_pkg\.sv$$' $(CACHE_LIST); ls $(MACRO_MODELS); \
+	  echo $(GLS_CELL_MODELS) | tr ' ' '\n'; echo $(abspath $(GLS_DIR))/bk_cache_agent0.v; \
+	  echo $(abspath $(GLS_DIR))/bk_cache_agent1.v; echo dv/tb/gates/bk_cache.sv; \
+	  grep -v -e '^-f' -e '^+incdir' dv/tb/tb.f; } > $(GLS_LIST)
+	@SIM_BUILD_CMD= SIM_CMD='$(SIM_DEFAULT_CMD)' SIM_C_COMPILE= \
+	  python3 dv/run_tests.py --manifest $(GLS_DIR)/manifest.tsv --out $(GLS_DIR)/test --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -257,6 +257,30 @@ Each of these must be hit in the test suite:
 * every register and counter read and written
 * a reset during each kind of outstanding transaction
 
+Netlist checks
+--------------
+
+``make eqcheck`` proves the netlist of synthesis equal to the RTL of ``bk_cache`` at the
+default configuration. The fakeram and fakeregfile macros are black boxes on both sides
+and are compared at their pins. Registers need not pair one to one, but synthesis keeps
+the polarity of each register, and the check runs from any power-up state of the netlist
+that the RTL can also take. It passes only on a proof of equivalence: a difference, an
+undecided result, a time-out or a missing report fails the target. ``make
+eqcheck-routed`` checks the routed netlist of ``make layout`` in the same way, against
+the RTL of the layout's top and guided by the synthesis run that the layout started
+from. ``make
+eqcheck-units`` runs the same check unit by unit (the reset synchronizer, the port unit,
+both tag pipes, the data, MSHR, host, eviction, memory, maintenance and register units),
+each unit synthesized alone with the same script, constraints and parameters that
+``bk_cache`` gives it.
+
+``make gls`` runs ``smoke`` and a 2,000-cycle ``basic_rw`` on the netlists of both
+instances (``AGENT_ID`` 0 and 1, default configuration), with the macros' simulation
+models and the kit's cell models at zero delay. Every register and macro word starts
+unknown. The reference model checks every read as in RTL simulation, and the bench fails
+a run in which any valid, ready or other control output of ``bk_cache`` is unknown while
+``rst_n`` is high.
+
 Runs
 ----
 
@@ -266,8 +290,8 @@ combinational loop, undriven or multiply driven net). Outside CI, ``make model``
 Murphi models of the host protocol and the tag pipeline, ``make coverage`` measures line
 and branch coverage in Verilator against a 90 % goal, ``make formal`` runs the SymbiYosys
 proofs at reduced size, ``make mutants`` runs the 30 one-line faults of the mutant table
-against their tests, and ``make synth`` and ``make pnr`` build and time the netlist and
-the layout.
+against their tests, ``make synth`` and ``make pnr`` build and time the netlist and the
+layout, and ``make eqcheck`` and ``make gls`` check the netlist.
 
 Formal proofs at the reduced configuration cover the wait-buffer order per port and
 sector, exclusive ownership of a sector between the tag state and the host grants, no

@@ -263,3 +263,7 @@ TOP_TESTS += perf_store_miss_dev
 perf_store_miss_dev_ARGS := +test=perf_store_miss_dev
 perf_store_miss_dev_SEED := 61
 perf_store_miss_dev_TIMEOUT := 1200
+
+# gate-level runs on the synthesized netlist, the random test shortened
+GLS_TESTS := smoke basic_rw
+basic_rw_GLS_ARGS := +test=basic_rw +cycles=2000
