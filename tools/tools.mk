@@ -9,11 +9,13 @@ ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches -D BK_ASAP7_MACROS 
   $(addprefix --ours ,$(MACRO_MODELS)) --empty-blackboxes $(addprefix -G ,$(3)) -f $(2)
 
 # synthesis of bk_cache at the slow corner with the macros
-SYNTH_CMD = SYNTH_THREADS=4 gatesyn tools/synth.tcl
+SYNTH_THREADS ?= 4
+SYNTH_CMD = SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl
 SYNTH_SCRIPT := tools/synth.tcl
 
 # equivalence of a netlist with the RTL: $(EQ_CMD) FILE_LIST SYNTH_DIR TOP WORK_DIR [NETLIST [NAME=VALUE..]]
-EQ_CMD = EQ_THREADS=4 tools/eqcheck.sh
+EQ_THREADS ?= 4
+EQ_CMD = EQ_THREADS=$(EQ_THREADS) tools/eqcheck.sh
 
 # gate-level simulation: cell models without their timing, registers starting unknown
 GLS_SIM_ARGS = -nospecify
