@@ -13,11 +13,12 @@ netlist=${5:-$synth_dir/$top.v}
 shift 5 2> /dev/null || shift $#
 parameters=("$@")
 threads=${EQ_THREADS:-4}
+label="$top${parameters[*]:+ ${parameters[*]}}"
 budget=${EQ_BUDGET_S:-3000}
 
 for needed in "$netlist" "$synth_dir/stages" "$synth_dir/libraries.txt"; do
   if [ ! -e "$needed" ]; then
-    echo "FAIL $top: $needed is missing" >&2
+    echo "FAIL $label: $needed is missing" >&2
     exit 1
   fi
 done
@@ -43,7 +44,7 @@ done
 gatesyn ref --top "$top" "${lib_options[@]}" "${param_options[@]}" -D BK_ASAP7_MACROS --threads "$threads" \
   -f "$file_list" -o "$work/in/ref.v" --findings "$work/in/findings.txt" > "$work/ref.log" 2>&1 || {
   tail -n 20 "$work/ref.log" >&2
-  echo "FAIL $top: the reference was not written" >&2
+  echo "FAIL $label: the reference was not written" >&2
   exit 1
 }
 
@@ -72,7 +73,7 @@ status=0
 elapsed=$(($(date +%s) - started))
 
 if [ "$status" -eq 0 ] && grep -q 'Verdict: EQUIVALENT' "$work/eqcheck.log"; then
-  echo "PASS $top: equivalent, ${elapsed} s"
+  echo "PASS $label: equivalent, ${elapsed} s"
   exit 0
 fi
 case $status in
@@ -82,5 +83,5 @@ case $status in
   *) reason="refused or could not run (exit $status)" ;;
 esac
 tail -n 20 "$work/run.log" >&2
-echo "FAIL $top: $reason, ${elapsed} s ($work/eqcheck.log)" >&2
+echo "FAIL $label: $reason, ${elapsed} s ($work/eqcheck.log)" >&2
 exit 1
