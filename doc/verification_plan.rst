@@ -268,11 +268,17 @@ that the RTL can also take. It passes only on a proof of equivalence: a differen
 undecided result, a time-out or a missing report fails the target. ``make
 eqcheck-routed`` checks the routed netlist of ``make layout`` in the same way, against
 the RTL of the layout's top and guided by the synthesis run that the layout started
-from. ``make
-eqcheck-units`` runs the same check unit by unit (the reset synchronizer, the port unit,
-both tag pipes, the data, MSHR, host, eviction, memory, maintenance and register units),
-each unit synthesized alone with the same script, constraints and parameters that
-``bk_cache`` gives it.
+from.
+
+The whole netlist of about 946,000 cells did not finish within the check's budget, so
+the equivalence is signed off unit by unit with ``make eqcheck-units``: the reset
+synchronizer, the port unit, both tag pipes, and the data, MSHR, host, eviction, memory,
+maintenance and register units. Each unit is synthesized alone with the same script,
+constraints and parameters that ``bk_cache`` gives it, and its netlist is proved against
+its RTL. The top level of ``bk_cache`` holds only the wiring between the units. Note that
+the cells of a unit built alone are not those of the whole netlist, which synthesis
+optimizes across the unit borders, so the unit proofs cover the logic of each unit
+rather than the delivered netlist itself.
 
 ``make gls`` runs ``smoke`` and a 2,000-cycle ``basic_rw`` on the netlists of both
 instances (``AGENT_ID`` 0 and 1, default configuration), with the macros' simulation
@@ -291,7 +297,7 @@ Murphi models of the host protocol and the tag pipeline, ``make coverage`` measu
 and branch coverage in Verilator against a 90 % goal, ``make formal`` runs the SymbiYosys
 proofs at reduced size, ``make mutants`` runs the 30 one-line faults of the mutant table
 against their tests, ``make synth`` and ``make pnr`` build and time the netlist and the
-layout, and ``make eqcheck`` and ``make gls`` check the netlist.
+layout, and ``make eqcheck``, ``make eqcheck-units`` and ``make gls`` check the netlist.
 
 Formal proofs at the reduced configuration cover the wait-buffer order per port and
 sector, exclusive ownership of a sector between the tag state and the host grants, no
