@@ -63,7 +63,7 @@ MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/t
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
   test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES))$(NEWLINE))
 
-.PHONY: tools lint test elab coverage model formal synth eqcheck eqcheck-routed eqcheck-units gls clean
+.PHONY: tools lint test elab coverage model formal synth eqcheck eqcheck-design eqcheck-routed gls clean
 
 tools:
 	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format python3 gcc g++; do \
@@ -161,11 +161,11 @@ $(BUILD)/synth_agent1/libraries.txt: $(SYNTH_INPUTS)
 	$(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $(BUILD)/synth_agent1 bk_cache AGENT_ID=1 \
 	  > $(BUILD)/synth_agent1.log 2>&1 || { tail -n 20 $(BUILD)/synth_agent1.log; exit 1; }
 
-# equivalence of the synthesized netlist with the RTL, the macros compared at their pins; EQ_NETLIST names
-# another netlist derived from the same synthesis run
+# equivalence of the whole synthesized netlist with the RTL, the macros compared at their pins; EQ_NETLIST
+# names another netlist derived from the same synthesis run
 EQ_NETLIST ?= $(SYNTH_DIR)/bk_cache.v
 
-eqcheck: $(SYNTH_DIR)/libraries.txt
+eqcheck-design: $(SYNTH_DIR)/libraries.txt
 	$(EQ_CMD) $(CACHE_LIST) $(SYNTH_DIR) bk_cache $(BUILD)/eqcheck/bk_cache $(EQ_NETLIST)
 
 # the routed netlist of the layout against the RTL of its top, guided by the stages of the synthesis run that
@@ -178,12 +178,12 @@ eqcheck-routed:
 	$(EQ_CMD) $(ROUTED_DIR)/files.f $(ROUTED_DIR)/synth $(ROUTED_TOP) $(BUILD)/eqcheck/routed_$(ROUTED_TOP) \
 	  $(ROUTED_NETLIST)
 
-# the same check unit by unit, each unit synthesized alone by the same script and constraints at the
-# parameters that bk_cache gives it
+# the sign-off check, unit by unit because the whole netlist does not finish: each unit is synthesized alone by
+# the same script and constraints at the parameters that bk_cache gives it, and proved against its RTL
 EQ_UNITS := bk_rst_sync bk_port bk_tag_pipe,PIPE=0 bk_tag_pipe,PIPE=1 bk_data bk_mshr bk_host bk_evict bk_mem \
   bk_maint bk_regs
 
-eqcheck-units:
+eqcheck:
 	@status=0; for unit in $(EQ_UNITS); do \
 	  top=$${unit%%,*}; params=$$(tr , ' ' <<< "$${unit#$$top}"); name=$$(tr ',=' '__' <<< "$$unit"); \
 	  folder=$(BUILD)/eqcheck/units/$$name; mkdir -p $$folder/synth; \

@@ -260,25 +260,24 @@ Each of these must be hit in the test suite:
 Netlist checks
 --------------
 
-``make eqcheck`` proves the netlist of synthesis equal to the RTL of ``bk_cache`` at the
-default configuration. The fakeram and fakeregfile macros are black boxes on both sides
-and are compared at their pins. Registers need not pair one to one, but synthesis keeps
-the polarity of each register, and the check runs from any power-up state of the netlist
-that the RTL can also take. It passes only on a proof of equivalence: a difference, an
-undecided result, a time-out or a missing report fails the target. ``make
-eqcheck-routed`` checks the routed netlist of ``make layout`` in the same way, against
-the RTL of the layout's top and guided by the synthesis run that the layout started
-from.
+``make eqcheck`` proves synthesized netlists equal to the RTL at the default
+configuration. The fakeram and fakeregfile macros are black boxes on both sides and are
+compared at their pins. Registers need not pair one to one, but synthesis keeps the
+polarity of each register, and the check runs from any power-up state of the netlist that
+the RTL can also take. It passes only on a proof of equivalence: a difference, an
+undecided result, a time-out or a missing report fails the target.
 
 The whole netlist of about 946,000 cells did not finish within the check's budget, so
-the equivalence is signed off unit by unit with ``make eqcheck-units``: the reset
-synchronizer, the port unit, both tag pipes, and the data, MSHR, host, eviction, memory,
-maintenance and register units. Each unit is synthesized alone with the same script,
-constraints and parameters that ``bk_cache`` gives it, and its netlist is proved against
-its RTL. The top level of ``bk_cache`` holds only the wiring between the units. Note that
-the cells of a unit built alone are not those of the whole netlist, which synthesis
-optimizes across the unit borders, so the unit proofs cover the logic of each unit
-rather than the delivered netlist itself.
+``make eqcheck`` works unit by unit: the reset synchronizer, the port unit, both tag
+pipes, and the data, MSHR, host, eviction, memory, maintenance and register units. Each
+unit is synthesized alone with the same script, constraints and parameters that
+``bk_cache`` gives it, and its netlist is proved against its RTL. The top level of
+``bk_cache`` holds only the wiring between the units. Note that the cells of a unit built
+alone are not those of the whole netlist, which synthesis optimizes across the unit
+borders, so the unit proofs cover the logic of each unit rather than the delivered netlist
+itself. ``make eqcheck-design`` runs the check on the whole netlist of ``make synth``,
+and ``make eqcheck-routed`` on the routed netlist of ``make layout``, against the RTL of
+the layout's top and guided by the synthesis run that the layout started from.
 
 ``make gls`` runs ``smoke`` and a 2,000-cycle ``basic_rw`` on the netlists of both
 instances (``AGENT_ID`` 0 and 1, default configuration), with the macros' simulation
@@ -297,7 +296,7 @@ Murphi models of the host protocol and the tag pipeline, ``make coverage`` measu
 and branch coverage in Verilator against a 90 % goal, ``make formal`` runs the SymbiYosys
 proofs at reduced size, ``make mutants`` runs the 30 one-line faults of the mutant table
 against their tests, ``make synth`` and ``make pnr`` build and time the netlist and the
-layout, and ``make eqcheck``, ``make eqcheck-units`` and ``make gls`` check the netlist.
+layout, and ``make eqcheck`` and ``make gls`` check the netlist.
 
 Formal proofs at the reduced configuration cover the wait-buffer order per port and
 sector, exclusive ownership of a sector between the tag state and the host grants, no
