@@ -415,18 +415,27 @@ module tb_top
     else tb_error("irq is unknown");
 
     // a netlist that starts from unknown state must leave reset with its controls known
+    logic [2*BK_PORTS+11:0] controls;
+    assign controls = {
+      eng_req_ready,
+      eng_rsp_valid,
+      host_req_valid[inst],
+      host_rsp_ready[inst],
+      host_snp_ready[inst],
+      host_srsp_valid[inst],
+      axi_ar_valid,
+      axi_r_ready,
+      axi_aw_valid,
+      axi_w_valid,
+      axi_b_ready,
+      apb_pready,
+      apb_pslverr,
+      irq
+    };
+
     controls_known :
-    assert property (@(posedge clk) rst_n |-> !$isunknown(
-        {eng_req_ready, eng_rsp_valid, host_req_valid[inst], host_rsp_ready[inst], host_snp_ready[inst],
-         host_srsp_valid[inst], axi_ar_valid, axi_r_ready, axi_aw_valid, axi_w_valid, axi_b_ready,
-         apb_pready, apb_pslverr, irq}
-    ))
-    else
-      tb_error($sformatf({"control outputs unknown: eng_req_ready %b eng_rsp_valid %b host req/rsp/snp/srsp %b%b%b%b ",
-                          "axi ar/r/aw/w/b %b%b%b%b%b apb pready/pslverr %b%b irq %b"},
-                         eng_req_ready, eng_rsp_valid, host_req_valid[inst], host_rsp_ready[inst],
-                         host_snp_ready[inst], host_srsp_valid[inst], axi_ar_valid, axi_r_ready, axi_aw_valid,
-                         axi_w_valid, axi_b_ready, apb_pready, apb_pslverr, irq));
+    assert property (@(posedge clk) rst_n |-> !$isunknown(controls))
+    else tb_error($sformatf("control outputs unknown: %b", controls));
 
     irq_low_in_init :
     assert property (@(posedge clk) init_busy |-> !irq)

@@ -13,10 +13,10 @@ module bk_cache
 
     // engine ports
     input  logic [BK_PORTS-1:0] eng_req_valid,
-    input  req_t                eng_req       [BK_PORTS],
+    input  req_t                eng_req      [BK_PORTS],
     output logic [BK_PORTS-1:0] eng_req_ready,
     output logic [BK_PORTS-1:0] eng_rsp_valid,
-    output rsp_t                eng_rsp       [BK_PORTS],
+    output rsp_t                eng_rsp      [BK_PORTS],
     input  logic [BK_PORTS-1:0] eng_rsp_ready,
 
     // host port
@@ -56,8 +56,8 @@ module bk_cache
     input  logic        apb_pwrite,
     input  logic [11:0] apb_paddr,
     input  logic [31:0] apb_pwdata,
-    input  logic [3:0]  apb_pstrb,
-    input  logic [2:0]  apb_pprot,
+    input  logic [ 3:0] apb_pstrb,
+    input  logic [ 2:0] apb_pprot,
     output logic [31:0] apb_prdata,
     output logic        apb_pready,
     output logic        apb_pslverr,
