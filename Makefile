@@ -197,7 +197,7 @@ eqcheck-design: $(SYNTH_DIR)/libraries.txt
 # the layout started from
 ROUTED_TOP ?= bk_cache_reduced
 ROUTED_DIR ?= $(abspath $(BUILD))/layout/$(ROUTED_TOP)
-ROUTED_NETLIST ?= $(ROUTED_DIR)/results/asap7/$(ROUTED_TOP)/base/6_final.v
+ROUTED_NETLIST ?= $(ROUTED_DIR)/results/asap7/$(ROUTED_TOP)/$(or $(LAYOUT_VARIANT),base)/6_final.v
 
 eqcheck-routed:
 	$(EQ_CMD) $(ROUTED_DIR)/files.f $(ROUTED_DIR)/synth $(ROUTED_TOP) $(BUILD)/eqcheck/routed_$(ROUTED_TOP) \
