@@ -293,3 +293,7 @@ cov_flip_storm_SEED := 83
 TOP_TESTS += cov_device_snoop
 cov_device_snoop_ARGS := +test=cov_device_snoop
 cov_device_snoop_SEED := 84
+
+# gate-level runs on the synthesized netlist, the random test shortened
+GLS_TESTS := smoke basic_rw
+basic_rw_GLS_ARGS := +test=basic_rw +cycles=2000

@@ -12,7 +12,16 @@ ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches -D BK_ASAP7_MACROS 
   $(addprefix --ours ,$(MACRO_MODELS)) --empty-blackboxes $(addprefix -G ,$(3)) -f $(2)
 
 # synthesis of bk_cache at the slow corner with the macros
-SYNTH_CMD = gatesyn tools/synth.tcl
+SYNTH_THREADS ?= 4
+SYNTH_CMD = SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl
+SYNTH_SCRIPT := tools/synth.tcl
 
 # place and route: the stock flow with laypnr standing in for openroad
 LAYOUT_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr)
+
+# equivalence of a netlist with the RTL: $(EQ_CMD) FILE_LIST SYNTH_DIR TOP WORK_DIR [NETLIST [NAME=VALUE..]]
+EQ_THREADS ?= 4
+EQ_CMD = EQ_THREADS=$(EQ_THREADS) tools/eqcheck.sh
+
+# gate-level simulation: cell models without their timing, registers starting unknown
+GLS_SIM_ARGS = -nospecify
