@@ -149,9 +149,10 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
        picked before the claim comes due.
      - data corruption
      - None needed for snoops and captures. A read-modify-write is not picked while a snoop
-       or capture of its sector is offered. A claimed replay can still be refused again by
-       another port's add, which delays it without harm (known issues).
-     - ``port`` (adds offered beside a claimed snoop at offsets -2 to 16)
+       or capture of its sector is offered. Stores of other ports are now held back from
+       the sectors of a claimed replay until it is picked.
+     - ``port`` (adds offered beside a claimed snoop at offsets -2 to 16), ``fp_replay``,
+       ``a_claimed_replay_first``
    * - F3
      - It is not stated whether a sector merged as a request's own miss counts as served,
        so a woken request could add twice or a younger request could overtake a deferred
@@ -178,9 +179,10 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
      - An entry kept active by continual merges, or a full set whose freed way is taken by
        another miss at every release, keeps a waiting request from an entry or a way.
      - target miss (completion bound)
-     - Not fixed. The completion bound is not guaranteed by construction in these two
-       patterns (known issues).
-     - none yet
+     - Misses and merges of a set now park behind its way waiters, which are woken one port
+       at a time and pass an untaken way on. An entry kept active by merges while a request
+       waits for a free entry is still open (known issues).
+     - ``fp_ways``, ``fp_merge``, ``a_ways_queue_first``, ``a_ways_wake_one``
    * - F7
      - Flips and walker holds share one wake level, so a request parked by one waits for the
        other to end.
@@ -213,6 +215,22 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
      - The read-after-write promise covers requested sectors only. A beat inside the span
        that was not requested is dropped.
      - memory model checks in every device-bias test
+   * - F11
+     - A snoop claim placed over a claim of another class falls due in the same cycle as
+       that claim, each blocks the other, nobody books the slot and the snoop must claim
+       again (found by a cover of the reservation table proof).
+     - target miss (snoop bound)
+     - A snoop claim placed over claims of other classes ends them in the same cycle, and
+       their holders claim again. Asserted in simulation; the proof did not close.
+     - ``slot_table``, ``perf_snoop_load``, ``a_snoop_claim_booked``
+   * - F12
+     - An acknowledge for a free tracker entry and an AXI write error arrive in the same
+       cycle while the error holding register is full, and one error is dropped (found by
+       the tracker proof).
+     - spec contradiction
+     - Not fixed. The specification records every unexpected message once but says nothing
+       of several errors in one cycle (known issues).
+     - ``evict_track``
 
 Reading of the scatter-add target
 ---------------------------------
