@@ -333,7 +333,9 @@ response credit at booking, the fill still installs the sector and the primary t
 stays in the entry. It replays as a deferred primary (``BK_KIND_PRIMARY``), which needs no
 wait-buffer entry and is never parked. Because the host sends no snoop before the
 acknowledge and the active entry keeps the line from eviction, it always hits, and the
-acknowledge follows it.
+acknowledge follows it. The install leaves the primary's sectors pending, so a later request
+to them, from its own port as well, waits for the deferred primary, which clears them when
+it completes.
 
 An entry with nothing left retires through a line release, an install of no sector in a cycle
 when its pipe has no fill pass. A device entry whose last sector fills with no primary deferred

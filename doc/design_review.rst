@@ -231,6 +231,34 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
      - Not fixed. The specification records every unexpected message once but says nothing
        of several errors in one cycle (known issues).
      - ``evict_track``
+   * - G1
+     - The completion bound's formula has no term for the wait of a way waiter, and replays
+       exempt from the way rule may take the freed way or merge into the set's entries, so a
+       request behind a way waiter can pass 13,000 cycles.
+     - spec contradiction, target miss (completion bound)
+     - Not fixed. With a way term the bound is 14,200 cycles by default (known issues).
+     - none yet
+   * - G2
+     - A younger request of the primary's port overtakes a deferred primary on its sector.
+     - data corruption
+     - None needed. The install leaves the deferred primary's sectors pending, so the
+       younger request waits for it. The design notes now say so.
+     - ``dr10_rsp_stall``, ``tag_pipe``
+   * - G3
+     - Six snoops to clean sectors of one pipe under full-line streaming are offered one
+       at a time, each refused and claiming again, so the sixth is answered after more
+       than 64 cycles.
+     - target miss (snoop bound)
+     - Not fixed. Either one claim per snoop slot, or a limit on outstanding snoops per
+       pipe in the specification (known issues).
+     - none yet
+   * - G4
+     - A store of another port picked in the cycle a replay claims still holds the sector at
+       the claim's due cycle, because the hold-back starts a cycle after the claim.
+     - target miss (one more claim round)
+     - Not fixed. The hold-back should start when the replay is first offered (known
+       issues).
+     - none yet
 
 Reading of the scatter-add target
 ---------------------------------
