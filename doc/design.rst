@@ -576,47 +576,47 @@ included.
      - Registers
      - Worst path
    * - ``u_port``
-     - -336
-     - 30,246
-     - registered pop, through the queue-head case and the pick, into the registered pick valid
+     - -262
+     - 30,386
+     - an ``eng_req`` input into a registered head check of the arbiter
    * - ``u_tag_pipe``
-     - -300
-     - 34,440
-     - registered pop, through the queue-head case, the pick and ``pick_op``, into ``t1_op``
+     - -136
+     - 34,443
+     - tag write register, through the T2 forwarding, into the T3 probe result
    * - ``u_data``
-     - 90
-     - 27,045
-     - booked slot into the bank macro address
+     - 91
+     - 27,107
+     - T3 bank command into the bank macro address
    * - ``u_mshr``
-     - -150
-     - 33,658
-     - arbiter pointer, through the replay grant, into the wait buffer's ready bits
+     - -105
+     - 34,072
+     - pending way pass, through the wake pick, into the wait buffer's ready bits
    * - ``u_host``
-     - 8
+     - 267
      - 13,492
-     - arbiter pointer, through the snoop grant, into the snoop candidate
+     - registered pop, through the pick, into the snoop candidate
    * - ``u_evict``
-     - -53
+     - -17
      - 30,322
-     - response credit, through the pick and capture grant, into the victim entry state
+     - registered pop, through the pick and capture grant, into the victim capture operation
    * - ``u_mem``
-     - -316
-     - 11,225
-     - arbiter pointer, through ``pick_op``, into the bias table column
+     - -3
+     - 11,230
+     - an ``axi_r`` input into an AXI read queue count
    * - ``u_maint``
-     - 132
+     - 285
      - 167
-     - probe answer into the walker's set index
+     - registered pop, through the pick, into the walker's set index
    * - ``u_regs``
-     - -49
+     - 114
      - 1,405
-     - saturating ERR_COUNT add (the split traffic counters have more slack)
+     - an ``apb_paddr`` input into the error address
    * - arbitration
-     - -263
+     - 1
      - none
      - as for ``u_tag_pipe``
 
-Synthesis estimates that the layout meets the clock with 23 ps to spare. Most of the slack
+Synthesis estimates that the layout meets the clock with 38 ps to spare. Most of the slack
 before repair is lost on high fan-out nets (the round-robin pointers and the pick), which the
 repair buffering recovers. The figures before repair move by up to about 250 ps between runs
 of the same RTL, and by more when another unit changes, because synthesis then buffers the
@@ -636,7 +636,7 @@ each driving a share of the macros. In the ingress, a queue entry is written at 
 place whether or not the flit is taken, the held header is loaded while no request is in
 progress, and the checks of a first flit and of a later flit are formed in parallel. The
 header error, the end of the byte range and the flit count of a request are registered with its
-header, so a later flit takes them from registers. The store-data merge read is issued for every write flit that may merge, before the header checks
-and the tail compare decide. The
+header, so a later flit takes them from registers. The store-data merge read is issued for
+every write flit that may merge, before the header checks and the tail compare decide. The
 response unit records accepts and store links a cycle after the handshake, which is safe
 because no return can name the id that early.
