@@ -1,4 +1,4 @@
-rtl/bk_pkg.sv
+-f rtl/bk_cache.f
 +incdir+dv/tb
 dv/tb/bk_tb_pkg.sv
 dv/tb/bk_tb_cover.sv
