@@ -56,7 +56,7 @@ def main():
         print(f"{group}: {hit} of {len(names)} bins hit")
         for name in names:
             mark = "" if counts[name] > 0 else "  not hit"
-            if counts[name] == 0 and args.plan and not re.search(re.escape(name) + r"\b", plan):
+            if counts[name] == 0 and args.plan and not re.search(re.escape(name) + r"(?![\w\[.])", plan):
                 mark += ", not in the plan"
                 missing.append(name)
             print(f"  {name:60s} {counts[name]:10d}{mark}")

@@ -42,8 +42,10 @@ def in_design(path, design_root):
 
 
 def outside(path):
-    # the benches, and the wrapper Verilator writes around a hierarchical block (V<name>/<name>.sv)
-    return "/dv/" in os.path.realpath(path) or re.search(r"(^|/)V(\w+)/\2\.sv$", path) is not None
+    # the benches, the wrapper Verilator writes around a hierarchical block (V<name>/<name>.sv), and
+    # Verilator's own std package, which the benches' classes pull in
+    return ("/dv/" in os.path.realpath(path) or re.search(r"(^|/)V(\w+)/\2\.sv$", path) is not None
+            or re.search(r"/include/verilated_std\.sv$", path) is not None)
 
 
 def read_lines(path, design_root, problems):
