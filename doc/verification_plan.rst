@@ -325,8 +325,23 @@ its own. ``dr4_victim_taken`` checks it.
 
 The counts behind the table come from the default simulator: 27 top-level tests on their
 fixed seeds, run with ``+cover_trace`` and read by ``dv/cover_trace.py``. All 153 bins
-(crosses and the coverpoints under them) are hit. Counts of a Verilator run of ``make
-coverage`` are not recorded here.
+(crosses and the coverpoints under them) are hit there. In the Verilator run of ``make
+coverage`` over every top-level test, 141 of the 153 bins are hit. These twelve are not,
+although the traced runs of the same tests hit them, and the cause has not been found:
+
+* the whole of ``cg_cov_mshr_full``, which samples through the probe bound to ``bk_mshr``:
+  ``cg_cov_mshr_full.cp_full_replaying.ports[0]``,
+  ``cg_cov_mshr_full.cp_full_replaying.ports[1]``,
+  ``cg_cov_mshr_full.cp_full_replaying.ports[2]``,
+  ``cg_cov_mshr_full.cp_full_replaying.ports[3]``,
+  ``cg_cov_mshr_full.cp_full_replaying.ports[4]``,
+  ``cg_cov_mshr_full.cp_no_entry_replaying.ports[0]``,
+  ``cg_cov_mshr_full.cp_no_entry_replaying.ports[1]``,
+  ``cg_cov_mshr_full.cp_no_entry_replaying.ports[2]``,
+  ``cg_cov_mshr_full.cp_no_entry_replaying.ports[3]`` and
+  ``cg_cov_mshr_full.cp_no_entry_replaying.ports[4]``
+* ``cg_cov_miss_bias.x_op_bias.add_fp32_x_device`` and
+  ``cg_cov_miss_bias.x_op_bias.add_int32_x_device``
 
 .. list-table::
    :header-rows: 1
@@ -394,9 +409,9 @@ over all instances and parameter sets. Verilator places no point on continuous a
 they are not measured. The goal is 90 % line and 90 % branch coverage in every unit. The
 simulation models of the library memories (``rtl/asap7``) are reported but not held to it,
 and ``bk_cache`` and the packages carry no points. Every unit meets the goal in the figures
-below, measured over the 18 unit tests and the 59 top-level tests under Verilator, before the
-merge of the timing changes to the RTL. Every test passed but ``perf_miss_dev``, which misses
-its throughput target as it does in the default simulator.
+below, measured by ``make coverage`` on the released RTL over the 18 unit tests and the 66
+top-level tests under Verilator. Every test passed but ``perf_miss_dev``, which misses its
+throughput target as it does in the default simulator.
 
 .. list-table::
    :header-rows: 1
@@ -408,40 +423,40 @@ its throughput target as it does in the default simulator.
      - Branch
    * - port
      - ``bk_port*``
-     - 99.5 % (1101/1106)
-     - 98.4 % (310/315)
+     - 99.6 % (1158/1163)
+     - 98.0 % (335/342)
    * - tag
      - ``bk_tag*``
-     - 100.0 % (509/509)
-     - 95.9 % (118/123)
+     - 100.0 % (580/580)
+     - 96.5 % (136/141)
    * - data
      - ``bk_data*``
-     - 100.0 % (348/348)
-     - 100.0 % (139/139)
+     - 100.0 % (368/368)
+     - 100.0 % (145/145)
    * - mshr
      - ``bk_mshr*``
-     - 98.9 % (817/826)
-     - 96.2 % (230/239)
+     - 98.9 % (938/948)
+     - 96.8 % (274/283)
    * - host
      - ``bk_host*``
      - 100.0 % (335/335)
      - 99.3 % (143/144)
    * - mem
      - ``bk_mem*``
-     - 99.6 % (271/272)
-     - 99.3 % (151/152)
+     - 99.6 % (276/277)
+     - 99.4 % (153/154)
    * - evict
      - ``bk_evict*``
-     - 100.0 % (509/509)
-     - 100.0 % (168/168)
+     - 100.0 % (576/576)
+     - 99.5 % (199/200)
    * - maint and regs
      - ``bk_maint``, ``bk_regs``
      - 99.5 % (190/191)
      - 99.2 % (119/120)
    * - primitives
      - ``bk_fifo``, ``bk_rr_arb``, ``bk_ram_sp``, ``bk_ram_2p``, ``bk_rst_sync``
-     - 100.0 % (46/46)
-     - 100.0 % (32/32)
+     - 100.0 % (63/63)
+     - 100.0 % (40/40)
    * - macro models
      - ``rtl/asap7``
      - 100.0 % (30/30)
@@ -449,7 +464,8 @@ its throughput target as it does in the default simulator.
 
 Verilator 5.052 records no count on a branch or case item whose whole body is a ``return``
 in a function, so such arms show as holes even when they run (checked on a small model). The
-remaining holes and their reasons:
+holes and their reasons, as found before the last changes to the port, tag and MSHR units
+(the run on the released RTL writes its own list to ``build/coverage/holes.txt``):
 
 .. list-table::
    :header-rows: 1
