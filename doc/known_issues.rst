@@ -1,9 +1,7 @@
 Known issues
 ============
 
-These items are open in the current state of the project. A release has none of the
-missing features and no known data corruption or hang. Figures name the make target that
-measured them.
+These items are open in release 1.0. Figures name the make target that measured them.
 
 .. list-table::
    :header-rows: 1
@@ -11,15 +9,32 @@ measured them.
 
    * - Item
      - Reason
+   * - 533 MHz not met in the layout
+     - Two layouts of the reduced build were made (``make layout``). The better one, with
+       50 % core utilization and the port clock given the clock tree's arrival, misses setup at
+       the slow corner by 18.6 ps (eight endpoints, ``eng_req`` inputs into the write side of the
+       store-data buffer macros) and hold at the fast corner by 97.2 ps (``eng_rsp`` outputs).
+       The hold miss comes from the constraints: one port-clock latency of 700 ps matches the
+       slow corner's clock tree, while the tree at the fast corner arrives at about 340 ps, so
+       the outputs appear to change early. One SDC latency cannot be right at both corners.
+       Both layouts ran on the RTL before the last timing fixes, which register the request
+       header checks and issue the store-data merge read ahead of them (the failing setup
+       paths), and no layout of the final RTL was made.
    * - 533 MHz not met before repair buffering
-     - ``make synth`` reports negative slack at the slow corner before repair buffering in
-       several unit groups (figures in the README). The synthesis estimate after layout
-       meets the 1876 ps clock with a small margin, and figures of identical RTL move by up
-       to about 250 ps between runs. Two rounds of restructuring were made (arbitration
-       checks formed a cycle ahead with registered queue heads, a four-stage accumulate
-       lane, split counters). The remaining worst paths are the pick into the tag RAM
-       address and the T1 registers, which is mostly fan-out, and the bias-table column
-       select at the end of the same pick path.
+     - The last ``make synth`` gives negative slack before repair buffering in u_port
+       (-262 ps, an ``eng_req`` input into a registered head check of the arbiter), u_tag_pipe
+       (-136 ps, the T2 forwarding into the T3 probe result), u_mshr (-105 ps, a pending way
+       pass through the wake pick into the wait-buffer ready bits, logic added with the way
+       rule), u_evict (-17 ps) and u_mem (-3 ps), while the estimate after layout meets the clock with 38 ps
+       to spare. Figures of unrelated groups move by up to about 200 ps from one change to
+       the next, because high fan-out nets are buffered differently.
+   * - full-size layout
+     - The layout is of the reduced build (``BK_CFG_REDUCED``: 32 sets, 8 ways, 32 MSHRs and
+       32 tracker entries, everything else at full size, 617,071 cells after synthesis). The
+       full size was not laid out, because the reduced build's detailed route already peaked at
+       9.4 GB and the full size needs about one and a half times the cells. The reduced build
+       cannot come near 150,000 cells, because the 64 accumulate lanes, the response buffers
+       and the snoop and victim data do not scale with the configuration.
    * - device-bias miss target missed
      - ``perf_miss_dev`` measures 0.858 sectors per cycle against the 0.9 of the
        specification after two rounds (an entry released in the install of its last fill,
@@ -27,21 +42,48 @@ measured them.
        allocation cycle). About 122 of 128 entries are busy and an entry's whole cycle is
        about 149 cycles, where 0.9 needs about 142. The test is listed in
        ``dv/known_failing.txt``.
-   * - completion bound not guaranteed by construction
-     - The specification's bound holds in every test, but three patterns can exceed it:
-       an MSHR entry kept active by continual merges while another request waits for an
-       entry, a full set whose freed way is taken by another miss at every release (review
-       case F6), and a claimed replay refused again by other ports' adds to its sector.
-       Waits behind a flip or a walker hold are not in the bound's derivation either. Tests
-       that throttle the response ready check the bound only from the last release.
+   * - completion bound
+     - The bound rests on three rules: a freed MSHR goes to a parked request before any new
+       miss, misses and merges of a set queue behind its way waiters, which are woken one port
+       at a time, and stores of other ports are held back from the sectors of a claimed
+       replay. Still open: an entry kept active by continual merges while a request waits for
+       a free entry (most likely with ``BK_CFG_SMALL``, where eight lines under continual
+       snoops can hold every entry), and the bound's formula has no term for the wake of a
+       way waiter (within two entry lifetimes by default). A T2 operation in the cycle of a
+       way park in T3 is not held back, and a woken MSHR waiter can take a freed way ahead of
+       the way waiter woken for it, each a bounded bypass. Waits behind a flip or a walker
+       hold are not in the derivation, and a claim ended by a snoop's override must be made
+       again. Tests that throttle the response ready check the bound only from the last
+       release. The worst latencies seen are 1,137 cycles (``fp_merge``), 1,106
+       (``fp_ways``), 2,361 (``fp_replay``) and 713 (``contention``) against 13,000, and 2,607
+       (``contention_slow_host``) against 37,000.
+   * - review of the way and claim rules
+     - A review of the later rules from the documents alone found three open faults (G1,
+       G3 and G4 in the design review). The bound's formula has no term for the wait of a way
+       waiter, which by the design notes' own derivation raises it to 14,200 cycles by default
+       and 12,400 for ``BK_CFG_SMALL``, and replays exempt from the way rule can take a freed
+       way or merge into the set's entries ahead of the waiter. Several snoops to one pipe
+       under full-line streaming are offered one at a time, each claiming anew, so a sixth
+       snoop is answered after more than 64 cycles, and the specification sets no limit on
+       outstanding snoops. The hold-back of stores for a claimed replay starts a cycle late,
+       which can cost the replay one more claim round. No test covers these cases yet.
+   * - snoop claims
+     - A snoop claim placed over claims of other classes now ends those claims, so the snoop
+       is booked when its claim falls due. This is asserted in simulation, but the proof of
+       it did not close (induction) or finish (a bounded run reached step 10 of the 15
+       needed), so it is not among the proofs. The holders of the ended claims must claim
+       again.
    * - walker hold
      - While the walker holds a set, requests to lines of the range in that set wait up
        to one walk of the set. An AXI write error of a walk's write-back can be recorded a
        cycle or two after done is set.
-   * - top-level bench under Verilator
-     - The top-level bench passes Verilator's elaboration, but its C++ compile did not
-       finish in 25 minutes, so no top-level test has run under Verilator and line and
-       branch coverage of the top level is not measured.
+   * - error records
+     - The tracker drops an error when an acknowledge for a free entry and an AXI write
+       error arrive in the same cycle while its holding register is full (found by the
+       ``evict_track`` proof). The specification records every unexpected message once and
+       says nothing of several errors in one cycle. It also names only an acknowledge for an
+       entry not in use, while the RTL also flags one for an entry in use but not yet sent or
+       for a device line.
    * - counter and error checks
      - ``counters`` checks hits, misses, memory fills, victim hits and AXI read errors
        against bounds and the other counters exactly. The CNT_HI snapshot is only seen with
@@ -59,26 +101,60 @@ measured them.
        ports, sweeping each collision over the cycles around it. For ``pipe_dr1``,
        ``pipe_park_forward``, ``pipe_park_window`` and ``pipe_release_race`` the exact
        collision cycle cannot be observed at the ports, so only the outcome is checked.
-   * - bank reads of missed sectors
-     - The bank address comes from the slot bookings, so a booked sector that missed still
-       reads its bank. The data is dropped, at a cost in power.
-   * - coverage and formal
-     - ``make coverage`` has not been run over the whole suite, and no formal target
-       exists yet, so the 90 % line and branch goal and the formal properties are not
-       shown.
-   * - layout
-     - No place-and-route target exists yet, so there are no routed figures, no
-       equivalence check of a netlist and no gate-level test.
-   * - waived mutants
-     - m06 (victim buffer pick) and m29 (host snoop response) change only the reset value
-       of a register that is reloaded before any use. They are waived in
-       ``dv/mutants/waived.txt`` because their equivalence proofs did not finish (the
-       checker could not read the host RTL).
-   * - model run time
-     - ``make model`` runs the host protocol model in about 220 s on eight threads, and
-       the tag pipeline model, which now includes per-sector service, took 338 s on two
-       threads. On a two-core machine both may pass the five-minute limit that the target
-       enforces.
+   * - power
+     - A booked sector that missed still reads its bank, the tag RAM is read whenever a
+       checked candidate is live, and a store-data merge read is issued for every write flit
+       that may merge. The data is dropped in each case, at a cost in power.
+   * - coverage run
+     - Under Verilator ``make coverage`` hits 141 of the 153 covergroup bins. The twelve
+       others (all of ``cg_cov_mshr_full`` and the device-bias misses of both adds) are hit
+       in traced runs of the same tests in the default simulator, and the cause of the
+       difference has not been found. The reasons given for the line and branch holes were
+       written before the last changes to the port, tag and MSHR units. The whole coverage
+       run takes about half an hour on six jobs and is not part of CI.
+   * - formal proofs
+     - The wait-buffer proofs assume that the tag pipe parks a port's requests in acceptance
+       order, which is checked in simulation only. They cover a wait depth of 4, and
+       ``replay_order`` checks two of the eight buffers. The FIFO proof covers depths 1, 3 and
+       4, not the 8 the design builds. The victim-entry progress proof runs with one entry
+       (two entries passed in 346 s, over the run-time limit). Three assumptions of the victim
+       and tracker proofs are not asserted in the RTL (a line released only when nothing of it
+       is pending, a deferred primary naming only sectors left pending, capture data and
+       snoop reads only when owed). The harnesses read internal register names, so a rename
+       in a unit must be carried into its harness.
+   * - mutant proofs
+     - The equivalence proofs of m06 and m29 read the design with ``$onehot`` written out as
+       an equivalent expression, because the proof front end does not take ``$onehot`` in
+       logic. Both copies start in the same state except registers with an asynchronous
+       reset.
+   * - protocol models in CI
+     - CI runs both models at a reduced size. The host protocol model then has one sector,
+       so the two-sector cases are checked only by ``make model``, and the tag pipeline
+       model leaves out wait-buffer overflow and liveness.
+   * - functional coverage
+     - Three covergroups need internal state and read it from the port lists of
+       ``bk_tag_decide``, ``bk_tag_pipe`` and ``bk_mshr``. A clean drop is seen only when the
+       agent asks for the sector again or a snoop finds it absent, a store's change to M is
+       recorded when its dirty data leaves the agent, and the MSHR file counts as full from
+       the first request of an entry to the acknowledge of its last granted sector, because
+       the specification gives no port event for an entry's retirement.
+   * - equivalence
+     - ``make eqcheck`` proves the netlist of every unit, built alone at the default
+       configuration, equal to its RTL. The whole full-size netlist (947,108 cells) gave no
+       answer in 2,005 s, and a second run and the check of the routed netlist of the reduced
+       layout were stopped without a verdict, so neither the delivered netlist nor a routed
+       one is proved. A unit built alone is not the same cells as in the whole netlist, which
+       synthesis optimizes across unit borders, the wiring of ``bk_cache`` is not proved, and
+       the proofs are at ``AGENT_ID`` 0. In ``make gls`` the second instance only answers
+       snoops.
+   * - reference model
+     - The C model keeps the value history, and the host model of the bench keeps the
+       ownership history and checks the single-writer invariant.
+   * - specification silences
+     - The specification gives no clock latency and no input or output delay budget for the
+       ports (the constraints assume 20 % of the period and a neighbour on the same clock
+       tree). It does not say whether a store that changes no byte of a covered sector makes
+       it dirty, or whether an error grant that answers an upgrade drops the agent's S copy.
    * - random start state
      - The random register start state of ``rand_init`` is applied to the whole bench,
        not only to the two instances.
