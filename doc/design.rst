@@ -143,8 +143,12 @@ claim. A snoop that holds a claim therefore meets no pending merge of its sector
 claim comes due, and it reads the merged data.
 
 A read-modify-write of another port is not picked either while a replay that holds a claim still
-needs one of its sectors. The stores picked before the claim reached the checks have written by
-the time it comes due, so stores of other ports cannot refuse the replay at every claim.
+needs one of its sectors, and neither is a new request of the replay's own port. The hold-back
+starts with the checks of the cycle in which the claim is placed. A store picked in that cycle was
+checked before, and the read-modify-write tracker holds its sectors from reads for up to
+``TRACK`` (10) cycles after its pick, so a replay claims a start at least ``TRACK`` + 1 cycles
+ahead. The stores picked before the hold-back have then cleared the tracker when the claim comes
+due, and stores of other ports cannot refuse the replay at every claim.
 
 Checks a cycle ahead
 ~~~~~~~~~~~~~~~~~~~~

@@ -256,9 +256,10 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
      - A store of another port picked in the cycle a replay claims still holds the sector at
        the claim's due cycle, because the hold-back starts a cycle after the claim.
      - target miss (one more claim round)
-     - Not fixed. The hold-back should start when the replay is first offered (known
-       issues).
-     - none yet
+     - The hold-back starts with the checks of the placing cycle, and a replay claims a start
+       past the tracker's hold of a store picked in that cycle.
+     - ``port`` (a store offered at offsets 0 to 16 beside a claimed replay), ``a_replay_claim_late``,
+       ``a_claimed_replay_clear``
 
 Reading of the scatter-add target
 ---------------------------------

@@ -86,6 +86,9 @@ module bk_port_arb
   logic [1:0] rep_pointer[BK_PIPES];
   logic [INFLIGHT-1:0] inflight[BK_PIPES][BK_PORTS];
   rmw_entry_t [TRACK-1:1] ahead[BK_PIPES];
+  logic stage_valid;
+  logic [$clog2(CLAIMS)-1:0] stage_index;
+  logic [HOLDER_W-1:0] stage_holder;
 
   bk_port_check #(
       .CREDIT_W(CREDIT_W)
@@ -118,6 +121,9 @@ module bk_port_arb
       .claim_foot      (claim_foot),
       .claim_set_index (claim_set_index),
       .claim_set_holder(claim_set_holder),
+      .stage_valid     (stage_valid),
+      .stage_index     (stage_index),
+      .stage_holder    (stage_holder),
       .ahead           (ahead),
       .wait_free       (wait_free),
       .inflight        (inflight),
@@ -211,7 +217,10 @@ module bk_port_arb
       .claim_set_holder(claim_set_holder),
       .claim_set_delay (claim_set_delay),
       .claim_set_foot  (claim_set_foot),
-      .claim_clear     (claim_clear)
+      .claim_clear     (claim_clear),
+      .stage_valid     (stage_valid),
+      .stage_index     (stage_index),
+      .stage_holder    (stage_holder)
   );
 
   bk_port_hazard u_hazard (

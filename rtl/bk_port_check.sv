@@ -38,6 +38,9 @@ module bk_port_check
     input foot_t      [        CLAIMS-1:0]               claim_foot,
     input logic       [$clog2(CLAIMS)-1:0]               claim_set_index,
     input logic       [      HOLDER_W-1:0]               claim_set_holder,
+    input logic                                          stage_valid,
+    input logic       [$clog2(CLAIMS)-1:0]               stage_index,
+    input logic       [      HOLDER_W-1:0]               stage_holder,
     input rmw_entry_t [         TRACK-1:1]               ahead           [BK_PIPES],
     input logic       [       BK_WAIT_W:0]               wait_free       [BK_PIPES][BK_PORTS],
     input logic       [      INFLIGHT-1:0]               inflight        [BK_PIPES][BK_PORTS],
@@ -107,6 +110,18 @@ module bk_port_check
     return result;
   endfunction
 
+  // A claim of the other classes holds back from the cycle in which it is placed, so that stores checked in
+  // that cycle are held back as well.
+  logic [CLAIMS-1:0] claim_holding;
+  logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holding_holder;
+
+  always_comb begin
+    for (int c = 0; c < CLAIMS; c++) begin
+      claim_holding[c] = claim_valid[c] || (stage_valid && (32'(stage_index) == c));
+      claim_holding_holder[c] = claim_valid[c] ? claim_holder[c] : stage_holder;
+    end
+  end
+
   // claims still valid in the next cycle
   window_t claimed_next[CLAIMS];
   window_t claimed_all;
@@ -132,7 +147,7 @@ module bk_port_check
     replay_claimed = '0;
     for (int c = 2; c < CLAIMS; c++) begin
       for (int q = 0; q < BK_PORTS; q++) begin
-        if (claim_valid[c] && (32'(claim_holder[c]) == C_REP + q)) replay_claimed[q] = 1'b1;
+        if (claim_holding[c] && (32'(claim_holding_holder[c]) == C_REP + q)) replay_claimed[q] = 1'b1;
       end
     end
   end
@@ -151,7 +166,7 @@ module bk_port_check
       rep_claim_line[p] = '0;
       rep_claim_mask[p] = '0;
       for (int q = 0; q < BK_PORTS; q++) begin
-        if (claim_valid[2+p] && (32'(claim_holder[2+p]) == C_REP + q) && rep_valid[p][q]) begin
+        if (claim_holding[2+p] && (32'(claim_holding_holder[2+p]) == C_REP + q) && rep_valid[p][q]) begin
           rep_claim_valid[p] = 1'b1;
           rep_claim_self[p][C_REP+q] = 1'b1;
           rep_claim_line[p] = rep_op[p][q].line[HAZARD_LINE_W-1:0];

@@ -23,7 +23,12 @@ module bk_port_claim
     output logic  [      HOLDER_W-1:0]               claim_set_holder,
     output logic  [       DELAY_W-1:0]               claim_set_delay,
     output foot_t                                    claim_set_foot,
-    output logic  [        CLAIMS-1:0]               claim_clear
+    output logic  [        CLAIMS-1:0]               claim_clear,
+
+    // the claimer whose claim is placed in this cycle
+    output logic                                     stage_valid,
+    output logic  [$clog2(CLAIMS)-1:0]               stage_index,
+    output logic  [      HOLDER_W-1:0]               stage_holder
 );
 
   function automatic logic [BK_PORTS-1:0] first_from(input logic [BK_PORTS-1:0] req,
@@ -133,8 +138,13 @@ module bk_port_claim
     end
   end
 
+  assign stage_valid  = stage_valid_q;
+  assign stage_index  = stage_index_q;
+  assign stage_holder = stage_holder_q;
+
   // Earliest free start. A snoop overrides the claims of other classes only when no start avoids them.
   logic stage_pipe;
+  logic stage_replay;
   logic stage_live;
   logic claim_offer;
   logic claim_override;
@@ -147,6 +157,7 @@ module bk_port_claim
 
   assign stage_pipe = stage_index_q[0];
   assign stage_live = stage_valid_q && !claim_valid[stage_index_q] && cand_valid[stage_pipe][{1'b0, stage_holder_q}];
+  assign stage_replay = (32'(stage_holder_q) >= C_REP) && (32'(stage_holder_q) < C_REP + BK_PORTS);
 
   always_comb begin
     avoid_snoops = busy | fill_offer;
@@ -161,8 +172,11 @@ module bk_port_claim
     found_snoops = 1'b0;
     delay_all = '0;
     delay_snoops = '0;
+    // A store of another port picked in the placing cycle was checked before the replay's hold-back
+    // started, and the tracker keeps its sectors from reads for up to TRACK cycles after that pick, so a
+    // replay claims a start past them.
     for (int d = CLAIM_MAX; d >= CLAIM_MIN; d--) begin
-      if (~|(foot_shift(stage_foot_q, d) & avoid_all)) begin
+      if (~|(foot_shift(stage_foot_q, d) & avoid_all) && !(stage_replay && (d <= TRACK))) begin
         found_all = 1'b1;
         delay_all = DELAY_W'(d);
       end
@@ -203,9 +217,14 @@ module bk_port_claim
   initial begin
     assert (CLAIM_MAX + WINDOW <= HORIZON)
     else $fatal(1, "claims of delay %0d do not fit the table of %0d slots", CLAIM_MAX, HORIZON);
+    assert (CLAIM_MAX > TRACK)
+    else $fatal(1, "no replay claim can start past the tracker of %0d cycles", TRACK);
   end
   a_claim_on_free :
   assert property (@(posedge clk) disable iff (!rst_n) claim_set |-> !claim_valid[claim_set_index]);
+  a_replay_claim_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    claim_set && (claim_set_index >= 2) && stage_replay |-> 32'(claim_set_delay) > TRACK);
   a_claim_clear_of_picks :
   assert property (@(posedge clk) disable iff (!rst_n)
     claim_set |-> ~|(claim_set_foot & (busy | fill_offer)));

@@ -468,6 +468,16 @@ module bk_port_pick
   assert property (@(posedge clk) disable iff (!rst_n)
     (claim_due[0] && cand_valid[0][C_SNP] |-> pick[0][C_SNP]) and
     (claim_due[1] && cand_valid[1][C_SNP] |-> pick[1][C_SNP]));
+  // the tracker never refuses a claimed read replay when its claim falls due
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_replay_due
+    for (genvar q = 0; q < BK_PORTS; q++) begin : g_port
+      a_claimed_replay_clear :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        due_other[p] && holder_hot_q[p][C_REP+q] && cand_valid[p][C_REP+q] && checked_q[p][C_REP+q] &&
+        !rmw(cand_op[p][C_REP+q].kind, cand_op[p][C_REP+q].eng_op)
+        |-> clear_q[p][C_REP+q] && !(|(behind_q[p][C_REP+q] & pick_q[p])));
+    end
+  end
   a_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pick_valid[0] |-> lookup_enable[0] && lookup_set[0] == {BK_TAG_READ_COPIES{pick_op[0].line[BK_SET_W-1:0]}}) and

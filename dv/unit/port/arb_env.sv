@@ -43,6 +43,7 @@ module arb_env
   logic [1:0] credit_back[BK_PORTS];
   logic [CREDIT_W-1:0] credit_take[BK_PORTS];
   foot_t busy;
+  foot_t busy_table;
   window_t busy_ahead;
   foot_t fill_offer;
   logic [CLAIMS-1:0] claim_valid;
@@ -94,7 +95,7 @@ module arb_env
       .credit_back     (credit_back),
       .fill_ret_offer  (fill_ret_offer),
       .credit_take     (credit_take),
-      .busy            (busy),
+      .busy            (busy_table),
       .busy_ahead      (busy_ahead),
       .fill_offer      (fill_offer),
       .claim_valid     (claim_valid),
@@ -162,18 +163,6 @@ module arb_env
     return foot;
   endfunction
 
-  // The table is held still, so the slots booked for the next cycle are those booked for this one. Heads
-  // stay as they are.
-  always_comb begin
-    for (int r = 0; r < RESOURCES; r++) busy_ahead[r] = busy[r][WINDOW-1:0];
-    for (int p = 0; p < BK_PIPES; p++) begin
-      for (int q = 0; q < BK_PORTS; q++) begin
-        for (int k = 0; k < HEAD_CASES; k++) head_next_op[p][q][k] = head_op[p][q];
-        for (int k = 0; k < HEAD_CASES; k++) head_next_need[p][q][k] = bk_popcount4(head_op[p][q].mask);
-      end
-    end
-  end
-
   // claim register of the data unit
   logic [CLAIMS-1:0] model_valid_q;
   logic [CLAIMS-1:0][HOLDER_W-1:0] model_holder_q;
@@ -213,6 +202,33 @@ module arb_env
         end else begin
           model_count_q[c] <= model_count_q[c] - DELAY_W'(1);
         end
+      end
+    end
+  end
+
+  // The table is held still, so the slots booked for the next cycle are those booked for this one. Heads
+  // stay as they are. A return stream on port 0 books its return slot in every cycle that claim 2 leaves
+  // free.
+  logic ret_stream;
+  logic [HORIZON-1:0] stream_now;
+  logic [HORIZON-1:0] stream_next;
+
+  always_comb begin
+    stream_now  = '0;
+    stream_next = '0;
+    if (ret_stream) begin
+      stream_now[BK_RET_OFS]  = !(model_valid_q[2] && model_foot_q[2][RET_BASE+0][BK_RET_OFS]);
+      stream_next[BK_RET_OFS] = !(model_valid_q[2] && model_count_q[2] != '0 &&
+                                  model_foot_q[2][RET_BASE+0][BK_RET_OFS+1]);
+    end
+    busy_table = busy;
+    busy_table[RET_BASE+0] = busy[RET_BASE+0] | stream_now;
+    for (int r = 0; r < RESOURCES; r++) busy_ahead[r] = busy_table[r][WINDOW-1:0];
+    busy_ahead[RET_BASE+0] = busy[RET_BASE+0][WINDOW-1:0] | stream_next[WINDOW-1:0];
+    for (int p = 0; p < BK_PIPES; p++) begin
+      for (int q = 0; q < BK_PORTS; q++) begin
+        for (int k = 0; k < HEAD_CASES; k++) head_next_op[p][q][k] = head_op[p][q];
+        for (int k = 0; k < HEAD_CASES; k++) head_next_need[p][q][k] = bk_popcount4(head_op[p][q].mask);
       end
     end
   end
@@ -314,6 +330,7 @@ module arb_env
       credit_back[q] = '0;
     end
     fill_ret_offer = '0;
+    ret_stream = 1'b0;
     busy = '0;
     fill_offer = '0;
   endtask
@@ -397,6 +414,64 @@ module arb_env
     rep_valid[0] = '0;
     busy = '0;
     repeat (4) settle();
+
+    // A read replay of port 0 on sector 3 meets a return stream and claims. A four-sector store of port 1
+    // on the same line is offered at every offset around the claim, and picked in the placing cycle or
+    // the one after at some of them. Its merge writes keep the tracker busy until the claim could fall due,
+    // so the replay must still be picked when its first claim falls due, and the store after it.
+    for (int offset = 0; offset <= 16; offset++) begin
+      bk_pipe_op_t store;
+      int waited;
+      int replay_claims;
+      bit replay_done;
+      bit store_done;
+      // the stream starts after a cycle with no op of port 0 checked, since no slot appears unbooked
+      settle();
+      rep_op[0][0] = '0;
+      settle();
+      ret_stream = 1'b1;
+      settle();
+      rep_valid[0][0] = 1'b1;
+      rep_op[0][0] = make_op(BK_KIND_REQ, 0, 0, 4'b1000, 6);
+      store = make_op(BK_KIND_REQ, 0, 1, 4'b1111, 7);
+      store.eng_op = BK_OP_WRITE;
+      store.line = rep_op[0][0].line;
+      replay_claims = 0;
+      replay_done = 1'b0;
+      store_done = 1'b0;
+      waited = 0;
+      while (!(replay_done && store_done) && waited < 80) begin
+        if (waited == offset && !store_done) begin
+          rep_valid[0][1] = 1'b1;
+          rep_op[0][1] = store;
+        end
+        #1;
+        if (claim_set && claim_set_index == 2'd2 && claim_set_holder == HOLDER_W'(C_REP)) begin
+          replay_claims++;
+        end
+        if (rep_grant[0][0]) begin
+          if (!(claim_due[2] && model_holder_q[2] == HOLDER_W'(C_REP))) begin
+            fail($sformatf("store offset %0d: replay picked outside its claim", offset));
+          end
+          replay_done = 1'b1;
+        end
+        if (rep_grant[0][1]) store_done = 1'b1;
+        settle();
+        if (replay_done) rep_valid[0][0] = 1'b0;
+        if (store_done) rep_valid[0][1] = 1'b0;
+        waited++;
+      end
+      if (!replay_done || !store_done) begin
+        fail($sformatf("store offset %0d: replay granted %0b, store granted %0b", offset, replay_done,
+                       store_done));
+      end
+      if (replay_claims != 1) begin
+        fail($sformatf("store offset %0d: the replay claimed %0d times", offset, replay_claims));
+      end
+      ret_stream = 1'b0;
+      rep_valid[0] = '0;
+      repeat (16) settle();
+    end
 
     if (count_claims == 0) fail("no claim was placed");
     $display("arb directed checks done, %0d claims", count_claims);
