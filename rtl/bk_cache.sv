@@ -74,6 +74,7 @@ module bk_cache
   logic        [BK_PIPES-1:0] snp_cand_valid;
   bk_pipe_op_t                snp_cand       [BK_PIPES];
   logic        [BK_PIPES-1:0] snp_grant;
+  logic        [BK_SECTORS-1:0] snp_hold;
   logic        [BK_PIPES-1:0] cap_valid;
   bk_pipe_op_t                cap_op         [BK_PIPES];
   logic        [BK_PIPES-1:0] cap_grant;
@@ -238,6 +239,7 @@ module bk_cache
       .snp_valid      (snp_cand_valid),
       .snp_op         (snp_cand),
       .snp_grant      (snp_grant),
+      .snp_hold       (snp_hold),
       .cap_valid      (cap_valid),
       .cap_op         (cap_op),
       .cap_grant      (cap_grant),
@@ -448,6 +450,7 @@ module bk_cache
       .snp_cand_valid (snp_cand_valid),
       .snp_cand       (snp_cand),
       .snp_grant      (snp_grant),
+      .snp_hold       (snp_hold),
       .snp_res_valid  (snp_res_valid),
       .snp_res        (snp_res),
       .snp_data_valid (snp_data_valid),

@@ -28,6 +28,9 @@ module bk_data_sched
     input foot_t                      claim_set_foot,
     input logic  [        CLAIMS-1:0] claim_clear,
 
+    // banks held for a burst of snoops
+    input logic [BK_SECTORS-1:0] snp_hold,
+
     // table as it stands in this cycle, and the slots of the next cycle booked without this cycle's picks
     output foot_t                              busy,
     output window_t                            busy_ahead,
@@ -57,6 +60,14 @@ module bk_data_sched
   logic fill_core_free;
   logic fill_ret_free;
 
+  foot_t held_banks;
+  always_comb begin
+    held_banks = '0;
+    for (int b = 0; b < BK_SECTORS; b++) begin
+      if (snp_hold[b]) held_banks[b] = '1;
+    end
+  end
+
   always_comb begin
     fill_core = '0;
     fill_ret = '0;
@@ -71,7 +82,7 @@ module bk_data_sched
   end
 
   assign fill_wants_ret = fill_book.need_ret && fill_credit[fill_book.target.port];
-  assign fill_core_free = ~|(fill_core & (busy_q | claimed_any_q));
+  assign fill_core_free = ~|(fill_core & (busy_q | claimed_any_q | held_banks));
   assign fill_ret_free = ~|(fill_ret & (busy_q | claimed_any_q));
   assign fill_book_ready = fill_core_free && (!fill_wants_ret || fill_ret_free);
   assign fill_ret_ok = fill_book_valid && fill_book_ready && fill_wants_ret;

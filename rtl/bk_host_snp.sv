@@ -2,7 +2,7 @@ module bk_host_snp
   import bk_pkg::*;
 #(
     parameter logic [BK_AGENT_W-1:0] AGENT_ID = '0,
-    parameter int unsigned SLOTS = 4
+    parameter int unsigned SLOTS = BK_SNOOPS_OUT
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +16,7 @@ module bk_host_snp
     output logic            [  BK_PIPES-1:0] snp_cand_valid,
     output bk_pipe_op_t                      snp_cand       [  BK_PIPES],
     input  logic            [  BK_PIPES-1:0] snp_grant,
+    output logic            [BK_SECTORS-1:0] snp_hold,
     input  logic            [  BK_PIPES-1:0] snp_res_valid,
     input  bk_snp_res_t                      snp_res        [  BK_PIPES],
     input  logic            [BK_SECTORS-1:0] snp_data_valid,
@@ -170,6 +171,30 @@ module bk_host_snp
         res_hit[p][i] = snp_res_valid[p] && slot_busy[i] && !slot_res[i] && slot_snoop[i].id == snp_res[p].id;
       end
     end
+  end
+
+  // A pipe with two or more snoops waiting holds the banks of every waiting snoop from other operations and
+  // fills, so that a burst is picked back to back once the bookings made before it have passed. A single
+  // snoop claims its own slots.
+  logic [SLOTS-1:0] waiting[BK_PIPES];
+  logic [BK_SECTORS-1:0] waiting_banks;
+  logic burst;
+
+  always_comb begin
+    waiting_banks = '0;
+    burst = 1'b0;
+    for (int p = 0; p < BK_PIPES; p++) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        waiting[p][i] = slot_busy[i] && !slot_res[i] && (slot_snoop[i].line[0] == 1'(p));
+        if (waiting[p][i]) waiting_banks = waiting_banks | slot_snoop[i].mask;
+      end
+      if ((waiting[p] & (waiting[p] - SLOTS'(1))) != '0) burst = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snp_hold <= '0;
+    else snp_hold <= burst ? waiting_banks : '0;
   end
 
   // snoop data into the per-bank buffers
@@ -410,6 +435,11 @@ module bk_host_snp
     a_cand_room :
     assert property (@(posedge clk) disable iff (!rst_n)
         accept && snp.line[0] == 1'(p) |-> g_pipes[p].push_ready);
+    logic [BK_SECTORS-1:0] head_mask;
+    assign head_mask = snp_cand[p].mask;
+    a_hold_covers_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      burst && snp_cand_valid[p] |=> (snp_hold & $past(head_mask)) == $past(head_mask));
     a_res_known :
     assert property (@(posedge clk) disable iff (!rst_n) snp_res_valid[p] |-> $onehot(res_hit[p]));
     a_res_data_disjoint :

@@ -16,6 +16,9 @@ package bk_pkg;
   localparam int unsigned BK_AXI_ID_W = 7;
   localparam int unsigned BK_PAGE_W = 16;
 
+  // snoops the host may have outstanding to the block
+  localparam int unsigned BK_SNOOPS_OUT = 8;
+
   // field widths sized for the full configuration; reduced builds use the low bits
   localparam int unsigned BK_SET_W = 7;
   localparam int unsigned BK_WAY_W = 4;

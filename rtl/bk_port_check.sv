@@ -11,6 +11,7 @@ module bk_port_check
     input logic        [BK_PIPES-1:0] snp_valid,
     input bk_pipe_op_t                snp_op   [BK_PIPES],
     input logic        [BK_PIPES-1:0] snp_grant,
+    input logic      [BK_SECTORS-1:0] snp_hold,
     input logic        [BK_PIPES-1:0] cap_valid,
     input bk_pipe_op_t                cap_op   [BK_PIPES],
     input logic        [BK_PIPES-1:0] cap_grant,
@@ -176,6 +177,15 @@ module bk_port_check
     end
   end
 
+  // banks held for a burst of snoops, which the holders of other claims may still book
+  window_t held_banks;
+  always_comb begin
+    held_banks = '0;
+    for (int s = 0; s < BK_SECTORS; s++) begin
+      if (snp_hold[s]) held_banks[s] = '1;
+    end
+  end
+
   // slots each candidate may not book
   window_t blocked[BK_PIPES][CANDIDATES];
   always_comb begin
@@ -191,6 +201,9 @@ module bk_port_check
           claimed = claimed_all;
         end
         blocked[p][i] = busy_ahead | claimed;
+        if ((i != C_SNP) && !((i < C_NEW) && holder_hot_q[p][i] && claim_valid[2+p])) begin
+          blocked[p][i] = blocked[p][i] | held_banks;
+        end
       end
     end
   end

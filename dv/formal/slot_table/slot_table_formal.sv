@@ -109,6 +109,9 @@ module slot_table_formal
   logic [CLAIMS-1:0] claim_due_pick;
   foot_t [CLAIMS-1:0] claim_foot;
   logic [BK_PIPES-1:0] snp_grant;
+  // no snoop bursts here
+  logic [BK_SECTORS-1:0] snp_hold;
+  assign snp_hold = '0;
   logic [BK_PIPES-1:0] cap_grant;
   logic [BK_PORTS-1:0] rep_grant[BK_PIPES];
   logic [BK_PIPES-1:0] mnt_grant;
@@ -136,6 +139,7 @@ module slot_table_formal
       .claim_set_delay (claim_set_delay),
       .claim_set_foot  (claim_set_foot),
       .claim_clear     (claim_clear),
+      .snp_hold     (snp_hold),
       .busy            (busy),
       .busy_ahead      (busy_ahead),
       .claim_valid     (claim_valid),
@@ -153,6 +157,7 @@ module slot_table_formal
       .snp_valid       (snp_valid),
       .snp_op          (snp_op_u),
       .snp_grant       (snp_grant),
+      .snp_hold        (snp_hold),
       .cap_valid       (cap_valid),
       .cap_op          (cap_op_u),
       .cap_grant       (cap_grant),

@@ -84,6 +84,7 @@ module host_env
   logic            [  BK_PIPES-1:0] snp_cand_valid;
   bk_pipe_op_t                      snp_cand        [  BK_PIPES];
   logic            [  BK_PIPES-1:0] snp_grant;
+  logic            [BK_SECTORS-1:0] snp_hold;
   logic            [  BK_PIPES-1:0] snp_res_valid;
   bk_snp_res_t                      snp_res         [  BK_PIPES];
   logic            [BK_SECTORS-1:0] snp_data_valid;
@@ -136,6 +137,7 @@ module host_env
       .snp_cand_valid (snp_cand_valid),
       .snp_cand       (snp_cand),
       .snp_grant      (snp_grant),
+      .snp_hold       (snp_hold),
       .snp_res_valid  (snp_res_valid),
       .snp_res        (snp_res),
       .snp_data_valid (snp_data_valid),

@@ -32,6 +32,9 @@ module port_env
   logic [BK_PIPES-1:0] snp_valid;
   bk_pipe_op_t snp_op[BK_PIPES];
   logic [BK_PIPES-1:0] snp_grant;
+  // no snoop bursts here
+  logic [BK_SECTORS-1:0] snp_hold;
+  assign snp_hold = '0;
   logic [BK_PIPES-1:0] cap_valid;
   bk_pipe_op_t cap_op[BK_PIPES];
   logic [BK_PIPES-1:0] cap_grant;
@@ -87,6 +90,7 @@ module port_env
       .snp_valid      (snp_valid),
       .snp_op         (snp_op),
       .snp_grant      (snp_grant),
+      .snp_hold       (snp_hold),
       .cap_valid      (cap_valid),
       .cap_op         (cap_op),
       .cap_grant      (cap_grant),

@@ -16,6 +16,9 @@ module sched_env
   logic [BK_PIPES-1:0] snp_valid;
   bk_pipe_op_t snp_op[BK_PIPES];
   logic [BK_PIPES-1:0] snp_grant;
+  // no snoop bursts here
+  logic [BK_SECTORS-1:0] snp_hold;
+  assign snp_hold = '0;
   logic [BK_PIPES-1:0] cap_valid;
   bk_pipe_op_t cap_op[BK_PIPES];
   logic [BK_PIPES-1:0] cap_grant;
@@ -99,6 +102,7 @@ module sched_env
       .claim_set_delay (claim_set_delay),
       .claim_set_foot  (claim_set_foot),
       .claim_clear     (claim_clear),
+      .snp_hold     (snp_hold),
       .busy            (busy),
       .busy_ahead      (busy_ahead),
       .claim_valid     (claim_valid),
@@ -116,6 +120,7 @@ module sched_env
       .snp_valid       (snp_valid),
       .snp_op          (snp_op),
       .snp_grant       (snp_grant),
+      .snp_hold        (snp_hold),
       .cap_valid       (cap_valid),
       .cap_op          (cap_op),
       .cap_grant       (cap_grant),
