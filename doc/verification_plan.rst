@@ -145,6 +145,10 @@ Directed tests
    * - ``fp_replay``
      - three ports add to one sector of two lines while port 0 reads it and the third agent
        snoops the lines, so that the reads replay among the adds
+   * - ``snoop_burst``
+     - while four ports stream full-line reads that hit, the host sends bursts of eight snoops in
+       consecutive cycles to clean sectors of lines of one pipe, one bank or all four, both kinds.
+       Every snoop is answered within 64 cycles of its first valid cycle and of its acceptance.
    * - ``flip_misses``
      - bias flips to device bias and back with misses outstanding to the page and engine
        traffic to it during the flip

@@ -169,6 +169,12 @@ TOP_TESTS += fp_replay
 fp_replay_ARGS := +test=fp_replay +cycles=30000
 fp_replay_SEED := 96
 
+# bursts of snoops under streaming, replays among stores, merges against a waiting miss, and
+# throttled responses, each request and snoop checked against its bound
+TOP_TESTS += snoop_burst
+snoop_burst_ARGS := +test=snoop_burst
+snoop_burst_SEED := 97
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000

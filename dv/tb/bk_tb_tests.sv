@@ -937,6 +937,7 @@ module bk_tb_tests
   `include "bk_tb_tests_race.svh"
   `include "bk_tb_tests_progress.svh"
   `include "bk_tb_tests_cover.svh"
+  `include "bk_tb_tests_bound.svh"
 
   // one method a test: Verilator inlines every task a process calls, and the tests inlined into the
   // selection below made one function too large to compile
@@ -1203,6 +1204,10 @@ module bk_tb_tests
     static task cov_device_snoop();
       test_cov_device_snoop();
     endtask
+
+    static task snoop_burst();
+      test_snoop_burst(12);
+    endtask
   endclass
 
   // test selection
@@ -1305,6 +1310,7 @@ module bk_tb_tests
       "cov_snoop_evict": test_list::cov_snoop_evict();
       "cov_flip_storm": test_list::cov_flip_storm();
       "cov_device_snoop": test_list::cov_device_snoop();
+      "snoop_burst": test_list::snoop_burst();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
