@@ -66,7 +66,7 @@ unit_c_files = $(wildcard dv/unit/$(1)/*.c) $(if $(wildcard dv/unit/$(1)/c_files
   grep -v '^#' dv/unit/$(1)/c_files.txt))
 MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/test.f,$(call \
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
-  test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))
+  test_row,$(t),tb_top,$(or $($(t)_LIST),dv/tb/tb.f),$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))
 
 .PHONY: tools lint test elab coverage model formal synth layout eqcheck eqcheck-design eqcheck-routed gls clean
 

@@ -149,6 +149,21 @@ Directed tests
      - while four ports stream full-line reads that hit, the host sends bursts of eight snoops in
        consecutive cycles to clean sectors of lines of one pipe, one bank or all four, both kinds.
        Every snoop is answered within 64 cycles of its first valid cycle and of its acceptance.
+   * - ``store_holdback``
+     - a write and a read of port 0 wait behind its own miss while another port streams
+       whole-line writes to the line and a third streams whole-line reads of the pipe, and a
+       fourth port's whole-line write is swept one cycle a round across the fill and the replay.
+       Every round ends within the completion bound, and the read returns the write's data.
+   * - ``merge_bound``
+     - in ``BK_CFG_SMALL``, every sector of eight lines (eight MSHR entries) is read, snooped away
+       right after its acknowledge and read again, so each entry keeps merging new sector
+       requests, while port 0 reads fresh lines that each need an entry. Every request of port 0
+       completes within the completion bound.
+   * - ``bound_throttle``
+     - both instances and the third agent write, add and read a few lines under host snoops, while
+       every port turns its response ready off and on at random. Every request completes within
+       the completion bound counted from its acceptance or from the last rise of its port's ready,
+       whichever is later.
    * - ``flip_misses``
      - bias flips to device bias and back with misses outstanding to the page and engine
        traffic to it during the flip

@@ -175,6 +175,20 @@ TOP_TESTS += snoop_burst
 snoop_burst_ARGS := +test=snoop_burst
 snoop_burst_SEED := 97
 
+TOP_TESTS += store_holdback
+store_holdback_ARGS := +test=store_holdback
+store_holdback_SEED := 98
+
+# eight MSHR entries, so that eight lines can hold every entry
+TOP_TESTS += merge_bound
+merge_bound_ARGS := +test=merge_bound +cycles=30000
+merge_bound_SEED := 99
+merge_bound_LIST := dv/tb/tb_small.f
+
+TOP_TESTS += bound_throttle
+bound_throttle_ARGS := +test=bound_throttle +cycles=40000
+bound_throttle_SEED := 100
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000

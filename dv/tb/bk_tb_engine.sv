@@ -32,6 +32,7 @@ module bk_tb_engine
     longint           age;
     bit               first_seen;
     bit               overdue;
+    bit               past_bound;
   } entry_t;
 
   entry_t entry[IDS];
@@ -41,6 +42,12 @@ module bk_tb_engine
   int current_flit;
   int current_flits;
   int busy_count;
+  // first cycle of the current run of cycles with every ready input of the bound high
+  longint released;
+  logic shared_ready;
+
+  assign shared_ready = tb_top.host_req_ready[INST] && tb_top.host_srsp_ready[INST] &&
+      tb_top.g_inst[INST].axi_ar_ready && tb_top.g_inst[INST].axi_aw_ready && tb_top.g_inst[INST].axi_w_ready;
 
   // request generation
 
@@ -203,7 +210,32 @@ module bk_tb_engine
 
   // response beats
 
+  function automatic longint since_release(input int id);
+    return cycle - (released > entry[id].accept_cycle ? released : entry[id].accept_cycle);
+  endfunction
+
   function automatic void finish(input int id);
+    if (eng_bound > 0) begin
+      eng_bound_checks[KEY]++;
+      if (since_release(id) > eng_bound_worst[KEY]) eng_bound_worst[KEY] = since_release(id);
+      if (since_release(id) > eng_bound) begin
+        eng_bound_over[KEY]++;
+        if (!entry[id].past_bound)
+          tb_error($sformatf(
+                   "engine %0d.%0d id %0d: %s completed %0d cycles after acceptance or release, bound %0d",
+                   INST,
+                   PORT,
+                   id,
+                   describe(
+                       entry[id].request
+                   ),
+                   since_release(
+                       id
+                   ),
+                   eng_bound
+                   ));
+      end
+    end
     entry[id].busy = 0;
     busy_count--;
     eng_completed[KEY]++;
@@ -383,6 +415,22 @@ module bk_tb_engine
       if (entry[id].age > eng_max_age[KEY]) eng_max_age[KEY] = entry[id].age;
       if (entry[id].request.opcode != BK_OP_READ && entry[id].age > eng_max_store_age[KEY])
         eng_max_store_age[KEY] = entry[id].age;
+      if (eng_bound > 0 && since_release(id) > eng_bound && !entry[id].past_bound) begin
+        entry[id].past_bound = 1;
+        tb_error($sformatf(
+                 "engine %0d.%0d id %0d: %s open %0d cycles after acceptance or release, bound %0d",
+                 INST,
+                 PORT,
+                 id,
+                 describe(
+                     entry[id].request
+                 ),
+                 since_release(
+                     id
+                 ),
+                 eng_bound
+                 ));
+      end
       if (entry[id].age > wd_bound && !entry[id].overdue) begin
         entry[id].overdue = 1;
         tb_error($sformatf(
@@ -444,6 +492,7 @@ module bk_tb_engine
       busy_count = 0;
       eng_outstanding[KEY] = 0;
       eng_first_accept[KEY] = -1;
+      released = 0;
       req_valid <= 1'b0;
       req <= '0;
       rsp_ready <= 1'b0;
@@ -454,6 +503,7 @@ module bk_tb_engine
       ready_now = rsp_ready;
       if (rsp_valid && rsp_ready) beat(rsp);
       if (req_valid && req_ready) flit_accepted();
+      if (!ready_now || !shared_ready) released = cycle + 1;
       age_all(ready_now);
 
       if (!req_valid || req_ready) begin

@@ -291,6 +291,14 @@ package bk_tb_pkg;
   // cycles an accepted request may wait with its response channel open
   longint wd_bound = 20000;
 
+  // the completion bound, counted by the engine model from the acceptance or from the last time the
+  // port's response ready and the instance's host and AXI ready inputs rose, whichever is later; zero
+  // turns the check off
+  longint eng_bound = 0;
+  longint eng_bound_checks[ENGINES];
+  longint eng_bound_over[ENGINES];
+  longint eng_bound_worst[ENGINES];
+
   longint cycle;
   int tb_errors;
   bit tb_trace;
@@ -312,6 +320,9 @@ package bk_tb_pkg;
       eng_lat_first_min[key] = 0;
       eng_lat_first_max[key] = 0;
       eng_last_lat_first[key] = 0;
+      eng_bound_checks[key] = 0;
+      eng_bound_over[key] = 0;
+      eng_bound_worst[key] = 0;
     end
     for (int a = 0; a < AGENTS; a++) begin
       host_bytes_in[a] = 0;

@@ -1208,6 +1208,18 @@ module bk_tb_tests
     static task snoop_burst();
       test_snoop_burst(12);
     endtask
+
+    static task store_holdback();
+      test_store_holdback(12, 52);
+    endtask
+
+    static task merge_bound();
+      test_merge_bound();
+    endtask
+
+    static task bound_throttle();
+      test_bound_throttle();
+    endtask
   endclass
 
   // test selection
@@ -1311,6 +1323,9 @@ module bk_tb_tests
       "cov_flip_storm": test_list::cov_flip_storm();
       "cov_device_snoop": test_list::cov_device_snoop();
       "snoop_burst": test_list::snoop_burst();
+      "store_holdback": test_list::store_holdback();
+      "merge_bound": test_list::merge_bound();
+      "bound_throttle": test_list::bound_throttle();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -157,3 +157,287 @@
     if (snoop_checks != longint'(bursts) * SNOOP_BURST || snoop_checks == 0)
       tb_error($sformatf("snoop bursts: %0d snoops checked for %0d bursts", snoop_checks, bursts));
   endtask
+
+  // Port 0 owns every sector of a fresh line of pipe 0 but one, misses on that one and queues a write
+  // and a read of it behind the miss. Port 2 streams whole-line writes to the same line and port 3
+  // streams whole-line reads of other lines of pipe 0, so that every bank is booked and the sector is
+  // written late in each store's slots. Port 1 sends one whole-line write to the line at an offset from
+  // the miss that is swept one cycle a round across the fill and the replays behind it. The cycle in
+  // which a replay's claim starts to hold stores of other ports back cannot be seen at the ports, so
+  // the sweep spans the window from before the grant to well after the replay. Every round must end
+  // within the completion bound, and the reference model checks that port 0's read returns its write's
+  // data or a later one.
+  localparam int HOLD_BASE = BASE_LINE + 40_000;
+  localparam int HOLD_READ_LINES = 32;
+
+  // a store of the sectors in mask, in as many requests as the mask has runs
+  function automatic void hold_write(input int key, input int line, input logic [3:0] mask);
+    int first;
+    first = -1;
+    for (int s = 0; s <= 4; s++) begin
+      if (s < 4 && mask[s]) begin
+        if (first < 0) first = s;
+      end else if (first >= 0) begin
+        push(key, request(BK_OP_WRITE, line, 64 * first, 64 * (s - first)));
+        first = -1;
+      end
+    end
+  endfunction
+
+  task automatic test_store_holdback(input int lead, input int trail);
+    eng_cfg_t config_new;
+    int fresh;
+    longint rounds;
+    longint checks;
+    longint worst;
+    int worst_offset;
+    int worst_sector;
+    longint claims_before;
+    longint parks_before;
+    fresh = 0;
+    rounds = 0;
+    checks = 0;
+    worst = 0;
+    worst_offset = 0;
+    worst_sector = 0;
+    host_rt = 60;
+    host_split_pct = 0;
+    for (int k = 0; k < HOLD_READ_LINES; k++) push(k % BK_PORTS, request(BK_OP_READ, HOLD_BASE + 2 * k, 0, 256));
+    wait_idle(wd_bound);
+    for (int key = 0; key < BK_PORTS; key++) case_quiet_port(key);
+    claims_before = fp_claims;
+    parks_before = fp_parks[0][BK_WAIT_SECTOR];
+    config_new = flat_out(HOLD_BASE, HOLD_READ_LINES, 256);
+    config_new.stride = 2;
+    set_traffic(3, 3, ENG_RANDOM, config_new);
+
+    for (int sector = 3; sector > 0; sector -= 2) begin
+      for (int offset = host_rt - lead; offset <= host_rt + trail && tb_errors < 20; offset++) begin
+        int line;
+        longint start;
+        fresh++;
+        line = HOLD_BASE + 1000 + 2 * fresh;
+        hold_write(0, line, ~(4'(1) << sector));
+        wait_port(0, completion_bound());
+
+        start = cycle;
+        push(0, request(BK_OP_READ, line, 64 * sector, 64));
+        push(0, request(BK_OP_WRITE, line, 64 * sector, 64));
+        push(0, request(BK_OP_READ, line, 64 * sector, 64));
+        config_new = flat_out(line, 1, 256);
+        config_new.read_pct = 0;
+        config_new.write_pct = 100;
+        // two stores of one port and one of port 1 beside port 0's keep the unordered writes to the
+        // sector within what the reference model tracks
+        config_new.max_outstanding = 2;
+        set_traffic(2, 2, ENG_RANDOM, config_new);
+        wait_cycles(longint'(offset));
+        push(1, request(BK_OP_WRITE, line, 0, 256));
+        while ((dir_q[0].size() != 0 || eng_outstanding[0] != 0) && cycle - start <= completion_bound())
+          @(posedge clk);
+        rounds++;
+        if (dir_q[0].size() != 0 || eng_outstanding[0] != 0)
+          tb_error($sformatf("store hold-back, sector %0d offset %0d: port 0 not done after %0d cycles",
+                             sector, offset, completion_bound()));
+        else checks++;
+        if (cycle - start > worst) begin
+          worst = cycle - start;
+          worst_offset = offset;
+          worst_sector = sector;
+        end
+        eng_mode[2] = ENG_IDLE;
+        wait_port(0, completion_bound());
+        wait_port(1, completion_bound());
+        wait_port(2, completion_bound());
+      end
+    end
+    stop_traffic();
+    wait_idle(wd_bound);
+    $display("store hold-back: %0d rounds, %0d within the bound, worst %0d cycles (sector %0d, offset %0d), bound %0d",
+             rounds, checks, worst, worst_sector, worst_offset, completion_bound());
+    $display("store hold-back: %0d cycles with a replay holding a claim, %0d parks of port 0 on a pending sector",
+             fp_claims - claims_before, fp_parks[0][BK_WAIT_SECTOR] - parks_before);
+    if (checks == 0) tb_error("store hold-back: no round checked");
+    if (fp_claims == claims_before) tb_error("store hold-back: pattern not built, no replay held a claim");
+    if (fp_parks[0][BK_WAIT_SECTOR] == parks_before)
+      tb_error("store hold-back: pattern not built, port 0 never parked on a pending sector");
+  endtask
+
+  // Each sector of eight lines, one line a set of BK_CFG_SMALL and so one line an MSHR entry, runs a
+  // chain of its own: a read of ports 1 to 3 misses, a snoop-invalidate follows it at the host and takes
+  // the sector away right after the acknowledge, and the next read is sent when the snoop is answered.
+  // The four chains of a line are started a quarter of a round trip apart, so that some sector of every
+  // line is always pending and each new read merges into the line's active entry. Port 0 reads fresh
+  // lines, each of which needs a free entry, and every one of its requests must complete within the
+  // completion bound.
+  localparam int MERGE_BASE = BASE_LINE + 60_000;
+  localparam int MERGE_SNOOP_DELAY = 20;
+  localparam int MERGE_CHAINS = 4 * 8;
+
+  longint merge_answered[MERGE_CHAINS];
+
+  // snoop responses of agent 0 for each sector of the eight lines
+  logic [BK_LINE_W-1:0] merge_snoop_line[256];
+  logic [3:0] merge_snoop_mask[256];
+  bit merge_response_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_response_open = 0;
+      for (int chain = 0; chain < MERGE_CHAINS; chain++) merge_answered[chain] = 0;
+    end else begin
+      bk_snp_t snoop;
+      bk_srsp_flit_t flit;
+      snoop = tb_top.host_snp[0];
+      flit  = tb_top.host_srsp[0];
+      if (tb_top.host_snp_valid[0] && tb_top.host_snp_ready[0]) begin
+        merge_snoop_line[snoop.id] = snoop.line;
+        merge_snoop_mask[snoop.id] = snoop.mask;
+      end
+      if (tb_top.host_srsp_valid[0] && tb_top.host_srsp_ready[0]) begin
+        if (!merge_response_open && flit.op == BK_SRSP_SNOOP) begin
+          longint index;
+          index = longint'(merge_snoop_line[flit.id]) - longint'(MERGE_BASE);
+          if (index >= 0 && index < 8)
+            for (int s = 0; s < 4; s++) if (merge_snoop_mask[flit.id][s]) merge_answered[4*index+s]++;
+        end
+        merge_response_open = !flit.last;
+      end
+    end
+  end
+
+  task automatic test_merge_bound();
+    localparam int CHAIN_START = 0;
+    localparam int CHAIN_READ = 1;
+    localparam int CHAIN_SNOOP = 2;
+    eng_cfg_t config_new;
+    int state[MERGE_CHAINS];
+    longint due[MERGE_CHAINS];
+    longint seen[MERGE_CHAINS];
+    longint reads;
+    longint limit;
+    longint port0_start;
+    longint checked_before;
+    longint over_before;
+    bit running;
+    if (CFG.mshrs != 8) tb_error("merge bound: built for eight MSHR entries, the bench has another configuration");
+    for (int chain = 0; chain < MERGE_CHAINS; chain++) begin
+      state[chain] = CHAIN_START;
+      due[chain] = cycle + longint'(7 * (chain / 4) + (chain % 4) * (host_rt / 4));
+    end
+    for (int key = 1; key < BK_PORTS; key++) case_quiet_port(key);
+    reads = 0;
+    port0_start = cycle + 1000;
+    limit = port0_start + run_cycles;
+    running = 1;
+    while (running || !engines_idle()) begin
+      @(posedge clk);
+      if (running && cycle == port0_start) begin
+        config_new = fp_set_traffic(MERGE_BASE + 100_000, 1, 1_000_000);
+        config_new.max_outstanding = 2;
+        set_traffic(0, 0, ENG_RANDOM, config_new);
+        checked_before = eng_bound_checks[0];
+        over_before = eng_bound_over[0];
+      end
+      if (running && (cycle >= limit || tb_errors >= 20)) begin
+        running = 0;
+        stop_traffic();
+      end
+      if (cycle - limit > 4 * wd_bound) begin
+        tb_error("merge bound: requests still open long after the chains stopped");
+        break;
+      end
+      if (!running) continue;
+      for (int chain = 0; chain < MERGE_CHAINS; chain++) begin
+        int line;
+        int sector;
+        line = MERGE_BASE + chain / 4;
+        sector = chain % 4;
+        case (state[chain])
+          CHAIN_START, CHAIN_SNOOP: begin
+            int key;
+            key = 1 + (chain + chain / 4) % 3;
+            // a read held in the block lets its snoop find the sector absent, so the chains of a port
+            // wait while it has many requests open
+            if (dir_q[key].size() + eng_outstanding[key] < 12 &&
+                (state[chain] == CHAIN_START ? cycle >= due[chain] : merge_answered[chain] != seen[chain])) begin
+              push(key, request(BK_OP_READ, line, 64 * sector, 64));
+              reads++;
+              due[chain] = cycle + MERGE_SNOOP_DELAY;
+              state[chain] = CHAIN_READ;
+            end
+          end
+          default: begin
+            if (cycle >= due[chain]) begin
+              seen[chain] = merge_answered[chain];
+              third_q.push_back('{op: THIRD_SNOOP_INV, line: line_of(line), mask: 4'(1 << sector),
+                                broadcast: 1'b1, write: 1'b0});
+              state[chain] = CHAIN_SNOOP;
+            end
+          end
+        endcase
+      end
+    end
+    wait_idle(4 * wd_bound);
+    $display("merge bound: %0d chained reads, port 0 completed %0d requests, %0d past the bound of %0d cycles",
+             reads, eng_bound_checks[0] - checked_before, eng_bound_over[0] - over_before, eng_bound);
+    $display("merge bound: worst request latency %0d cycles (%s)", latency_worst, latency_worst_what);
+    if (eng_bound_checks[0] == checked_before) tb_error("merge bound: no request of port 0 checked");
+    fp_expect_parks(0, 0, BK_WAIT_MSHR, "port 0 waits for a free MSHR entry");
+  endtask
+
+  // Every port of both instances turns its response ready off and on at random while the two
+  // instances and the third agent write, add and read a few lines that the host also snoops. The engine
+  // model checks every request against the completion bound from the last time its port's ready rose.
+  task automatic test_bound_throttle();
+    eng_cfg_t config_new;
+    longint limit;
+    longint checked_before;
+    longint next_change[ENGINES];
+    config_new = traffic();
+    config_new.read_pct = 40;
+    config_new.write_pct = 30;
+    config_new.fp_pct = 15;
+    config_new.int_pct = 15;
+    config_new.full_line_pct = 50;
+    config_new.random_len_pct = 25;
+    config_new.base_line = BASE_LINE + 80_000;
+    config_new.lines = 8;
+    config_new.hot_lines = 0;
+    // one request a port keeps the unordered stores to a sector within what the reference model tracks
+    config_new.max_outstanding = 1;
+    config_new.valid_gap_pct = 10;
+    config_new.rsp_stall_pct = 0;
+    host_third_base_line = config_new.base_line;
+    host_third_lines = 8;
+    host_third_permille = 20;
+    tb_top.u_host.third_add_pct = 50;
+    checked_before = 0;
+    for (int key = 0; key < ENGINES; key++) begin
+      checked_before += eng_bound_checks[key];
+      next_change[key] = cycle + longint'($urandom_range(400));
+    end
+    set_traffic(0, ENGINES - 1, ENG_RANDOM, config_new);
+
+    limit = cycle + run_cycles;
+    while (cycle < limit && tb_errors < 20) begin
+      @(posedge clk);
+      for (int key = 0; key < ENGINES; key++) begin
+        if (cycle < next_change[key]) continue;
+        rsp_hold[key] = !rsp_hold[key];
+        next_change[key] = cycle + (rsp_hold[key] ? longint'($urandom_range(600, 1)) :
+                                    longint'($urandom_range(2500, 100)));
+      end
+      if ($urandom_range(63) == 0)
+        third_q.push_back('{op: rand_pct(50) ? THIRD_SNOOP_INV : THIRD_SNOOP_SHARED,
+                          line: line_of(config_new.base_line + int'($urandom_range(7))),
+                          mask: 4'($urandom_range(14) + 1), broadcast: 1'b1, write: 1'b0});
+    end
+    for (int key = 0; key < ENGINES; key++) rsp_hold[key] = 0;
+    stop_traffic();
+    wait_idle(4 * wd_bound);
+    for (int key = 0; key < ENGINES; key++) checked_before -= eng_bound_checks[key];
+    $display("throttled responses: %0d requests checked against the bound of %0d cycles from their port's release",
+             -checked_before, eng_bound);
+    if (checked_before == 0) tb_error("throttled responses: no request checked");
+  endtask

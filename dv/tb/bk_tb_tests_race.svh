@@ -58,7 +58,10 @@
   endfunction
 
   /* verilator lint_off BLKSEQ */
-  always @(posedge clk) if (host_rt > latency_rt) latency_rt = host_rt;
+  always @(posedge clk) begin
+    if (host_rt > latency_rt) latency_rt = host_rt;
+    eng_bound = completion_bound();
+  end
   /* verilator lint_on BLKSEQ */
 
   for (genvar inst = 0; inst < AGENTS; inst++) begin : g_latency
