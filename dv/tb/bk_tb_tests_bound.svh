@@ -159,14 +159,16 @@
   endtask
 
   // Port 0 owns every sector of a fresh line of pipe 0 but one, misses on that one and queues a write
-  // and a read of it behind the miss. Port 2 streams whole-line writes to the same line and port 3
-  // streams whole-line reads of other lines of pipe 0, so that every bank is booked and the sector is
-  // written late in each store's slots. Port 1 sends one whole-line write to the line at an offset from
-  // the miss that is swept one cycle a round across the fill and the replays behind it. The cycle in
-  // which a replay's claim starts to hold stores of other ports back cannot be seen at the ports, so
-  // the sweep spans the window from before the grant to well after the replay. Every round must end
-  // within the completion bound, and the reference model checks that port 0's read returns its write's
-  // data or a later one.
+  // and a read of it behind the miss, so that the write replays after the fill. Port 2 streams
+  // whole-line writes to the same line, which also wait for the fill, so the sector is written in the
+  // last or the second slot of each store. From an offset after port 0's miss that is swept one cycle a
+  // round across the fill and the replays, port 1 streams whole-line writes to the line as well. In the
+  // first pass ports 1 and 3 also stream whole-line reads of other lines of pipe 0, so that the banks
+  // are booked and a refused replay claims its slots. In the second pass port 3 streams writes to the
+  // line instead. The cycle in which a replay's claim starts to hold stores of other ports back cannot
+  // be seen at the ports, so each sweep spans the window from before the grant to well after the
+  // replays. Every round must end within the completion bound, and the reference model checks that
+  // port 0's read returns its write's data or a later one.
   localparam int HOLD_BASE = BASE_LINE + 40_000;
   localparam int HOLD_READ_LINES = 32;
 
@@ -182,6 +184,23 @@
         first = -1;
       end
     end
+  endfunction
+
+  // a port's queue of directed whole-line reads of the read lines, kept a few deep, each read
+  // followed by a whole-line write when a line is given
+  int hold_next_read;
+
+  function automatic void hold_reads(input int key, input int store_line);
+    while (dir_q[key].size() < 4) begin
+      hold_next_read = (hold_next_read + 5) % HOLD_READ_LINES;
+      push(key, request(BK_OP_READ, HOLD_BASE + 2 * hold_next_read, 0, 256));
+      if (store_line != 0) push(key, request(BK_OP_WRITE, store_line, 0, 256));
+    end
+  endfunction
+
+  // two whole-line writes of a port open at a time
+  function automatic void hold_stores(input int key, input int store_line);
+    if (dir_q[key].size() + eng_outstanding[key] < 2) push(key, request(BK_OP_WRITE, store_line, 0, 256));
   endfunction
 
   task automatic test_store_holdback(input int lead, input int trail);
@@ -207,11 +226,12 @@
     for (int key = 0; key < BK_PORTS; key++) case_quiet_port(key);
     claims_before = fp_claims;
     parks_before = fp_parks[0][BK_WAIT_SECTOR];
-    config_new = flat_out(HOLD_BASE, HOLD_READ_LINES, 256);
-    config_new.stride = 2;
-    set_traffic(3, 3, ENG_RANDOM, config_new);
 
-    for (int sector = 3; sector > 0; sector -= 2) begin
+    for (int pass = 0; pass < 4; pass++) begin
+      bit reads;
+      int sector;
+      reads  = pass < 2;
+      sector = (pass % 2 == 0) ? 3 : 1;
       for (int offset = host_rt - lead; offset <= host_rt + trail && tb_errors < 20; offset++) begin
         int line;
         longint start;
@@ -227,18 +247,29 @@
         config_new = flat_out(line, 1, 256);
         config_new.read_pct = 0;
         config_new.write_pct = 100;
-        // two stores of one port and one of port 1 beside port 0's keep the unordered writes to the
-        // sector within what the reference model tracks
         config_new.max_outstanding = 2;
         set_traffic(2, 2, ENG_RANDOM, config_new);
-        wait_cycles(longint'(offset));
-        push(1, request(BK_OP_WRITE, line, 0, 256));
-        while ((dir_q[0].size() != 0 || eng_outstanding[0] != 0) && cycle - start <= completion_bound())
+        if (!reads) set_traffic(3, 3, ENG_RANDOM, config_new);
+        for (int wait_count = 0; wait_count < offset; wait_count++) begin
+          if (reads) begin
+            hold_reads(1, 0);
+            hold_reads(3, 0);
+          end
           @(posedge clk);
+        end
+        while ((dir_q[0].size() != 0 || eng_outstanding[0] != 0) && cycle - start <= completion_bound()) begin
+          if (reads) begin
+            hold_reads(1, line);
+            hold_reads(3, 0);
+          end else begin
+            hold_stores(1, line);
+          end
+          @(posedge clk);
+        end
         rounds++;
         if (dir_q[0].size() != 0 || eng_outstanding[0] != 0)
-          tb_error($sformatf("store hold-back, sector %0d offset %0d: port 0 not done after %0d cycles",
-                             sector, offset, completion_bound()));
+          tb_error($sformatf("store hold-back, pass %0d, sector %0d, offset %0d: port 0 not done after %0d cycles",
+                             pass, sector, offset, completion_bound()));
         else checks++;
         if (cycle - start > worst) begin
           worst = cycle - start;
@@ -246,9 +277,14 @@
           worst_sector = sector;
         end
         eng_mode[2] = ENG_IDLE;
+        if (!reads) eng_mode[3] = ENG_IDLE;
+        dir_q[1].delete();
+        dir_q[3].delete();
+        case_quiet_port(3);
         wait_port(0, completion_bound());
         wait_port(1, completion_bound());
         wait_port(2, completion_bound());
+        wait_port(3, completion_bound());
       end
     end
     stop_traffic();
