@@ -137,6 +137,19 @@ snoop claim is placed over them and ends every claim of another class, whose hol
 again later. Otherwise both claims could fall due in the same cycle, and each holder would be
 refused for the other's slots.
 
+Only the head of a pipe's snoop queue is offered, and a popped head is replaced in the next
+cycle, so the snoops of one pipe are picked at most every other cycle. If each of them in turn
+were refused and claimed, a burst of eight snoops to one pipe under full-line streaming would
+take about 13 cycles a snoop. The snoop unit therefore reports the banks of its waiting snoops
+(``snp_hold``, registered) whenever either pipe has two or more snoops that have not yet
+returned their result. The checks refuse every other candidate whose window uses a held bank,
+except the holder of a claim, and no fill pass books a held bank. The bookings made before the
+hold pass within ``WINDOW`` cycles, while the head snoop waits for its own claim, and the
+queued snoops are then picked every other cycle. In ``snoop_burst`` every snoop of a burst
+of eight to one pipe is answered within 20 cycles of its first valid cycle. The hold stops
+engine traffic on the held banks for as long as the host keeps two or more snoops waiting
+for one pipe.
+
 A read-modify-write is not picked while a snoop or capture of one of its sectors is offered.
 A merge picked before that holds the snoop back through the hazard check, which places no
 claim. A snoop that holds a claim therefore meets no pending merge of its sectors when the
@@ -437,8 +450,8 @@ same time, so a flip grant is held on the channel while that queue is full. A fl
 for a line with nothing outstanding is error 1, one that names a sector not outstanding is
 error 2, and an error grant is error 6.
 
-``bk_host_snp`` takes each snoop into one of four slots and queues it for the tag pipe of
-its line. The pipe answers from the sector state it finds, and the data of snooped M
+``bk_host_snp`` takes each snoop into one of eight slots (``BK_SNOOPS_OUT``), one for every
+snoop the host may have outstanding, and queues it for the tag pipe of its line. The pipe answers from the sector state it finds, and the data of snooped M
 sectors or of captured victim sectors is written into a per-bank buffer at the slot. A
 slot is answered once its result and all of its data have arrived, in round-robin order
 among finished slots and ahead of completion acknowledges. A snoop to a device-bias line

@@ -249,9 +249,10 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
        at a time, each refused and claiming again, so the sixth is answered after more
        than 64 cycles.
      - target miss (snoop bound)
-     - Not fixed. Either one claim per snoop slot, or a limit on outstanding snoops per
-       pipe in the specification (known issues).
-     - none yet
+     - The host may have at most 8 snoops outstanding to the block, and the block has a slot
+       for each. While two or more snoops wait for one pipe, their banks are held from other
+       operations and fills, so the queued snoops are picked back to back.
+     - ``snoop_burst``, ``a_hold_covers_head``
    * - G4
      - A store of another port picked in the cycle a replay claims still holds the sector at
        the claim's due cycle, because the hold-back starts a cycle after the claim.

@@ -701,6 +701,11 @@ The block is correct only with a host that keeps these rules.
 
 * The host completes one transaction on a sector (every snoop response and the
   completion acknowledge received) before it starts the next one on that sector.
+* It has at most 8 snoops outstanding to the block (``BK_SNOOPS_OUT``), each from its
+  handshake on ``host_snp`` to the last flit of its response. Eight is the most that can be
+  answered within the 64-cycle bound once snoops return data, because eight snoops of four
+  dirty sectors fill the snoop-response channel for 64 cycles (8 x 4 x 2 flits). The block
+  takes every snoop within this limit without waiting for an earlier response.
 * Once it has granted a sector to the block, it sends no snoop for that sector to the
   block until the block's completion acknowledge for it has arrived.
 * It accepts snoop responses, completion acknowledges and write-backs whatever else it
@@ -1344,8 +1349,11 @@ set.
 Snoop latency
 ~~~~~~~~~~~~~
 
-A snoop to a clean sector meets the bound above in every traffic pattern because snoops
-have the highest priority in the tag pipes and on the snoop-response channel, and a snoop
-that finds its bank slot booked claims a later slot that no other operation and no fill
-may take. A fill that meets such a claim waits in the fill path, which can hold
-``host_rsp_ready`` and ``axi_r_ready`` low for that time.
+A snoop to a clean sector meets the bound above in every traffic pattern, with up to 8
+snoops outstanding (see `Host obligations`_) and all of them to the lines of one tag pipe
+(``line``\ [0]), because snoops have the highest priority in the tag pipes and on the
+snoop-response channel. A snoop that finds its bank slot booked claims a later slot that no
+other operation and no fill may take. While two or more snoops wait for one tag pipe, the
+banks of every waiting snoop are held from engine requests, replays, captures and fills, so
+the queued snoops are served back to back. A fill that meets a claim or a held bank waits in
+the fill path, which can hold ``host_rsp_ready`` and ``axi_r_ready`` low for that time.

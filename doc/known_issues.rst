@@ -58,14 +58,11 @@ These items are open in release 1.0. Figures name the make target that measured 
        (``fp_ways``), 2,361 (``fp_replay``) and 713 (``contention``) against 13,000, and 2,607
        (``contention_slow_host``) against 37,000.
    * - review of the way and claim rules
-     - A review of the later rules from the documents alone found two open faults (G1 and
-       G3 in the design review). The bound's formula has no term for the wait of a way
-       waiter, which by the design notes' own derivation raises it to 14,200 cycles by default
-       and 12,400 for ``BK_CFG_SMALL``, and replays exempt from the way rule can take a freed
-       way or merge into the set's entries ahead of the waiter. Several snoops to one pipe
-       under full-line streaming are offered one at a time, each claiming anew, so a sixth
-       snoop is answered after more than 64 cycles, and the specification sets no limit on
-       outstanding snoops. No test covers these cases yet.
+     - A review of the later rules from the documents alone found an open fault (G1 in the
+       design review). The bound's formula has no term for the wait of a way waiter, which by
+       the design notes' own derivation raises it to 14,200 cycles by default and 12,400 for
+       ``BK_CFG_SMALL``, and replays exempt from the way rule can take a freed way or merge
+       into the set's entries ahead of the waiter. No test covers this case yet.
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of
