@@ -70,8 +70,11 @@ cycle from these classes, in priority order:
 5. new requests from the queue heads
 
 Within the replay and new-request classes the four ports are served round-robin.
-Maintenance gets at least one pick in 8 cycles and new requests at least one in 4 while
-they wait. An operation is picked only when every slot it may use is free, when it does
+Maintenance gets at least one pick in 8 cycles while it waits, and new requests at least one
+in 4 of the cycles in which one of them could have been picked. Cycles in which the
+read-modify-write tracker holds the heads back do not count, because the replays that the same
+store holds back would otherwise lose to the promoted heads at every release, and a port that
+streams stores to a line would starve them. An operation is picked only when every slot it may use is free, when it does
 not read a sector whose read-modify-write is still before its write slot, when its port
 has a wait-buffer entry for it (new requests only), and when the port's response buffer
 has credit for every beat it may return. Pipe 1's pick is computed for every outcome of
@@ -326,13 +329,23 @@ entry per pipe for the allocations that the count does not yet include. The coun
 in use is kept from allocations and releases, and each wait buffer reports its number of
 waiters.
 
+An entry that keeps taking new sectors would never retire, and eight lines under continual
+snoops could hold every entry of ``BK_CFG_SMALL`` this way. The replay unit therefore registers
+whether any wait buffer holds a request parked for an entry, and the order lookup of T2 reports
+it with the op (``wo_entries``). While it is set, a request that would merge a sector that is
+not yet pending into the line's active entry parks for an entry as well (``BK_WAIT_MSHR``),
+and a waiting request serves no such sector on its own. The freed-entry rotation wakes these
+requests with the others, and their replays are exempt like those of the way rule, so they
+merge in their turn. A request parked in T3 is seen by the lookups of the next cycle but one,
+so the ops already in T2 may still merge.
+
 A request parks for a way (``BK_WAIT_WAYS``) when its line is absent and every way of the set
 has an active entry. The order lookup in T2 also reports whether any wait buffer of the pipe
-holds a way waiter of the op's set. While one does, a request that needs an entry in that set,
-either a new one or a merge into the line's active entry, parks for a way as well, so that
-neither new misses nor merges keep the waiters from the ways. Replays of requests that last
-waited for a way or for an entry are exempt, because the rotation below has already given them
-their turn. A line release of the set wakes the oldest way waiter of that set in one wait
+holds a way waiter of the op's set, or whether the T3 op of the pipe parks for a way of that
+set in the same cycle. While one does, a request that needs an entry in that set, either a new
+one or a merge into the line's active entry, parks for a way as well, so that neither new
+misses nor merges keep the waiters from the ways. Replays of requests that last waited for a
+way are exempt, because the rotation below has already given them their turn. A line release of the set wakes the oldest way waiter of that set in one wait
 buffer of the pipe, taking the ports in turn. A woken waiter that ends without allocating an
 entry, or parks for another reason, passes the way on: the wait buffer reports the set, and the
 replay unit wakes the next waiter in a cycle without a release. A release or pass that finds no
@@ -418,17 +431,33 @@ wait buffer for the pipe holds *W* requests, so a request waits for at most *W* 
 requests of its port on the same sector, and each of them and the request itself takes at most
 2 · *G*, which gives 2 · *W* · *G*. A request that waits for an entry is behind at most
 2 · *P* · *W* other waiters, and freed entries go to waiters before new misses, so it needs
-⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each. A request that waits for a way of a
+⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each, because no new sector extends an
+entry while a request waits for one. A request that waits for a way of a
 set with *N* ways is behind at most *P* · *W* - 1 other way waiters, because only the buffers
 of its pipe hold them and later requests that need an entry in the set park behind it. Every
 active entry of the set retires within about *G*, since no merge extends it while a way waiter
 exists, and each release or pass wakes one waiter, the ports in turn and the oldest of a port
 first. The request is therefore woken within ⌈*P* · *W* / *N*⌉ entry lifetimes (two with the
-default configuration, four with ``BK_CFG_SMALL``). This term is not in the formula of the
-specification. One more *G* covers a write-back
+default configuration, four with ``BK_CFG_SMALL``). One more *G* covers a write-back
 acknowledge that a sector in the victim buffer or tracker waits for, one the time in the request
 queue, and one is kept as margin. The constant of 1,000 cycles covers the pipe, captures, fill
 bookings and replays.
+
+Two paths could pass a way waiter, and both are closed. A way park in T3 reaches the wait
+buffer only at the end of its cycle, so the replay unit also matches the T2 op of that cycle
+against the park's set, and the op waits for a way as well. A request woken by a freed entry
+has had its turn at an entry but not at a way, so its replay is exempt only from the entry
+rules and still queues behind the way waiters of its set. Only a replay that last waited for a
+way is exempt from the way rule.
+
+A flip of the page parks a request until the flip ends. Its entries of the page retire within
+*G*, because requests to the page park and none merges, its write-backs are acknowledged
+within *R*, and its upgrades or releases are granted within *G*, while the walk of the 16 lines
+and the table writes take a few hundred cycles. A walker hold of the set lasts until the
+entries of the range in the set have retired, within *G*, and the probes have evicted the
+lines, each waiting for a victim entry at most *R* and retrying every 8 cycles. Each flip or
+hold therefore adds at most 3 · *G* + 1,000 cycles, which the specification gives as
+*T*\ :sub:`f`.
 
 Host agent
 ----------

@@ -423,9 +423,14 @@ module bk_port_pick
           mnt_promoted_q[p] <= 1'b0;
         end
 
+        // Only a cycle in which a new request could have been picked counts towards its share. Counting
+        // the cycles in which the tracker holds the heads back would promote them over the replays held
+        // by the same store at every release, and a port that streams stores to a line would starve them.
         if ((|head_valid[p]) && !(|pick[p][C_NEW+:BK_PORTS])) begin
-          if (32'(new_wait_q[p]) < NEW_SHARE - 1) new_wait_q[p] <= new_wait_q[p] + 2'd1;
-          new_promoted_q[p] <= 32'(new_wait_q[p]) + 1 >= NEW_SHARE - 1;
+          if (|cand_ok[p][C_NEW+:BK_PORTS]) begin
+            if (32'(new_wait_q[p]) < NEW_SHARE - 1) new_wait_q[p] <= new_wait_q[p] + 2'd1;
+            new_promoted_q[p] <= 32'(new_wait_q[p]) + 1 >= NEW_SHARE - 1;
+          end
         end else begin
           new_wait_q[p] <= '0;
           new_promoted_q[p] <= 1'b0;
