@@ -100,6 +100,7 @@ module bk_cache
   logic             [BK_PIPES-1:0]  wo_conflict;
   logic             [BK_SECTORS-1:0] wo_failed          [BK_PIPES];
   logic             [BK_PIPES-1:0]  wo_ways;
+  logic             [BK_PIPES-1:0]  wo_entries;
   logic             [BK_PIPES-1:0]  mshr_avail_new;
   logic             [BK_PIPES-1:0]  mshr_avail_replay;
   logic             [BK_PIPES-1:0]  vb_avail;
@@ -299,6 +300,7 @@ module bk_cache
         .wo_conflict       (wo_conflict[pipe]),
         .wo_failed         (wo_failed[pipe]),
         .wo_ways           (wo_ways[pipe]),
+        .wo_entries        (wo_entries[pipe]),
         .mshr_avail_new    (mshr_avail_new[pipe]),
         .mshr_avail_replay (mshr_avail_replay[pipe]),
         .vb_avail          (vb_avail[pipe]),
@@ -368,6 +370,7 @@ module bk_cache
       .wo_conflict      (wo_conflict),
       .wo_failed        (wo_failed),
       .wo_ways          (wo_ways),
+      .wo_entries       (wo_entries),
       .wait_free        (wait_free),
       .rep_valid        (rep_valid),
       .rep_op           (rep_op),

@@ -37,6 +37,7 @@ module bk_mshr_replay
     output logic        [BK_PIPES-1:0] wo_conflict,
     output logic        [BK_SECTORS-1:0] wo_failed [BK_PIPES],
     output logic        [BK_PIPES-1:0] wo_ways,
+    output logic        [BK_PIPES-1:0] wo_entries,
     output logic        [BK_WAIT_W:0]  wait_free   [BK_PIPES][BK_PORTS],
     output logic        [BK_PORTS-1:0] rep_valid   [BK_PIPES],
     output bk_pipe_op_t                rep_op      [BK_PIPES][BK_PORTS],
@@ -159,6 +160,15 @@ module bk_mshr_replay
   logic [BUFFERS-1:0] ways_pass;
   logic [SET_BITS-1:0] ways_pass_set[BUFFERS];
 
+  // While any request waits for an entry, no new sector merges into an active entry, so that the entries
+  // retire and reach the waiters. Requests that would merge park for an entry as well.
+  logic entry_waiters_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) entry_waiters_q <= 1'b0;
+    else entry_waiters_q <= |mshr_waiting;
+  end
+
   // replay slots
   logic [BK_PORTS-1:0] slot_valid[BK_PIPES];
   logic [BK_PORTS-1:0] slot_primary[BK_PIPES];
@@ -223,8 +233,10 @@ module bk_mshr_replay
       wo_conflict[p] = 1'b0;
       wo_failed[p] = '0;
       wo_ways[p] = 1'b0;
+      wo_entries[p] = 1'b0;
       for (int q = 0; q < BK_PORTS; q++) begin
         if (wo_look_op[p].port == 2'(q)) begin
+          wo_entries[p] = wo_look_valid[p] && entry_waiters_q && !look_exempt[p*BK_PORTS+q];
           wo_conflict[p] = wo_look_valid[p] && look_conflict[p*BK_PORTS+q];
           if (wo_look_valid[p]) wo_failed[p] = look_failed[p*BK_PORTS+q];
           wo_ways[p] = wo_look_valid[p] && (|look_ways[p*BK_PORTS+:BK_PORTS]) && !look_exempt[p*BK_PORTS+q];

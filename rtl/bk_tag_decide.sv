@@ -30,6 +30,7 @@ module bk_tag_decide
     input logic                   flip_match,
     input logic                   hold_match,
     input logic                   ways_queued,
+    input logic                   entries_queued,
     input logic                   mshr_avail_new,
     input logic                   mshr_avail_replay,
     input logic                   vb_avail,
@@ -236,6 +237,8 @@ module bk_tag_decide
       wait_reason = BK_WAIT_HOLD;
     end else if (need_mshr && ways_queued) begin
       wait_reason = BK_WAIT_WAYS;
+    end else if (need_mshr && !need_new && entries_queued) begin
+      wait_reason = BK_WAIT_MSHR;
     end else if (need_new && !(op.replay ? mshr_avail_replay : mshr_avail_new)) begin
       wait_reason = BK_WAIT_MSHR;
     end else if (!present && !plru_victim_valid) begin
@@ -250,7 +253,8 @@ module bk_tag_decide
     // sectors of a waiting request that can go ahead on their own
     blocked_sectors = open_sectors & ((present ? line_pending : '0) | held | tracked);
     split_hits = hit_sectors & ~blocked_sectors;
-    split_misses = (line_active && !ways_queued) ? ((read_sectors | upgrade_sectors) & ~blocked_sectors) : '0;
+    split_misses = (line_active && !ways_queued && !entries_queued) ?
+        ((read_sectors | upgrade_sectors) & ~blocked_sectors) : '0;
     split = must_wait && present && !order_conflict && !flip_match && !hold_match && ((split_hits | split_misses) != '0);
 
     maint_ways = way_in_range & live;
@@ -579,6 +583,9 @@ module bk_tag_decide
   a_ways_queue_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && op.kind == BK_KIND_REQ && ways_queued |-> !miss_valid);
+  a_entries_queue_merges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op.kind == BK_KIND_REQ && entries_queued && present && line_active |-> !miss_valid);
 `endif
 
 endmodule

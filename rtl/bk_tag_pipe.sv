@@ -37,6 +37,7 @@ module bk_tag_pipe
     input  logic                        wo_conflict,
     input  logic       [BK_SECTORS-1:0] wo_failed,
     input  logic                        wo_ways,
+    input  logic                        wo_entries,
 
     // resources for T3
     input logic mshr_avail_new,
@@ -421,6 +422,7 @@ module bk_tag_pipe
       .flip_match         (flip_match),
       .hold_match         (hold_match),
       .ways_queued        (wo_ways),
+      .entries_queued     (wo_entries),
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),
       .vb_avail           (vb_avail),

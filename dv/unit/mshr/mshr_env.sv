@@ -38,6 +38,7 @@ module mshr_env
   logic          [      BK_PIPES-1:0] wo_conflict;
   logic          [    BK_SECTORS-1:0] wo_failed         [BK_PIPES];
   logic          [      BK_PIPES-1:0] wo_ways;
+  logic          [      BK_PIPES-1:0] wo_entries;
   logic          [       BK_WAIT_W:0] wait_free         [BK_PIPES] [BK_PORTS];
   logic          [      BK_PORTS-1:0] rep_valid         [BK_PIPES];
   bk_pipe_op_t                        rep_op            [BK_PIPES] [BK_PORTS];
@@ -91,6 +92,7 @@ module mshr_env
       .wo_conflict      (wo_conflict),
       .wo_failed        (wo_failed),
       .wo_ways          (wo_ways),
+      .wo_entries       (wo_entries),
       .wait_free        (wait_free),
       .rep_valid        (rep_valid),
       .rep_op           (rep_op),

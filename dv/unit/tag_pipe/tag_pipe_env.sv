@@ -48,6 +48,7 @@ module tag_pipe_env
   logic             [    BK_SECTORS-1:0] wo_failed;
   // way waiters are not modelled here, the top-level tests cover them
   logic                                  wo_ways;
+  logic                                  wo_entries;
   logic                                  mshr_avail_new;
   logic                                  mshr_avail_replay;
   logic                                  vb_avail;
@@ -100,6 +101,7 @@ module tag_pipe_env
       .wo_conflict       (wo_conflict),
       .wo_failed         (wo_failed),
       .wo_ways           (wo_ways),
+      .wo_entries        (wo_entries),
       .mshr_avail_new    (mshr_avail_new),
       .mshr_avail_replay (mshr_avail_replay),
       .vb_avail          (vb_avail),
@@ -1324,6 +1326,7 @@ module tag_pipe_env
     wo_conflict <= 1'b0;
     wo_failed <= '0;
     wo_ways <= 1'b0;
+    wo_entries <= 1'b0;
     bias_device <= 1'b0;
   endtask
 
