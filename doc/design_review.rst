@@ -179,10 +179,11 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
      - An entry kept active by continual merges, or a full set whose freed way is taken by
        another miss at every release, keeps a waiting request from an entry or a way.
      - target miss (completion bound)
-     - Misses and merges of a set now park behind its way waiters, which are woken one port
-       at a time and pass an untaken way on. An entry kept active by merges while a request
-       waits for a free entry is still open (known issues).
-     - ``fp_ways``, ``fp_merge``, ``a_ways_queue_first``, ``a_ways_wake_one``
+     - Misses and merges of a set park behind its way waiters, which are woken one port at a
+       time and pass an untaken way on. While a request waits for a free entry, a request that
+       would merge a new sector parks for an entry too and replays in the rotation.
+     - ``fp_ways``, ``fp_merge``, ``merge_bound`` (``BK_CFG_SMALL``), ``a_ways_queue_first``,
+       ``a_ways_wake_one``, ``a_entries_queue_merges``
    * - F7
      - Flips and walker holds share one wake level, so a request parked by one waits for the
        other to end.
@@ -236,8 +237,11 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
        exempt from the way rule may take the freed way or merge into the set's entries, so a
        request behind a way waiter can pass 13,000 cycles.
      - spec contradiction, target miss (completion bound)
-     - Not fixed. With a way term the bound is 14,200 cycles by default (known issues).
-     - none yet
+     - The bound has a term for the way waiter (14,200 cycles by default). A woken entry
+       waiter is exempt from the entry rules only and queues behind the way waiters, and the
+       T2 op in the cycle of a way park in T3 waits for a way too.
+     - ``fp_ways``, ``merge_bound``, ``bound_throttle``, ``mshr`` (the way lookup with the T3
+       park), ``a_ways_queue_first``
    * - G2
      - A younger request of the primary's port overtakes a deferred primary on its sector.
      - data corruption

@@ -1027,7 +1027,7 @@ high. The ready inputs of every other agent that requests the same sectors must 
 from then on as well, because a sector granted to a request that waits for its engine is
 held until that request completes.
 
-*T*\ :sub:`c` = (⌈2 · *P* · *W* / *M*⌉ + 2 · *W* + 3) · (*A* + 1) · *R* + 1,000
+*T*\ :sub:`c` = (⌈2 · *P* · *W* / *M*⌉ + ⌈*P* · *W* / *N*⌉ + 2 · *W* + 3) · (*A* + 1) · *R* + 1,000
 
 .. list-table::
    :header-rows: 1
@@ -1053,21 +1053,32 @@ held until that request completes.
    * - *W*
      - 8
      - ``CFG.wait_depth``
+   * - *N*
+     - 16
+     - ``CFG.ways``
    * - *P*
      - 4
      - engine ports
 
-The default configuration gives 13,000 cycles with a 200-cycle round trip, and
-``BK_CFG_SMALL`` gives 10,000 cycles. The bound holds while the host keeps its obligations
+The default configuration gives 14,200 cycles with a 200-cycle round trip, and
+``BK_CFG_SMALL`` gives 12,400 cycles. The bound holds while the host keeps its obligations
 and serves the transactions of a sector in the order it receives them.
 
-Two rules of the block give the bound where requests compete for a set or for MSHR entries.
+A request to a page with a bias flip in progress, or to a line of the range in a set that a
+flush or invalidate walk holds (see `Maintenance`_), waits for that operation. Each flip of
+its page and each hold of its set that begins while the request waits can add
+*T*\ :sub:`f` = 3 · (*A* + 1) · *R* + 1,000 cycles (2,800 by default) to *T*\ :sub:`c`.
+
+Three rules of the block give the bound where requests compete for a set or for MSHR entries.
 A freed MSHR entry goes to a request that waits for an entry before any new miss, taking the
-ports in turn. While a request waits for a way of its set, because every way holds a line with
+ports in turn. While a request waits for an entry, no sector that is not already pending joins
+an active entry. A request that would add one waits with the requests that wait for an entry
+and replays in their turn, so no active entry is kept from retiring by new sectors. While a request waits for a way of its set, because every way holds a line with
 an outstanding miss, the requests that need an MSHR entry in that set after it has parked wait
 behind it, whether they need a new entry or a merge into an active one. The ways freed in the
 set go to the waiting requests one at a time, taking the ports in turn and the oldest request
-of a port first.
+of a port first. A request that waited for an entry and is woken by a freed one still
+waits behind the requests that wait for a way of its set.
 
 Reset and initialization
 ------------------------

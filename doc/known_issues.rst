@@ -43,26 +43,14 @@ These items are open in release 1.0. Figures name the make target that measured 
        about 149 cycles, where 0.9 needs about 142. The test is listed in
        ``dv/known_failing.txt``.
    * - completion bound
-     - The bound rests on three rules: a freed MSHR goes to a parked request before any new
-       miss, misses and merges of a set queue behind its way waiters, which are woken one port
-       at a time, and stores of other ports are held back from the sectors of a claimed
-       replay. Still open: an entry kept active by continual merges while a request waits for
-       a free entry (most likely with ``BK_CFG_SMALL``, where eight lines under continual
-       snoops can hold every entry), and the bound's formula has no term for the wake of a
-       way waiter (within two entry lifetimes by default). A T2 operation in the cycle of a
-       way park in T3 is not held back, and a woken MSHR waiter can take a freed way ahead of
-       the way waiter woken for it, each a bounded bypass. Waits behind a flip or a walker
-       hold are not in the derivation, and a claim ended by a snoop's override must be made
-       again. Tests that throttle the response ready check the bound only from the last
-       release. The worst latencies seen are 1,137 cycles (``fp_merge``), 1,106
-       (``fp_ways``), 2,361 (``fp_replay``) and 713 (``contention``) against 13,000, and 2,607
-       (``contention_slow_host``) against 37,000.
-   * - review of the way and claim rules
-     - A review of the later rules from the documents alone found an open fault (G1 in the
-       design review). The bound's formula has no term for the wait of a way waiter, which by
-       the design notes' own derivation raises it to 14,200 cycles by default and 12,400 for
-       ``BK_CFG_SMALL``, and replays exempt from the way rule can take a freed way or merge
-       into the set's entries ahead of the waiter. No test covers this case yet.
+     - The bound rests on four rules: a freed MSHR goes to a parked request before any new
+       miss, no new sector merges into an entry while a request waits for one, misses and
+       merges of a set queue behind its way waiters, which are woken one port at a time, and
+       stores of other ports are held back from the sectors of a claimed replay. A claim
+       ended by a snoop's override must be made again, which the derivation covers only
+       through its constant. The flip and walker hold term is derived, not measured. The
+       worst latencies seen are given by the tests that report them (``fp_merge``,
+       ``fp_ways``, ``fp_replay``, ``merge_bound``, ``bound_throttle``, ``contention``).
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of

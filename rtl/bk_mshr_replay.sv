@@ -150,6 +150,7 @@ module bk_mshr_replay
   logic [BK_SECTORS-1:0] look_failed[BUFFERS];
   logic [BUFFERS-1:0] look_ways;
   logic [BUFFERS-1:0] look_exempt;
+  logic [BUFFERS-1:0] look_way_turn;
 
   // way events, way wake-ups and ways passed on
   logic [BK_PIPES-1:0] ways_event;
@@ -158,6 +159,7 @@ module bk_mshr_replay
   logic [BUFFERS-1:0] ways_waiting;
   logic [BUFFERS-1:0] ways_wake;
   logic [BUFFERS-1:0] ways_pass;
+  logic [BK_PIPES-1:0] park_ways_now;
   logic [SET_BITS-1:0] ways_pass_set[BUFFERS];
 
   // While any request waits for an entry, no new sector merges into an active entry, so that the entries
@@ -223,11 +225,17 @@ module bk_mshr_replay
           .look_conflict(look_conflict[B]),
           .look_failed  (look_failed[B]),
           .look_ways    (look_ways[B]),
-          .look_exempt  (look_exempt[B])
+          .look_exempt  (look_exempt[B]),
+          .look_way_turn(look_way_turn[B])
       );
 
       assign mshr_wake_req[B] = mshr_waiting[B] && avail[p];
     end
+
+    // A way park in T3 reaches the buffers only at the end of the cycle, so the op in T2 is matched against
+    // it here.
+    assign park_ways_now[p] = park_valid[p] && park[p].park && (park[p].op.kind == BK_KIND_REQ) &&
+        (park[p].reason == BK_WAIT_WAYS) && (park[p].op.line[SET_BITS-1:0] == wo_look_op[p].line[SET_BITS-1:0]);
 
     always_comb begin
       wo_conflict[p] = 1'b0;
@@ -239,7 +247,8 @@ module bk_mshr_replay
           wo_entries[p] = wo_look_valid[p] && entry_waiters_q && !look_exempt[p*BK_PORTS+q];
           wo_conflict[p] = wo_look_valid[p] && look_conflict[p*BK_PORTS+q];
           if (wo_look_valid[p]) wo_failed[p] = look_failed[p*BK_PORTS+q];
-          wo_ways[p] = wo_look_valid[p] && (|look_ways[p*BK_PORTS+:BK_PORTS]) && !look_exempt[p*BK_PORTS+q];
+          wo_ways[p] = wo_look_valid[p] && ((|look_ways[p*BK_PORTS+:BK_PORTS]) || park_ways_now[p]) &&
+              !look_way_turn[p*BK_PORTS+q];
         end
       end
     end

@@ -48,7 +48,8 @@ module bk_mshr_wait
     output logic                                look_conflict,
     output logic [              BK_SECTORS-1:0] look_failed,
     output logic                                look_ways,
-    output logic                                look_exempt
+    output logic                                look_exempt,
+    output logic                                look_way_turn
 );
 
   localparam int unsigned DEPTH = CFG.wait_depth;
@@ -433,7 +434,8 @@ module bk_mshr_wait
       (remove ? !park.way_taken : (park.reason != BK_WAIT_WAYS));
   assign ways_pass_set = op_q[park_index].line[SET_BITS-1:0];
 
-  // way waiters of the looked-up set, and whether the looked-up replay waited for a way or an entry itself
+  // way waiters of the looked-up set, and whether the looked-up replay waited for a way or an entry itself.
+  // Only a way waiter has had its turn at a way, so a woken entry waiter still queues behind way waiters.
   always_comb begin
     look_ways = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
@@ -443,6 +445,7 @@ module bk_mshr_wait
       end
     end
     look_exempt = look_replay && ((reason_q[look_index] == BK_WAIT_WAYS) || (reason_q[look_index] == BK_WAIT_MSHR));
+    look_way_turn = look_replay && (reason_q[look_index] == BK_WAIT_WAYS);
   end
 
   // failed sectors of a replay at T2, with this cycle's error install

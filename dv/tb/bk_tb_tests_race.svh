@@ -13,6 +13,7 @@
     int grants;
     int competitors;
     entry_lives = (2 * BK_PORTS * CFG.wait_depth + CFG.mshrs - 1) / CFG.mshrs;
+    entry_lives += (BK_PORTS * CFG.wait_depth + CFG.ways - 1) / CFG.ways;
     grants = entry_lives + 2 * CFG.wait_depth + 3;
     competitors = AGENTS + 1;
     return longint'(grants) * longint'(competitors) * longint'(latency_rt) + 1000;

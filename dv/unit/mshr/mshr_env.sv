@@ -462,10 +462,14 @@ module mshr_env
     logic found;
     found = 1'b0;
     foreach (buffers[pipe][op.port][i]) begin
-      if (buffers[pipe][op.port][i].rid == rid &&
-          buffers[pipe][op.port][i].reason inside {BK_WAIT_WAYS, BK_WAIT_MSHR}) begin
+      if (buffers[pipe][op.port][i].rid == rid && buffers[pipe][op.port][i].reason == BK_WAIT_WAYS) begin
         return 1'b0;
       end
+    end
+    // a way park in T3 of this cycle counts as well
+    if (t3_park_valid[pipe] && t3_park[pipe].park && t3_park[pipe].op.kind == BK_KIND_REQ &&
+        t3_park[pipe].reason == BK_WAIT_WAYS && set_of_line(t3_park[pipe].op.line) == set_of_line(op.line)) begin
+      found = 1'b1;
     end
     for (int q = 0; q < BK_PORTS; q++) begin
       foreach (buffers[pipe][q][i]) begin
