@@ -344,6 +344,27 @@ module bk_port_arb
     return 1'b1;
   endfunction
 
+  // a bank held for a snoop burst in the checking cycle is booked by snoops and claim holders alone
+  logic [BK_SECTORS-1:0] hold_seen;
+  logic [BK_PIPES-1:0] other_claim_seen;
+  cand_mask_t holder_seen[BK_PIPES];
+  always_ff @(posedge clk) begin
+    hold_seen <= snp_hold;
+    other_claim_seen <= claim_valid[2+:BK_PIPES];
+    holder_seen <= holder_hot_q;
+  end
+
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_hold_kept
+    logic [BK_SECTORS-1:0] banks_booked;
+    always_comb begin
+      for (int b = 0; b < BK_SECTORS; b++) banks_booked[b] = |book[p][b];
+    end
+    a_hold_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && pick_valid[p] && !pick[p][C_SNP] && !(other_claim_seen[p] && (|(pick[p] & holder_seen[p])))
+      |-> ~|(banks_booked & hold_seen));
+  end
+
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_claims_kept
     for (genvar c = 0; c < CLAIMS; c++) begin : g_claim
       a_claim_kept :
