@@ -145,11 +145,13 @@ cycle, so the snoops of one pipe are picked at most every other cycle. If each o
 were refused and claimed, a burst of eight snoops to one pipe under full-line streaming would
 take about 13 cycles a snoop. The snoop unit therefore reports the banks of its waiting snoops
 (``snp_hold``, registered) whenever either pipe has two or more snoops that have not yet
-returned their result. The checks refuse every other candidate whose window uses a held bank,
-except the holder of a claim, and no fill pass books a held bank. The bookings made before the
+returned their result. Once a snoop claim has been placed, the slot table holds these banks
+(``bank_hold``) until the report clears, so snoops that find their slots free never stall the
+engines. The checks refuse every other candidate whose window uses a held bank, except the
+holder of a claim, and no fill pass books a held bank. The bookings made before the
 hold pass within ``WINDOW`` cycles, while the head snoop waits for its own claim, and the
 queued snoops are then picked every other cycle. In ``snoop_burst`` every snoop of a burst
-of eight to one pipe is answered within 20 cycles of its first valid cycle. The hold stops
+of eight to one pipe is answered within 22 cycles of its first valid cycle. The hold stops
 engine traffic on the held banks for as long as the host keeps two or more snoops waiting
 for one pipe.
 

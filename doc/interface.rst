@@ -1364,7 +1364,8 @@ A snoop to a clean sector meets the bound above in every traffic pattern, with u
 snoops outstanding (see `Host obligations`_) and all of them to the lines of one tag pipe
 (``line``\ [0]), because snoops have the highest priority in the tag pipes and on the
 snoop-response channel. A snoop that finds its bank slot booked claims a later slot that no
-other operation and no fill may take. While two or more snoops wait for one tag pipe, the
-banks of every waiting snoop are held from engine requests, replays, captures and fills, so
-the queued snoops are served back to back. A fill that meets a claim or a held bank waits in
+other operation and no fill may take. Once such a claim has been placed while two or more
+snoops wait for one tag pipe, the banks of every waiting snoop are held from engine requests,
+replays, captures and fills until fewer than two wait, so the queued snoops are served back
+to back. A fill that meets a claim or a held bank waits in
 the fill path, which can hold ``host_rsp_ready`` and ``axi_r_ready`` low for that time.

@@ -28,8 +28,9 @@ module bk_data_sched
     input foot_t                      claim_set_foot,
     input logic  [        CLAIMS-1:0] claim_clear,
 
-    // banks held for a burst of snoops
-    input logic [BK_SECTORS-1:0] snp_hold,
+    // banks of the waiting snoops, held once a snoop has had to claim
+    input  logic [BK_SECTORS-1:0] snp_hold,
+    output logic [BK_SECTORS-1:0] bank_hold,
 
     // table as it stands in this cycle, and the slots of the next cycle booked without this cycle's picks
     output foot_t                              busy,
@@ -60,11 +61,22 @@ module bk_data_sched
   logic fill_core_free;
   logic fill_ret_free;
 
+  // The banks of a snoop burst are held only after a snoop of it has been refused and claimed, so that
+  // snoops that find their slots free do not stall the engines.
+  logic burst_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) burst_q <= 1'b0;
+    else burst_q <= (|snp_hold) && (burst_q || claim_valid_q[0] || claim_valid_q[1]);
+  end
+
+  assign bank_hold = burst_q ? snp_hold : '0;
+
   foot_t held_banks;
   always_comb begin
     held_banks = '0;
     for (int b = 0; b < BK_SECTORS; b++) begin
-      if (snp_hold[b]) held_banks[b] = '1;
+      if (bank_hold[b]) held_banks[b] = '1;
     end
   end
 

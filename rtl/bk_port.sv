@@ -103,6 +103,7 @@ module bk_port
   logic [DELAY_W-1:0] claim_set_delay;
   foot_t claim_set_foot;
   logic [CLAIMS-1:0] claim_clear;
+  logic [BK_SECTORS-1:0] bank_hold;
   logic [CLAIMS-1:0] claim_valid;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder;
   logic [CLAIMS-1:0] claim_due;
@@ -146,6 +147,7 @@ module bk_port
       .claim_set_foot  (claim_set_foot),
       .claim_clear     (claim_clear),
       .snp_hold        (snp_hold),
+      .bank_hold       (bank_hold),
       .busy            (busy),
       .busy_ahead      (busy_ahead),
       .claim_valid     (claim_valid),
@@ -163,7 +165,7 @@ module bk_port
       .snp_valid       (snp_valid),
       .snp_op          (snp_op),
       .snp_grant       (snp_grant),
-      .snp_hold        (snp_hold),
+      .snp_hold        (bank_hold),
       .cap_valid       (cap_valid),
       .cap_op          (cap_op),
       .cap_grant       (cap_grant),

@@ -112,6 +112,7 @@ module slot_table_formal
   // no snoop bursts here
   logic [BK_SECTORS-1:0] snp_hold;
   assign snp_hold = '0;
+  logic [BK_SECTORS-1:0] bank_hold;
   logic [BK_PIPES-1:0] cap_grant;
   logic [BK_PORTS-1:0] rep_grant[BK_PIPES];
   logic [BK_PIPES-1:0] mnt_grant;
@@ -140,6 +141,7 @@ module slot_table_formal
       .claim_set_foot  (claim_set_foot),
       .claim_clear     (claim_clear),
       .snp_hold     (snp_hold),
+      .bank_hold    (bank_hold),
       .busy            (busy),
       .busy_ahead      (busy_ahead),
       .claim_valid     (claim_valid),

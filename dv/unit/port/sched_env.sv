@@ -19,6 +19,7 @@ module sched_env
   // no snoop bursts here
   logic [BK_SECTORS-1:0] snp_hold;
   assign snp_hold = '0;
+  logic [BK_SECTORS-1:0] bank_hold;
   logic [BK_PIPES-1:0] cap_valid;
   bk_pipe_op_t cap_op[BK_PIPES];
   logic [BK_PIPES-1:0] cap_grant;
@@ -103,6 +104,7 @@ module sched_env
       .claim_set_foot  (claim_set_foot),
       .claim_clear     (claim_clear),
       .snp_hold     (snp_hold),
+      .bank_hold    (bank_hold),
       .busy            (busy),
       .busy_ahead      (busy_ahead),
       .claim_valid     (claim_valid),
