@@ -201,8 +201,10 @@ package bk_home_pkg;
   localparam logic [2:0] BKH_AXI_SIZE_64B = 3'd6;
   localparam logic [1:0] BKH_AXI_OKAY = 2'b00;
 
-  // a request record, one per agent and transaction id
+  // a request record, one per agent and transaction id; bad marks a wrong agent field or an
+  // address outside the window, answered with an error grant
   typedef struct packed {
+    logic                    bad;
     logic [BKH_AGENT_W-1:0]  agent;
     logic [BKH_TXN_W-1:0]    txn;
     bkh_req_op_e             op;
@@ -213,6 +215,7 @@ package bk_home_pkg;
 
   // a write-back whose data sits in the data buffer
   typedef struct packed {
+    logic                                      bad;
     logic [BKH_AGENT_W-1:0]                    agent;
     logic [BKH_TXN_W-1:0]                      txn;
     logic [BKH_LINE_W-1:0]                     line;
