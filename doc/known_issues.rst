@@ -48,13 +48,12 @@ These items are open in release 1.0. Figures name the make target that measured 
        at a time, and stores of other ports are held back from the sectors of a claimed
        replay. Still open: an entry kept active by continual merges while a request waits for
        a free entry (most likely with ``BK_CFG_SMALL``, where eight lines under continual
-       snoops can hold every entry), and the bound's formula has no term for the wake of a
-       way waiter (within two entry lifetimes by default). A T2 operation in the cycle of a
+       snoops can hold every entry, as ``merge_bound`` shows), and the bound's formula has no
+       term for the wake of a way waiter (within two entry lifetimes by default). A T2 operation in the cycle of a
        way park in T3 is not held back, and a woken MSHR waiter can take a freed way ahead of
        the way waiter woken for it, each a bounded bypass. Waits behind a flip or a walker
        hold are not in the derivation, and a claim ended by a snoop's override must be made
-       again. Tests that throttle the response ready check the bound only from the last
-       release. The worst latencies seen are 1,137 cycles (``fp_merge``), 1,106
+       again. The worst latencies seen are 1,137 cycles (``fp_merge``), 1,106
        (``fp_ways``), 2,361 (``fp_replay``) and 713 (``contention``) against 13,000, and 2,607
        (``contention_slow_host``) against 37,000.
    * - review of the way and claim rules
@@ -66,7 +65,25 @@ These items are open in release 1.0. Figures name the make target that measured 
        under full-line streaming are offered one at a time, each claiming anew, so a sixth
        snoop is answered after more than 64 cycles, and the specification sets no limit on
        outstanding snoops. The hold-back of stores for a claimed replay starts a cycle late,
-       which can cost the replay one more claim round. No test covers these cases yet.
+       which can cost the replay one more claim round. ``snoop_burst`` and ``store_holdback``
+       cover these two cases and fail (see below).
+   * - ``snoop_burst`` fails
+     - Eight snoops sent in consecutive cycles to clean sectors of one pipe, while four ports
+       stream full-line reads, are answered about one every 13 cycles, so the last of a burst is
+       answered up to 67 cycles after it was first valid (55 after its acceptance), against the
+       64 of the specification. The specification is getting a limit of eight outstanding snoops
+       to one block (``BK_SNOOPS_OUT``). The test is listed in ``dv/known_failing.txt``.
+   * - ``store_holdback`` fails
+     - With ports 1 to 3 streaming whole-line writes to a line whose last sector port 0 is
+       missing, port 0's write that waits behind the miss, and the other ports' writes that wait
+       for the same fill, are not served for 13,000 cycles at one offset of the sweep (sector 3,
+       port 1's stream starting 79 cycles after the miss) while port 1's writes complete. No
+       replay holds a claim in that pass. The test is listed in ``dv/known_failing.txt``.
+   * - ``merge_bound`` fails
+     - In ``BK_CFG_SMALL``, eight lines whose sectors are snooped away after each acknowledge and
+       read again keep all eight MSHR entries active with merges, and port 0's misses on other
+       lines wait for a free entry for the whole run (about 30,000 cycles against the bound of
+       10,000). The test is listed in ``dv/known_failing.txt``.
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of

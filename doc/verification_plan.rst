@@ -29,7 +29,9 @@ Top-level bench
 ---------------
 
 ``tb_top`` holds two ``bk_cache`` instances (``AGENT_ID`` 0 and 1), default
-configuration, or ``BK_CFG_SMALL`` by plusarg for quick runs. Around them:
+configuration, or ``BK_CFG_SMALL`` through its ``SMALL`` parameter. A test that needs the
+small configuration names the file list ``dv/tb/tb_small.f`` in ``dv/tests.mk``
+(``NAME_LIST``), which sets that parameter. Around them:
 
 * Four engine drivers per instance issue random mixes of reads, writes and adds over a
   configurable footprint, so that hits, misses, evictions and sharing between the
@@ -67,9 +69,12 @@ Every run checks three invariants:
    its first flit, or from the last release of backpressure if that is later, to the beat
    with ``last``, and fails the test past the bound taken at the largest host round trip the
    test has used. Every test prints the worst figure, and also the worst count of the cycles
-   in which the engine's response ready was high. The engine drivers keep a watchdog of
-   (2 x ``mshrs`` + 44) host round trips besides, which names a request that never
-   completes.
+   in which the engine's response ready was high. The engine drivers check the same bound
+   while each request is open, counted from its acceptance or from the last cycle in which
+   its port's response ready or the instance's host or AXI ready inputs were low, so a
+   request that stays open past the bound after a release fails the test at once. They keep
+   a watchdog of (2 x ``mshrs`` + 44) host round trips besides, which names a request that
+   never completes.
 
 Tests
 -----
@@ -150,20 +155,22 @@ Directed tests
        consecutive cycles to clean sectors of lines of one pipe, one bank or all four, both kinds.
        Every snoop is answered within 64 cycles of its first valid cycle and of its acceptance.
    * - ``store_holdback``
-     - a write and a read of port 0 wait behind its own miss while another port streams
-       whole-line writes to the line and a third streams whole-line reads of the pipe, and a
-       fourth port's whole-line write is swept one cycle a round across the fill and the replay.
-       Every round ends within the completion bound, and the read returns the write's data.
+     - a write and a read of port 0 wait behind its own miss of one sector while port 2 streams
+       whole-line writes to the line, and the start of port 1's stream of whole-line writes to it
+       is swept one cycle a round across the fill and the replays. Ports 1 and 3 also stream
+       whole-line reads of the pipe in one pass, so that refused replays claim their slots, and
+       port 3 streams writes to the line in the other. Every round ends within the completion
+       bound, and the read returns the write's data.
    * - ``merge_bound``
      - in ``BK_CFG_SMALL``, every sector of eight lines (eight MSHR entries) is read, snooped away
        right after its acknowledge and read again, so each entry keeps merging new sector
        requests, while port 0 reads fresh lines that each need an entry. Every request of port 0
        completes within the completion bound.
    * - ``bound_throttle``
-     - both instances and the third agent write, add and read a few lines under host snoops, while
-       every port turns its response ready off and on at random. Every request completes within
-       the completion bound counted from its acceptance or from the last rise of its port's ready,
-       whichever is later.
+     - every port of both instances turns its response ready off and on at random, first while
+       the instances and the third agent write, add and read a few lines under host snoops, then
+       while they miss over twice the cache. Every request completes within the completion bound
+       counted from its acceptance or from the last rise of its port's ready, whichever is later.
    * - ``flip_misses``
      - bias flips to device bias and back with misses outstanding to the page and engine
        traffic to it during the flip

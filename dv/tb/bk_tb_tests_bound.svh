@@ -422,14 +422,38 @@
     fp_expect_parks(0, 0, BK_WAIT_MSHR, "port 0 waits for a free MSHR entry");
   endtask
 
-  // Every port of both instances turns its response ready off and on at random while the two
-  // instances and the third agent write, add and read a few lines that the host also snoops. The engine
-  // model checks every request against the completion bound from the last time its port's ready rose.
+  // Every port of both instances turns its response ready off and on at random. In the first half the
+  // two instances and the third agent write, add and read a few lines that the host also snoops. In the
+  // second half they miss over a footprint of twice the cache, with third-agent traffic on part of it,
+  // so that fills meet ports without response room. The engine model checks every request against the
+  // completion bound from the last time its port's ready rose during its life.
+  task automatic throttle_run(input longint cycles);
+    longint limit;
+    longint next_change[ENGINES];
+    for (int key = 0; key < ENGINES; key++) next_change[key] = cycle + longint'($urandom_range(400));
+    limit = cycle + cycles;
+    while (cycle < limit && tb_errors < 20) begin
+      @(posedge clk);
+      for (int key = 0; key < ENGINES; key++) begin
+        if (cycle < next_change[key]) continue;
+        rsp_hold[key] = !rsp_hold[key];
+        next_change[key] = cycle + (rsp_hold[key] ? longint'($urandom_range(1500, 1)) :
+                                    longint'($urandom_range(2500, 50)));
+      end
+      if (host_third_lines <= 8 && $urandom_range(63) == 0)
+        third_q.push_back('{op: rand_pct(50) ? THIRD_SNOOP_INV : THIRD_SNOOP_SHARED,
+                          line: line_of(host_third_base_line + int'($urandom_range(host_third_lines - 1))),
+                          mask: 4'($urandom_range(14) + 1), broadcast: 1'b1, write: 1'b0});
+    end
+    for (int key = 0; key < ENGINES; key++) rsp_hold[key] = 0;
+    stop_traffic();
+    wait_idle(4 * wd_bound);
+  endtask
+
   task automatic test_bound_throttle();
     eng_cfg_t config_new;
-    longint limit;
-    longint checked_before;
-    longint next_change[ENGINES];
+    longint checked;
+    longint worst;
     config_new = traffic();
     config_new.read_pct = 40;
     config_new.write_pct = 30;
@@ -448,32 +472,30 @@
     host_third_lines = 8;
     host_third_permille = 20;
     tb_top.u_host.third_add_pct = 50;
-    checked_before = 0;
-    for (int key = 0; key < ENGINES; key++) begin
-      checked_before += eng_bound_checks[key];
-      next_change[key] = cycle + longint'($urandom_range(400));
-    end
     set_traffic(0, ENGINES - 1, ENG_RANDOM, config_new);
+    throttle_run(run_cycles / 2);
 
-    limit = cycle + run_cycles;
-    while (cycle < limit && tb_errors < 20) begin
-      @(posedge clk);
-      for (int key = 0; key < ENGINES; key++) begin
-        if (cycle < next_change[key]) continue;
-        rsp_hold[key] = !rsp_hold[key];
-        next_change[key] = cycle + (rsp_hold[key] ? longint'($urandom_range(600, 1)) :
-                                    longint'($urandom_range(2500, 100)));
-      end
-      if ($urandom_range(63) == 0)
-        third_q.push_back('{op: rand_pct(50) ? THIRD_SNOOP_INV : THIRD_SNOOP_SHARED,
-                          line: line_of(config_new.base_line + int'($urandom_range(7))),
-                          mask: 4'($urandom_range(14) + 1), broadcast: 1'b1, write: 1'b0});
+    config_new = traffic();
+    config_new.base_line = BASE_LINE + 90_000;
+    config_new.lines = 2 * LINES;
+    config_new.hot_lines = CFG.sets / 2;
+    config_new.hot_pct = 20;
+    config_new.max_outstanding = 16;
+    config_new.rsp_stall_pct = 0;
+    host_third_base_line = config_new.base_line;
+    host_third_lines = CFG.sets / 2;
+    host_third_permille = 10;
+    set_traffic(0, ENGINES - 1, ENG_RANDOM, config_new);
+    throttle_run(run_cycles / 2);
+    host_third_permille = 0;
+
+    checked = 0;
+    worst = 0;
+    for (int key = 0; key < ENGINES; key++) begin
+      checked += eng_bound_checks[key];
+      if (eng_bound_worst[key] > worst) worst = eng_bound_worst[key];
     end
-    for (int key = 0; key < ENGINES; key++) rsp_hold[key] = 0;
-    stop_traffic();
-    wait_idle(4 * wd_bound);
-    for (int key = 0; key < ENGINES; key++) checked_before -= eng_bound_checks[key];
-    $display("throttled responses: %0d requests checked against the bound of %0d cycles from their port's release",
-             -checked_before, eng_bound);
-    if (checked_before == 0) tb_error("throttled responses: no request checked");
+    $display("throttled responses: %0d requests checked, worst %0d cycles from acceptance or release, bound %0d",
+             checked, worst, eng_bound);
+    if (checked == 0) tb_error("throttled responses: no request checked");
   endtask
