@@ -84,6 +84,12 @@ These items are open in release 1.0. Figures name the make target that measured 
        read again keep all eight MSHR entries active with merges, and port 0's misses on other
        lines wait for a free entry for the whole run (about 30,000 cycles against the bound of
        10,000). The test is listed in ``dv/known_failing.txt``.
+   * - ``bound_throttle_small`` fails
+     - In ``BK_CFG_SMALL``, with every response ready turned off and on at random while the two
+       instances miss over twice the cache, 22 requests of instance 1 and two of instance 0 stop
+       being served with no host transaction open. They are still open 10,000 cycles after the
+       last release of their port and after the end of the throttling. The same test in the
+       default configuration passes. The test is listed in ``dv/known_failing.txt``.
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of

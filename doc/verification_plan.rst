@@ -166,8 +166,8 @@ Directed tests
        right after its acknowledge and read again, so each entry keeps merging new sector
        requests, while port 0 reads fresh lines that each need an entry. Every request of port 0
        completes within the completion bound.
-   * - ``bound_throttle``
-     - every port of both instances turns its response ready off and on at random, first while
+   * - ``bound_throttle``, ``bound_throttle_small``
+     - in the default configuration and in ``BK_CFG_SMALL``, every port of both instances turns its response ready off and on at random, first while
        the instances and the third agent write, add and read a few lines under host snoops, then
        while they miss over twice the cache. Every request completes within the completion bound
        counted from its acceptance or from the last rise of its port's ready, whichever is later.

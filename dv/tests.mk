@@ -186,8 +186,13 @@ merge_bound_SEED := 99
 merge_bound_LIST := dv/tb/tb_small.f
 
 TOP_TESTS += bound_throttle
-bound_throttle_ARGS := +test=bound_throttle +cycles=40000
+bound_throttle_ARGS := +test=bound_throttle +cycles=30000
 bound_throttle_SEED := 100
+
+TOP_TESTS += bound_throttle_small
+bound_throttle_small_ARGS := +test=bound_throttle +cycles=40000
+bound_throttle_small_SEED := 100
+bound_throttle_small_LIST := dv/tb/tb_small.f
 
 # long random mixes
 TOP_TESTS += rand_long

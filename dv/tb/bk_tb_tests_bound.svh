@@ -447,7 +447,8 @@
     end
     for (int key = 0; key < ENGINES; key++) rsp_hold[key] = 0;
     stop_traffic();
-    wait_idle(4 * wd_bound);
+    // once every ready is high, nothing may stay open longer than the bound
+    wait_idle(completion_bound() + 1000);
   endtask
 
   task automatic test_bound_throttle();
@@ -498,4 +499,10 @@
     $display("throttled responses: %0d requests checked, worst %0d cycles from acceptance or release, bound %0d",
              checked, worst, eng_bound);
     if (checked == 0) tb_error("throttled responses: no request checked");
+    // requests that never complete would hold the final drain for its whole time limit
+    if (!engines_idle()) begin
+      report();
+      $display("FAIL: %0d errors, requests still open", tb_errors);
+      $finish;
+    end
   endtask
