@@ -86,7 +86,7 @@ These items are open in release 1.0. Figures name the make target that measured 
        10,000). The test is listed in ``dv/known_failing.txt``.
    * - ``bound_throttle_small`` fails
      - In ``BK_CFG_SMALL``, with every response ready turned off and on at random while the two
-       instances miss over twice the cache, 22 requests of instance 1 and two of instance 0 stop
+       instances miss over twice the cache, 20 requests of instance 1 and two of instance 0 stop
        being served with no host transaction open. They are still open 10,000 cycles after the
        last release of their port and after the end of the throttling. The same test in the
        default configuration passes. The test is listed in ``dv/known_failing.txt``.
