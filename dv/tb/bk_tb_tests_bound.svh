@@ -118,11 +118,13 @@
             if (!used[line_index] && valid_sector[line_index][sector]) pick = line_index;
           end
           // the bank runs out of valid sectors late in a round, so any other clean sector is taken
-          for (int k = 0; k < 4 * BURST_LINES && pick < 0; k++) begin
-            int line_index;
-            line_index = (next_line + k) % BURST_LINES;
-            sector = (sector + 1) % 4;
-            if (!used[line_index] && valid_sector[line_index][sector]) pick = line_index;
+          for (int other = 1; other < 4 && pick < 0; other++) begin
+            for (int k = 0; k < BURST_LINES && pick < 0; k++) begin
+              int line_index;
+              line_index = (next_line + k) % BURST_LINES;
+              if (!used[line_index] && valid_sector[line_index][(sector + other) % 4]) pick = line_index;
+            end
+            if (pick >= 0) sector = (sector + other) % 4;
           end
           if (pick < 0) break;
           next_line = (pick + 1) % BURST_LINES;
