@@ -51,6 +51,12 @@ These items are open in release 1.0. Figures name the make target that measured 
        through its constant. The flip and walker hold term is derived, not measured. The
        worst latencies seen are given by the tests that report them (``fp_merge``,
        ``fp_ways``, ``fp_replay``, ``merge_bound``, ``bound_throttle``, ``contention``).
+   * - ``bound_throttle_small`` fails
+     - In ``BK_CFG_SMALL``, with every response ready turned off and on at random while the two
+       instances miss over twice the cache, 20 requests of instance 1 and two of instance 0 stop
+       being served with no host transaction open. They are still open 10,000 cycles after the
+       last release of their port and after the end of the throttling. The same test in the
+       default configuration passes. The test is listed in ``dv/known_failing.txt``.
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of
