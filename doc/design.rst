@@ -501,6 +501,12 @@ the first flit or beat leaves. The victim entry is freed when its last flit has 
 when snoops have taken all its sectors. The tracker entry is freed by the acknowledge or
 the B response, and until then it parks requests to its sectors.
 
+A miss whose victim has dirty sectors needs a victim entry, which the victim buffer offers to
+each pipe from registers. A free entry is not on offer in every cycle, because it is offered to
+one pipe at a time and held back in the cycle after an offer and while a capture names it. An op
+that finds no offer while some entry is free therefore replays at once (``BK_WAIT_ORDER``)
+instead of parking for a victim entry, since no entry coming free would wake it.
+
 The victim entries, their lookup, the snoop takes, the capture requests and the allocation
 offers are kept in ``bk_evict_vb``. ``bk_evict_pick`` chooses the next fully captured entry
 a cycle ahead from registered state and freezes it into the host or the memory sender

@@ -104,6 +104,7 @@ module bk_cache
   logic             [BK_PIPES-1:0]  mshr_avail_new;
   logic             [BK_PIPES-1:0]  mshr_avail_replay;
   logic             [BK_PIPES-1:0]  vb_avail;
+  logic                             vb_spare;
   logic             [BK_VICTIM_W-1:0] vb_alloc_idx     [BK_PIPES];
   logic             [BK_PIPES-1:0]  bank_cmd_valid;
   bk_bank_cmd_t                     bank_cmd           [BK_PIPES];
@@ -304,6 +305,7 @@ module bk_cache
         .mshr_avail_new    (mshr_avail_new[pipe]),
         .mshr_avail_replay (mshr_avail_replay[pipe]),
         .vb_avail          (vb_avail[pipe]),
+        .vb_spare          (vb_spare),
         .vb_alloc_idx      (vb_alloc_idx[pipe]),
         .bank_cmd_valid    (bank_cmd_valid[pipe]),
         .bank_cmd          (bank_cmd[pipe]),
@@ -474,6 +476,7 @@ module bk_cache
       .victim_alloc_valid(victim_alloc_valid),
       .victim_alloc      (victim_alloc),
       .vb_avail          (vb_avail),
+      .vb_spare          (vb_spare),
       .vb_alloc_idx      (vb_alloc_idx),
       .vb_look_line      (vb_look_line),
       .vb_look           (vb_look),

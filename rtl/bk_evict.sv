@@ -10,6 +10,7 @@ module bk_evict
     input  logic             [   BK_PIPES-1:0] victim_alloc_valid,
     input  bk_victim_alloc_t                   victim_alloc      [BK_PIPES],
     output logic             [   BK_PIPES-1:0] vb_avail,
+    output logic                               vb_spare,
     output logic             [BK_VICTIM_W-1:0] vb_alloc_idx      [BK_PIPES],
     input  logic             [  BK_LINE_W-1:0] vb_look_line      [BK_PIPES],
     output bk_vb_look_t                        vb_look           [BK_PIPES],
@@ -364,6 +365,7 @@ module bk_evict
   end
 
   assign vb_free = {BK_PIPES{(busy_seen & ~vb_busy) != '0}} | tracker_freed;
+  assign vb_spare = !(&vb_busy);
 
   always_comb begin
     evt = '0;

@@ -34,6 +34,7 @@ module bk_tag_decide
     input logic                   mshr_avail_new,
     input logic                   mshr_avail_replay,
     input logic                   vb_avail,
+    input logic                   vb_spare,
     input logic [BK_VICTIM_W-1:0] vb_alloc_idx,
 
     // outcome for T3
@@ -243,6 +244,10 @@ module bk_tag_decide
       wait_reason = BK_WAIT_MSHR;
     end else if (!present && !plru_victim_valid) begin
       wait_reason = BK_WAIT_WAYS;
+    end else if (needs_victim_entry && !vb_avail && vb_spare) begin
+      // A victim entry is free but on offer to the other pipe or held back for a cycle, and no entry
+      // freeing will wake the op, so it replays at once.
+      wait_reason = BK_WAIT_ORDER;
     end else if (needs_victim_entry && !vb_avail) begin
       wait_reason = BK_WAIT_VICTIM;
     end else begin

@@ -43,6 +43,7 @@ module bk_tag_pipe
     input logic mshr_avail_new,
     input logic mshr_avail_replay,
     input logic vb_avail,
+    input logic vb_spare,
     input logic [BK_VICTIM_W-1:0] vb_alloc_idx,
 
     // T3 outputs
@@ -426,6 +427,7 @@ module bk_tag_pipe
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),
       .vb_avail           (vb_avail),
+      .vb_spare           (vb_spare),
       .vb_alloc_idx       (vb_alloc_idx),
       .bank_cmd_valid     (d_bank_cmd_valid),
       .bank_cmd           (d_bank_cmd),

@@ -23,6 +23,7 @@ module evict_check
   logic             [      BK_PIPES-1:0] victim_alloc_valid;
   bk_victim_alloc_t                      victim_alloc       [  BK_PIPES];
   logic             [      BK_PIPES-1:0] vb_avail;
+  logic                                  vb_spare;
   logic             [   BK_VICTIM_W-1:0] vb_alloc_idx       [  BK_PIPES];
   logic             [     BK_LINE_W-1:0] vb_look_line       [  BK_PIPES];
   bk_vb_look_t                           vb_look            [  BK_PIPES];
@@ -64,6 +65,7 @@ module evict_check
       .victim_alloc_valid(victim_alloc_valid),
       .victim_alloc      (victim_alloc),
       .vb_avail          (vb_avail),
+      .vb_spare          (vb_spare),
       .vb_alloc_idx      (vb_alloc_idx),
       .vb_look_line      (vb_look_line),
       .vb_look           (vb_look),

@@ -52,6 +52,9 @@ module tag_pipe_env
   logic                                  mshr_avail_new;
   logic                                  mshr_avail_replay;
   logic                                  vb_avail;
+  // the free-entry retry is covered at the top level
+  logic                                  vb_spare;
+  assign vb_spare = 1'b0;
   logic             [   BK_VICTIM_W-1:0] vb_alloc_idx;
   logic                                  bank_cmd_valid;
   bk_bank_cmd_t                          bank_cmd;
@@ -105,6 +108,7 @@ module tag_pipe_env
       .mshr_avail_new    (mshr_avail_new),
       .mshr_avail_replay (mshr_avail_replay),
       .vb_avail          (vb_avail),
+      .vb_spare          (vb_spare),
       .vb_alloc_idx      (vb_alloc_idx),
       .bank_cmd_valid    (bank_cmd_valid),
       .bank_cmd          (bank_cmd),
