@@ -160,8 +160,9 @@ A merge picked before that holds the snoop back through the hazard check, which 
 claim. A snoop that holds a claim therefore meets no pending merge of its sectors when the
 claim comes due, and it reads the merged data.
 
-A read-modify-write of another port is not picked either while a replay that holds a claim still
-needs one of its sectors, and neither is a new request of the replay's own port. The hold-back
+A read-modify-write of another port is not picked either while a replay that holds a claim books
+one of its sectors, served sectors included because the tracker check of the replay covers them,
+and neither is a new request of the replay's own port. The hold-back
 starts with the checks of the cycle in which the claim is placed. A store picked in that cycle was
 checked before, and the read-modify-write tracker holds its sectors from reads for up to
 ``TRACK`` (10) cycles after its pick, so a replay claims a start at least ``TRACK`` + 1 cycles

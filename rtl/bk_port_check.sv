@@ -171,7 +171,8 @@ module bk_port_check
           rep_claim_valid[p] = 1'b1;
           rep_claim_self[p][C_REP+q] = 1'b1;
           rep_claim_line[p] = rep_op[p][q].line[HAZARD_LINE_W-1:0];
-          rep_claim_mask[p] = rep_op[p][q].mask & ~rep_op[p][q].served;
+          // the whole mask, because the tracker check of the replay covers its served sectors too
+          rep_claim_mask[p] = rep_op[p][q].mask;
         end
       end
     end
