@@ -1069,16 +1069,17 @@ flush or invalidate walk holds (see `Maintenance`_), waits for that operation. E
 its page and each hold of its set that begins while the request waits can add
 *T*\ :sub:`f` = 3 · (*A* + 1) · *R* + 1,000 cycles (2,800 by default) to *T*\ :sub:`c`.
 
-Three rules of the block give the bound where requests compete for a set or for MSHR entries.
-A freed MSHR entry goes to a request that waits for an entry before any new miss, taking the
-ports in turn. While a request waits for an entry, no sector that is not already pending joins
-an active entry. A request that would add one waits with the requests that wait for an entry
-and replays in their turn, so no active entry is kept from retiring by new sectors. While a request waits for a way of its set, because every way holds a line with
-an outstanding miss, the requests that need an MSHR entry in that set after it has parked wait
-behind it, whether they need a new entry or a merge into an active one. The ways freed in the
-set go to the waiting requests one at a time, taking the ports in turn and the oldest request
-of a port first. A request that waited for an entry and is woken by a freed one still
-waits behind the requests that wait for a way of its set.
+Three rules of the block give the bound where requests compete for a set or for MSHR
+entries. A freed MSHR entry goes to a request that waits for an entry before any new miss,
+taking the ports in turn. While a request waits for an entry, no sector that is not already
+pending joins an active entry. A request that would add one waits with the requests that
+wait for an entry and replays in their turn, so no active entry is kept from retiring by new
+sectors. While a request waits for a way of its set, because every way holds a line with an
+outstanding miss, the requests that need an MSHR entry in that set after it has parked wait
+behind it, whether they need a new entry or a merge into an active one. The ways freed in
+the set go to the waiting requests one at a time, taking the ports in turn and the oldest
+request of a port first. A request that waited for an entry and is woken by a freed one
+still waits behind the requests that wait for a way of its set.
 
 Reset and initialization
 ------------------------
@@ -1362,10 +1363,10 @@ Snoop latency
 
 A snoop to a clean sector meets the bound above in every traffic pattern, with up to 8
 snoops outstanding (see `Host obligations`_) and all of them to the lines of one tag pipe
-(``line``\ [0]), because snoops have the highest priority in the tag pipes and on the
-snoop-response channel. A snoop that finds its bank slot booked claims a later slot that no
-other operation and no fill may take. Once such a claim has been placed while two or more
-snoops wait for one tag pipe, the banks of every waiting snoop are held from engine requests,
+(``line``\ [0]), because snoops have the highest priority in the tag pipes and on the snoop-
+response channel. A snoop that finds its bank slot booked claims a later slot that no other
+operation and no fill may take. Once such a claim has been placed while two or more snoops
+wait for one tag pipe, the banks of every waiting snoop are held from engine requests,
 replays, captures and fills until fewer than two wait, so the queued snoops are served back
-to back. A fill that meets a claim or a held bank waits in
-the fill path, which can hold ``host_rsp_ready`` and ``axi_r_ready`` low for that time.
+to back. A fill that meets a claim or a held bank waits in the fill path, which can hold
+``host_rsp_ready`` and ``axi_r_ready`` low for that time.
