@@ -322,10 +322,12 @@ replay unit wakes the next waiter in a cycle without a release. A release or pas
 parked waiter of its set is seen by the ops in flight and by the parks of that cycle and the
 next, as before.
 
-The MSHR file sends a sector request once the victim of a new entry has been captured. A new
-entry with no capture to wait for loads the request register in its allocation cycle when no
-picked entry needs the register, and otherwise waits for the round-robin send pick, which
-sees it three cycles later.
+The MSHR file sends a sector request once the victim of a new entry has been captured. The new
+entries of both pipes with no capture to wait for go to the request register in their allocation
+cycle when no picked entry needs it, or else into a queue of two in front of the register, which
+the register drains ahead of new allocations and behind the round-robin send pick. An entry that
+finds the queue full is left to the send pick, which sees it three cycles later. A reused index
+waits in the queue while the acknowledge of its last life is still in the acknowledge register.
 When the grant or R beat arrives the MSHR file books a fill pass, the data unit writes
 the bank and completes the primary target in that pass, and the state is installed in
 f+13. The acknowledge then goes to the host agent. When the primary's port has no
@@ -340,7 +342,88 @@ it completes.
 An entry with nothing left retires through a line release, an install of no sector in a cycle
 when its pipe has no fill pass. A device entry whose last sector fills with no primary deferred
 releases in the install of that fill instead, so entries do not wait for a free install cycle
-while misses stream.
+while misses stream. A device entry whose booked sector is all it has left, with the primary
+completing in the pass, retires earlier still, in the booking cycle (see `Device fills in
+flight`_).
+
+Device fills in flight
+~~~~~~~~~~~~~~~~~~~~~~
+
+The fill path keeps a table of the device fills it holds, from the fill head through the booking
+register to the last pass stage (``BK_FILL_FLIGHT``, 14 places). A fill enters it when it reaches
+the head register and passes the head check, provided it carries no error. The table is made of
+those registers themselves, so it has no allocation and cannot fill up, and a fill leaves it
+exactly once, in the cycle before its install. Each tag pipe compares its T1 op's line with every
+line in the table and registers the result for T2.
+
+An op in T2 whose line has a fill in flight and that needs a sector request parks with the sector
+reason instead of merging into the line's entry, and it serves the hits of its other sectors as
+a split op does. The install of a fill from the table wakes the sector waiters of its whole line.
+An install that defers its primary wakes the waiters of the other sectors only, because its own
+sector stays pending for the deferred primary.
+
+The table lets the booking free the entry. A fill is seen by T1 ops from its head cycle *h*, so
+the last merge that can reach its entry comes in T3 of *h* + 1, and the booking cycle *f* is
+at least *h* + 1. The booking releases the entry when the fill completes its primary in the pass
+(or has none), no merge meets the entry in that cycle, and the entry has no other pending,
+deferred, acknowledged or retried sector and no request or capture left to send. The entry and
+its AXI read id can then be allocated again from *f* + 1. The line stays active, and so can
+neither be chosen as a victim nor get a second entry, until the install in *f* + 13, which
+carries the line release. That install frees no entry. A bias flip waits for the table as well
+as for the entries of its page.
+
+.. list-table:: Life of a device entry, single-sector read miss, no contention
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Cycle
+     - Before
+     - Event
+   * - *a* - 4
+     - *a* - 4
+     - request accepted into the port queue
+   * - *a* - 3
+     - *a* - 3
+     - picked, tag RAM read starts
+   * - *a* - 1
+     - *a* - 1
+     - T2, miss decision
+   * - *a*
+     - *a*
+     - T3, entry allocated, request register or queue loaded
+   * - *a* + 1
+     - *a* + 1
+     - AR valid and accepted
+   * - *a* + 122
+     - *a* + 122
+     - R beat taken, 120 cycles of memory latency and the memory's output register
+   * - *a* + 123
+     - *a* + 123
+     - beat in the R holding register, offered to the MSHR file
+   * - *a* + 124
+     - *a* + 125
+     - fill head register and head check, straight from the holding register when the
+       memory fill queue is empty; the fill enters the table
+   * - *a* + 125
+     - *a* + 126
+     - booking (*f*), bank and return slots reserved, entry released
+   * - *a* + 128
+     - *a* + 142
+     - entry offered to a pipe again
+   * - *a* + 129
+     - *a* + 145
+     - entry allocated again, at the earliest
+   * - *f* + 12
+     - *f* + 12
+     - last pass stage, the fill leaves the table
+   * - *f* + 13
+     - *f* + 13
+     - bank write, install and line release, the primary's beat follows in *f* + 14
+
+The turnover of an entry at full load is longer than this best case, because AR requests and R
+beats queue at one a cycle and a freed entry waits behind the free entries already offered.
+``perf_miss_dev`` measures an average of 136 cycles from one allocation of an entry to the next
+(149 before the early release), of which 121.5 are from AR to R.
 
 A request that must wait still serves the sectors that nothing blocks, provided its line is
 present and neither an older request of its port nor a flip holds it back. Sectors held with
@@ -381,9 +464,9 @@ request of its port never carries the mark, so it misses again once the older on
    * - ``bk_mshr_alloc``
      - free entries offered to the pipes
    * - ``bk_mshr_send``
-     - host and device memory requests, completion acknowledges
+     - host and device memory requests with the queue of new entries, completion acknowledges
    * - ``bk_mshr_fill``
-     - grant and R beat intake, fill pass booking
+     - grant and R beat intake, fill pass booking, the device fills in flight and early release
    * - ``bk_mshr_pick``
      - round-robin pick over the entries
 

@@ -683,7 +683,9 @@ Transaction ids
    * - read-shared, read-own, upgrade
      - 0 to 127, the MSHR entry of the line
      - One entry can have requests for disjoint sectors outstanding under one id, so a
-       request is named by ``txn`` and sector. The id is reused once the entry retires.
+       request is named by ``txn`` and sector. The id is reused once the entry retires. A
+       device-bias entry can retire as soon as the last R beat of its last burst has been
+       taken (see `Device memory`_).
    * - upgrade, no data
      - 128 to 143, 128 + line index in the page (``line``\ [3:0])
      - one flip at a time
@@ -838,7 +840,9 @@ normal non-secure data access.
      - ``id`` = MSHR index (0 to 127), ``addr`` = line address with the lowest requested
        sector, ``len`` = highest minus lowest requested sector. Beats of sectors not
        requested inside that span are read and dropped, and a later burst of the same id
-       may request such a sector while the first is still open.
+       may request such a sector while the first is still open. An id may be used again for
+       another line once the last R beat of its bursts has been taken, before that beat's
+       sector is installed.
    * - R
      - One beat per sector of the burst. Bursts of different ids may be interleaved and
        may return out of order. Bursts of one id return in request order.
@@ -914,7 +918,8 @@ Software writes the page index to FLIP_PAGE and then FLIP_CMD with ``go`` set an
 direction. The flip runs these steps on the page's 16 lines:
 
 1. New requests to the page wait.
-2. The flip waits until every MSHR entry of the page has retired.
+2. The flip waits until every MSHR entry of the page has retired and every sector read
+   for the page has been installed.
 3. Every line of the page that is present is evicted. Dirty sectors are written back
    (to the host under host bias, to device memory under device bias) and every sector is
    invalidated.

@@ -35,13 +35,6 @@ These items are open in release 1.0. Figures name the make target that measured 
        9.4 GB and the full size needs about one and a half times the cells. The reduced build
        cannot come near 150,000 cells, because the 64 accumulate lanes, the response buffers
        and the snoop and victim data do not scale with the configuration.
-   * - device-bias miss target missed
-     - ``perf_miss_dev`` measures 0.858 sectors per cycle against the 0.9 of the
-       specification after two rounds (an entry released in the install of its last fill,
-       new misses admitted while free entries exceed the waiters, the request sent from the
-       allocation cycle). About 122 of 128 entries are busy and an entry's whole cycle is
-       about 149 cycles, where 0.9 needs about 142. The test is listed in
-       ``dv/known_failing.txt``.
    * - completion bound
      - The bound rests on three rules: a freed MSHR goes to a parked request before any new
        miss, misses and merges of a set queue behind its way waiters, which are woken one port

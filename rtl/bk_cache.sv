@@ -122,6 +122,8 @@ module bk_cache
   bk_install_t                      install            [BK_PIPES];
   logic             [BK_PIPES-1:0]  fix_install_valid;
   bk_install_t                      fix_install        [BK_PIPES];
+  logic                             fit_valid          [BK_FILL_FLIGHT];
+  logic             [BK_LINE_W-1:0] fit_line           [BK_FILL_FLIGHT];
 
   // data array
   logic            [BK_SECTORS-1:0] st_valid;
@@ -320,6 +322,8 @@ module bk_cache
         .install           (install[pipe]),
         .fix_install_valid (fix_install_valid[pipe]),
         .fix_install       (fix_install[pipe]),
+        .fit_valid         (fit_valid),
+        .fit_line          (fit_line),
         .evt               (tag_evt[pipe])
     );
   end
@@ -395,6 +399,8 @@ module bk_cache
       .install          (install),
       .fix_install_valid(fix_install_valid),
       .fix_install      (fix_install),
+      .fit_valid        (fit_valid),
+      .fit_line         (fit_line),
       .cap_done_valid   (cap_done_valid),
       .cap_done_victim  (cap_done_victim),
       .vb_free          (vb_free),

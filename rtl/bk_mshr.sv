@@ -56,6 +56,9 @@ module bk_mshr
     // the same installs from registers of their own, for the forwarding in the tag pipes
     output logic          [BK_PIPES-1:0] fix_install_valid,
     output bk_install_t                  fix_install  [BK_PIPES],
+    // device fills in flight, which the tag pipes hold merges back from
+    output logic                         fit_valid    [BK_FILL_FLIGHT],
+    output logic          [BK_LINE_W-1:0] fit_line     [BK_FILL_FLIGHT],
 
     // victim buffer, tracker and flip
     input  logic                      cap_done_valid,
@@ -175,26 +178,25 @@ module bk_mshr
       .pick_index(ack_pick)
   );
 
-  // A new entry goes straight to the request register when no picked entry needs it, because the send
-  // pick sees the entry three cycles after its allocation. The other pipe's new entry goes through the pick.
-  logic fast_valid;
-  logic fast_pipe;
-  logic fast_load;
-  logic [BK_SECTORS-1:0][1:0] fast_kind;
+  // new entries of both pipes go to the request register, or wait for it in the sender's queue
+  logic [BK_PIPES-1:0] fast_valid;
+  logic [BK_PIPES-1:0] fast_load;
+  logic [BK_SECTORS-1:0][1:0] fast_kind[BK_PIPES];
+  logic [BK_SECTORS-1:0] fast_open[BK_PIPES];
+  logic [BK_LINE_W-1:0] fast_line[BK_PIPES];
+  logic [BK_PIPES-1:0] fast_device;
 
   always_comb begin
-    fast_valid = 1'b0;
-    fast_pipe  = 1'b0;
-    for (int p = BK_PIPES - 1; p >= 0; p--) begin
-      if (alloc[p] && !miss[p].wait_capture) begin
-        fast_valid = 1'b1;
-        fast_pipe  = 1'(p);
+    for (int p = 0; p < BK_PIPES; p++) begin
+      fast_valid[p] = alloc[p] && !miss[p].wait_capture;
+      fast_open[p] = miss[p].target_mask;
+      fast_line[p] = miss[p].line;
+      fast_device[p] = miss[p].device;
+      for (int s = 0; s < BK_SECTORS; s++) begin
+        if (miss[p].rd_shared[s]) fast_kind[p][s] = 2'd0;
+        else if (miss[p].rd_own[s]) fast_kind[p][s] = 2'd1;
+        else fast_kind[p][s] = 2'd2;
       end
-    end
-    for (int s = 0; s < BK_SECTORS; s++) begin
-      if (miss[fast_pipe].rd_shared[s]) fast_kind[s] = 2'd0;
-      else if (miss[fast_pipe].rd_own[s]) fast_kind[s] = 2'd1;
-      else fast_kind[s] = 2'd2;
     end
   end
 
@@ -214,11 +216,11 @@ module bk_mshr
       .send_open(send_open),
       .send_held(send_held),
       .fast_valid(fast_valid),
-      .fast_index(offer_index[fast_pipe]),
-      .fast_open(miss[fast_pipe].target_mask),
+      .fast_index(offer_index),
+      .fast_open(fast_open),
       .fast_kind(fast_kind),
-      .fast_line(miss[fast_pipe].line),
-      .fast_device(miss[fast_pipe].device),
+      .fast_line(fast_line),
+      .fast_device(fast_device),
       .fast_load(fast_load),
       .ack_pick_valid(ack_pick_valid && (entry_ack[ack_pick] != '0)),
       .ack_pick_index(ack_pick),
@@ -268,6 +270,12 @@ module bk_mshr
   bk_state_e pass_state;
   logic pass_deferred;
   logic pass_host;
+  logic pass_visible;
+  logic pass_released;
+  index_t book_index;
+  logic [1:0] book_sector;
+  logic book_idle;
+  logic early_release;
 
   assign head_index = index_t'(head_txn);
   assign head_known = (32'(head_txn) < N) && entry_valid[head_index];
@@ -369,8 +377,22 @@ module bk_mshr
       .pass_sector     (pass_sector),
       .pass_state      (pass_state),
       .pass_deferred   (pass_deferred),
-      .pass_host       (pass_host)
+      .pass_host       (pass_host),
+      .pass_visible    (pass_visible),
+      .pass_released   (pass_released),
+      .fit_valid       (fit_valid),
+      .fit_line        (fit_line),
+      .book_index      (book_index),
+      .book_sector     (book_sector),
+      .book_idle       (book_idle),
+      .early_release   (early_release)
   );
+
+  // an entry whose booked sector is all it has left is released at the booking
+  assign book_idle = entry_valid[book_index] && !entry_releasing[book_index] && !entry_send[book_index] &&
+      !entry_wait_capture[book_index] && (entry_pending[book_index] == sector_bit(book_sector)) &&
+      (entry_deferred[book_index] == '0) && (entry_ack[book_index] == '0) &&
+      (entry_error_wait[book_index] == '0) && !merge_hit[entry_pipe[book_index]][book_index];
 
   // release of an entry with nothing left, as an install of no sector
   logic release_pick_valid;
@@ -404,7 +426,7 @@ module bk_mshr
   // because a separate release waits for a cycle without fills and holds entries back while misses stream
   logic pass_release;
 
-  assign pass_release = pass_valid && !pass_host && !pass_deferred && entry_valid[pass_index] &&
+  assign pass_release = pass_valid && !pass_host && !pass_deferred && !pass_released && entry_valid[pass_index] &&
       !entry_releasing[pass_index] && !entry_send[pass_index] && !entry_wait_capture[pass_index] &&
       (entry_pending[pass_index] == sector_bit(pass_sector)) && (entry_deferred[pass_index] == '0) &&
       (entry_ack[pass_index] == '0) && !merge_hit[pass_pipe][pass_index];
@@ -426,6 +448,12 @@ module bk_mshr
   logic [1:0] filled_sector;
   logic filled_deferred;
   logic filled_host;
+  logic [BK_PIPES-1:0] visible_q;
+  logic [BK_PIPES-1:0] released_q;
+  logic line_free;
+
+  // the install of a fill whose entry was released at its booking also releases the line
+  assign line_free = pass_release || (pass_valid && pass_released);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,18 +461,22 @@ module bk_mshr
       release_q     <= '0;
       fix_install_q <= '0;
       fix_release_q <= '0;
+      visible_q     <= '0;
+      released_q    <= '0;
       filled_valid  <= 1'b0;
     end else begin
-      filled_valid <= pass_valid;
+      filled_valid <= pass_valid && !pass_released;
       for (int p = 0; p < BK_PIPES; p++) begin
         install_q[p] <= (pass_valid && pass_pipe == 1'(p)) ||
             (release_start && entry_pipe[release_pick] == 1'(p));
         release_q[p] <= (release_start && entry_pipe[release_pick] == 1'(p)) ||
-            (pass_release && pass_pipe == 1'(p));
+            (line_free && pass_pipe == 1'(p));
         fix_install_q[p] <= (pass_valid && pass_pipe == 1'(p)) ||
             (release_start && entry_pipe[release_pick] == 1'(p));
         fix_release_q[p] <= (release_start && entry_pipe[release_pick] == 1'(p)) ||
-            (pass_release && pass_pipe == 1'(p));
+            (line_free && pass_pipe == 1'(p));
+        visible_q[p] <= pass_valid && pass_pipe == 1'(p) && pass_visible;
+        released_q[p] <= pass_valid && pass_pipe == 1'(p) && pass_released;
       end
     end
   end
@@ -463,7 +495,7 @@ module bk_mshr
         install_data[p].state        <= pass_state;
         install_data[p].error        <= pass_state == BK_I;
         install_data[p].hold_pending <= pass_deferred;
-        install_data[p].release_line <= pass_release;
+        install_data[p].release_line <= line_free;
         fix_install_data[p]          <= '{
             set: pass_set,
             way: pass_way,
@@ -472,7 +504,7 @@ module bk_mshr
             state: pass_state,
             error: pass_state == BK_I,
             hold_pending: pass_deferred,
-            release_line: pass_release
+            release_line: line_free
         };
         release_index[p]             <= pass_index;
       end else begin
@@ -517,6 +549,11 @@ module bk_mshr
     end
   end
 
+  // a line release after an early release frees no entry
+  logic [BK_PIPES-1:0] entry_release;
+
+  assign entry_release = release_sent & ~released_q;
+
   // entries in use from the next cycle on
   logic [INDEX_W:0] entries_q;
   logic [INDEX_W:0] entries_next;
@@ -525,7 +562,22 @@ module bk_mshr
     entries_next = entries_q;
     for (int p = 0; p < BK_PIPES; p++) begin
       if (alloc[p]) entries_next = entries_next + (INDEX_W + 1)'(1);
-      if (release_sent[p] && !release_kill[p]) entries_next = entries_next - (INDEX_W + 1)'(1);
+      if (entry_release[p] && !release_kill[p]) entries_next = entries_next - (INDEX_W + 1)'(1);
+    end
+    if (early_release) entries_next = entries_next - (INDEX_W + 1)'(1);
+  end
+
+  // Waiters held back by a fill in flight wake on its install whichever sector they wait for. A deferred
+  // primary still holds its own sector, so its waiters keep waiting for it.
+  bk_install_t wake_install[BK_PIPES];
+
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      wake_install[p] = install_data[p];
+      if (visible_q[p]) begin
+        wake_install[p].mask = install_data[p].hold_pending ? ~install_data[p].mask : '1;
+        wake_install[p].hold_pending = 1'b0;
+      end
     end
   end
 
@@ -559,7 +611,7 @@ module bk_mshr
       .park_valid         (park_valid),
       .park               (park),
       .install_valid      (install_q),
-      .install            (install_data),
+      .install            (wake_install),
       .release_sent       (release_sent),
       .vb_free            (vb_free),
       .flip_active        (flip_active),
@@ -586,6 +638,9 @@ module bk_mshr
   );
 
   // entry table
+  logic entries_page_busy;
+  logic fit_page_busy;
+
   bk_mshr_entries #(
       .CFG    (CFG),
       .N      (N),
@@ -598,7 +653,6 @@ module bk_mshr
       .alloc              (alloc),
       .offer_index        (offer_index),
       .fast_load          (fast_load),
-      .fast_pipe          (fast_pipe),
       .merge_hit          (merge_hit),
       .cap_done_valid     (cap_done_valid),
       .cap_done_victim    (cap_done_victim),
@@ -630,7 +684,9 @@ module bk_mshr
       .ack_pick           (ack_pick),
       .release_start      (release_start),
       .release_pick       (release_pick),
-      .release_done       (release_sent),
+      .release_done       (entry_release),
+      .early_release      (early_release),
+      .early_index        (book_index),
       .release_index      (release_index),
       .release_kill       (release_kill),
       .entry_valid        (entry_valid),
@@ -654,8 +710,23 @@ module bk_mshr
       .entry_target       (entry_target),
       .flip_active        (flip_active),
       .flip_page          (flip_page),
-      .flip_page_busy     (flip_page_busy)
+      .flip_page_busy     (entries_page_busy)
   );
+
+  // a flip also waits for the fills in flight of its page, whose entries may be gone
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_page_busy <= 1'b0;
+    end else begin
+      fit_page_busy <= 1'b0;
+      for (int k = 0; k < BK_FILL_FLIGHT; k++) begin
+        if (flip_active && fit_valid[k] && fit_line[k][BK_LINE_W-1:4] == flip_page) fit_page_busy <= 1'b1;
+      end
+    end
+  end
+
+  assign flip_page_busy = entries_page_busy || fit_page_busy;
 
   // A grant is one message, so it records one error however many of its sectors are dropped or failed.
   // head_dropped marks a grant whose earlier record was dropped, up to its last record.

@@ -13,8 +13,7 @@ module bk_mshr_entries
     input  bk_miss_t                        miss        [BK_PIPES],
     input  logic     [BK_PIPES-1:0]         alloc,
     input  logic     [ INDEX_W-1:0]         offer_index [BK_PIPES],
-    input  logic                            fast_load,
-    input  logic                            fast_pipe,
+    input  logic     [BK_PIPES-1:0]         fast_load,
     output logic     [BK_PIPES-1:0][N-1:0]  merge_hit,
     input  logic                            cap_done_valid,
     input  logic     [BK_VICTIM_W-1:0]      cap_done_victim,
@@ -53,6 +52,8 @@ module bk_mshr_entries
     input logic [  BK_PIPES-1:0] release_done,
     input logic [   INDEX_W-1:0] release_index      [BK_PIPES],
     input logic [  BK_PIPES-1:0] release_kill,
+    input logic                  early_release,
+    input logic [   INDEX_W-1:0] early_index,
 
     // entry fields
     output logic       [         N-1:0] entry_valid,
@@ -196,6 +197,8 @@ module bk_mshr_entries
         end
       end
 
+      if (early_release && early_index == index_t'(i)) valid_next[i] = 1'b0;
+
       // allocation of a free entry
       for (int p = 0; p < BK_PIPES; p++) begin
         if (alloc[p] && offer_index[p] == index_t'(i)) begin
@@ -205,7 +208,7 @@ module bk_mshr_entries
           releasing_next[i] = 1'b0;
           pending_next[i] = miss[p].target_mask;
           requested_next[i] = '0;
-          if (fast_load && fast_pipe == 1'(p)) begin
+          if (fast_load[p]) begin
             send_next[i] = 1'b0;
             requested_next[i] = miss[p].target_mask;
           end
@@ -314,6 +317,19 @@ module bk_mshr_entries
         (entry_pending[release_index[p]] & ~((filled_valid && filled_index == release_index[p]) ?
         (BK_SECTORS'(1) << filled_sector) : '0)) == '0 && entry_deferred[release_index[p]] == '0 &&
         entry_ack[release_index[p]] == '0);
+  end
+  // an entry released at its booking has that sector left and nothing else, and no merge reaches it
+  a_early_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_release |-> entry_valid[early_index] && !entry_releasing[early_index] &&
+      entry_pending[early_index] != '0 && entry_deferred[early_index] == '0 && entry_ack[early_index] == '0);
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_freed_once
+    a_freed_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_done[p] && !release_kill[p] |-> entry_valid[release_index[p]]);
+    a_freed_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(early_release && release_done[p] && release_index[p] == early_index));
   end
   for (genvar i = 0; i < N; i++) begin : g_entry
     a_requested_pending :

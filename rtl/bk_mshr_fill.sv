@@ -67,7 +67,17 @@ module bk_mshr_fill
     output logic      [          1:0] pass_sector,
     output bk_state_e                 pass_state,
     output logic                      pass_deferred,
-    output logic                      pass_host
+    output logic                      pass_host,
+    output logic                      pass_visible,
+    output logic                      pass_released,
+
+    // device fills in flight from the head to the pass, and the early release of their entries
+    output logic                      fit_valid[BK_FILL_FLIGHT],
+    output logic      [BK_LINE_W-1:0] fit_line [BK_FILL_FLIGHT],
+    output logic      [  INDEX_W-1:0] book_index,
+    output logic      [          1:0] book_sector,
+    input  logic                      book_idle,
+    output logic                      early_release
 );
 
   localparam int unsigned FILL_STAGES = BK_FILL_WR_OFS - 1;
@@ -81,6 +91,7 @@ module bk_mshr_fill
   logic mem_head_valid;
   bk_fill_t mem_head;
   logic mem_pop;
+  logic mem_bypass;
 
   bk_fifo #(
       .T    (bk_fill_t),
@@ -106,7 +117,7 @@ module bk_mshr_fill
   ) u_mem_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (mfill_valid),
+      .in_valid (mfill_valid && !mem_bypass),
       .in_ready (mfill_ready),
       .in_data  (mfill),
       .out_valid(mem_head_valid),
@@ -125,10 +136,18 @@ module bk_mshr_fill
   logic head_valid;
   bk_fill_t head;
 
-  assign take_mem  = mem_head_valid && (!host_head_valid || turn_mem);
-  assign head_load = (host_head_valid || mem_head_valid) && (!head_valid || head_move || head_drop);
-  assign host_pop  = head_load && !take_mem;
-  assign mem_pop   = head_load && take_mem;
+  // a memory fill goes straight to a free head when its queue is empty, which keeps a cycle off every
+  // device miss; the queue is empty then, so mfill_ready does not depend on the bypass
+  logic mem_ready;
+  bk_fill_t mem_next;
+
+  assign mem_ready  = mem_head_valid || mfill_valid;
+  assign mem_next   = mem_head_valid ? mem_head : mfill;
+  assign take_mem   = mem_ready && (!host_head_valid || turn_mem);
+  assign head_load  = (host_head_valid || mem_ready) && (!head_valid || head_move || head_drop);
+  assign host_pop   = head_load && !take_mem;
+  assign mem_pop    = head_load && take_mem && mem_head_valid;
+  assign mem_bypass = head_load && take_mem && !mem_head_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,13 +162,19 @@ module bk_mshr_fill
   end
 
   always_ff @(posedge clk) begin
-    if (head_load) head <= take_mem ? mem_head : host_head;
+    if (head_load) head <= take_mem ? mem_next : host_head;
   end
 
   assign head_txn = head.txn;
   assign head_sector = head.sector;
   assign head_error = head.status == BK_STATUS_ERR;
   assign head_last = head.last;
+
+  // A device fill is seen by the tag pipes from the head register on, so that no merge reaches its entry
+  // after the booking releases it. Error fills keep their entry and are never seen.
+  logic head_visible;
+
+  assign head_visible = head_valid && head_ok && !head_host && !head_error;
 
   // fill pass waiting for its booking
   logic book_valid;
@@ -171,6 +196,7 @@ module bk_mshr_fill
   logic book_complete;
   logic retry_turn;
   bk_fill_t retry_fill;
+  logic book_visible;
 
   assign book_error = book_fill.status == BK_STATUS_ERR;
   // a sector without a primary carries no target, so the raw copy of its unused entry slot is masked here
@@ -200,15 +226,21 @@ module bk_mshr_fill
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_mem   <= 1'b0;
-      retry_turn <= 1'b0;
-      book_valid <= 1'b0;
+      turn_mem     <= 1'b0;
+      retry_turn   <= 1'b0;
+      book_valid   <= 1'b0;
+      book_visible <= 1'b0;
     end else begin
       if (head_load) turn_mem <= !take_mem;
       if (retry_load) retry_turn <= 1'b0;
       else if (head_move) retry_turn <= 1'b1;
-      if (head_move || retry_load) book_valid <= 1'b1;
-      else if (booked || bounced) book_valid <= 1'b0;
+      if (head_move || retry_load) begin
+        book_valid   <= 1'b1;
+        book_visible <= !retry_load && head_visible;
+      end else if (booked || bounced) begin
+        book_valid   <= 1'b0;
+        book_visible <= 1'b0;
+      end
     end
   end
 
@@ -310,6 +342,8 @@ module bk_mshr_fill
     bk_state_e            state;
     logic                 deferred;
     logic                 host;
+    logic                 visible;
+    logic                 released;
   } pass_t;
 
   pass_t pass_new;
@@ -325,6 +359,8 @@ module bk_mshr_fill
     pass_new.sector = book_fill.sector;
     pass_new.deferred = book_has_target && !book_complete;
     pass_new.host = !book_device;
+    pass_new.visible = book_visible;
+    pass_new.released = early_release;
     if (book_error) pass_new.state = BK_I;
     else if (book_complete && book_store) pass_new.state = BK_M;
     else if (book_fill.excl) pass_new.state = BK_E;
@@ -356,6 +392,25 @@ module bk_mshr_fill
   assign pass_state = stage[FILL_STAGES].state;
   assign pass_deferred = stage[FILL_STAGES].deferred;
   assign pass_host = stage[FILL_STAGES].host;
+  assign pass_visible = stage[FILL_STAGES].visible;
+  assign pass_released = stage[FILL_STAGES].released;
+
+  // early release of a seen fill whose primary completes in the pass and whose entry has nothing else
+  assign book_index = index_t'(book_fill.txn);
+  assign book_sector = book_fill.sector;
+  assign early_release = booked && book_visible && (book_complete || !book_has_target) && book_idle;
+
+  // lines in flight, the head first
+  always_comb begin
+    fit_valid[0] = head_visible;
+    fit_line[0]  = head_line;
+    fit_valid[1] = book_valid && book_visible;
+    fit_line[1]  = book_line;
+    for (int k = 1; k <= FILL_STAGES; k++) begin
+      fit_valid[k+1] = stage_valid[k] && stage[k].visible;
+      fit_line[k+1]  = stage[k].line;
+    end
+  end
 
 `ifndef SYNTHESIS
   a_offer :
@@ -370,8 +425,14 @@ module bk_mshr_fill
   ));
   a_ret_complete :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid && fill_cmd.ret |-> fill_cmd.complete);
+  a_bypass_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_bypass |-> mfill_valid && mfill_ready);
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(host_pop && mem_pop));
+  a_visible_device :
+  assert property (@(posedge clk) disable iff (!rst_n) book_valid && book_visible |-> book_device && !book_error);
+  a_release_completes :
+  assert property (@(posedge clk) disable iff (!rst_n) early_release |-> !pass_new.deferred);
   a_retry_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(retry_load && head_move));
 `endif

@@ -34,6 +34,8 @@ package bk_pkg;
   // the fill pass registers the bank and store data before its merge, one cycle more than a pick's
   localparam int unsigned BK_FILL_WR_OFS = BK_FILL_RD_OFS + BK_RMW_LAT + 1;
   localparam int unsigned BK_FILL_RET_OFS = BK_FILL_WR_OFS + 1;
+  // device fills in flight that the tag pipes check: the fill head, the booking and the pass stages
+  localparam int unsigned BK_FILL_FLIGHT = BK_FILL_WR_OFS + 1;
   localparam int unsigned BK_HORIZON = 16;
 
   localparam int unsigned BK_EVT_SOURCES = 7;

@@ -30,6 +30,7 @@ module bk_tag_decide
     input logic                   flip_match,
     input logic                   hold_match,
     input logic                   ways_queued,
+    input logic                   line_filling,
     input logic                   mshr_avail_new,
     input logic                   mshr_avail_replay,
     input logic                   vb_avail,
@@ -228,6 +229,9 @@ module bk_tag_decide
       wait_reason = BK_WAIT_ORDER;
     end else if (present && (line_pending & open_sectors) != '0) begin
       wait_reason = BK_WAIT_SECTOR;
+    end else if (present && line_filling && need_mshr) begin
+      // the entry of a line with a fill in flight may be gone, so the request waits for the install
+      wait_reason = BK_WAIT_SECTOR;
     end else if (((held | tracked) & open_sectors) != '0) begin
       wait_reason = BK_WAIT_VICTIM;
     end else if (flip_match) begin
@@ -250,7 +254,8 @@ module bk_tag_decide
     // sectors of a waiting request that can go ahead on their own
     blocked_sectors = open_sectors & ((present ? line_pending : '0) | held | tracked);
     split_hits = hit_sectors & ~blocked_sectors;
-    split_misses = (line_active && !ways_queued) ? ((read_sectors | upgrade_sectors) & ~blocked_sectors) : '0;
+    split_misses = (line_active && !ways_queued && !line_filling) ?
+        ((read_sectors | upgrade_sectors) & ~blocked_sectors) : '0;
     split = must_wait && present && !order_conflict && !flip_match && !hold_match && ((split_hits | split_misses) != '0);
 
     maint_ways = way_in_range & live;

@@ -66,6 +66,9 @@ module bk_tag_pipe
     input bk_install_t install,
     input logic        fix_install_valid,
     input bk_install_t fix_install,
+    // device fills in flight
+    input logic                 fit_valid[BK_FILL_FLIGHT],
+    input logic [BK_LINE_W-1:0] fit_line [BK_FILL_FLIGHT],
 
     output bk_evt_t evt
 );
@@ -365,6 +368,16 @@ module bk_tag_pipe
     t2_line_in_range <= in_maint_range(t1_op.line, maint_lo, maint_hi);
   end
 
+  // fills in flight of the op's line, compared in T1
+  logic t2_line_filling;
+
+  always_ff @(posedge clk) begin
+    t2_line_filling <= 1'b0;
+    for (int k = 0; k < BK_FILL_FLIGHT; k++) begin
+      if (fit_valid[k] && fit_line[k] == t1_op.line) t2_line_filling <= 1'b1;
+    end
+  end
+
   assign flip_match = flip_active && (t2_op.line[BK_LINE_W-1:4] == flip_page);
   assign hold_match = t2_line_in_range
       && ((hold_valid && (hold_set == t2_full_set)) || (t3_probe_hold && (t3_line[SET_BITS-1:0] == t2_full_set)));
@@ -421,6 +434,7 @@ module bk_tag_pipe
       .flip_match         (flip_match),
       .hold_match         (hold_match),
       .ways_queued        (wo_ways),
+      .line_filling       (t2_line_filling),
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),
       .vb_avail           (vb_avail),

@@ -65,6 +65,8 @@ module mshr_env
   bk_fill_cmd_t                       fill_cmd;
   logic          [      BK_PIPES-1:0] install_valid;
   bk_install_t                        install           [BK_PIPES];
+  logic                               fit_valid         [BK_FILL_FLIGHT];
+  logic          [     BK_LINE_W-1:0] fit_line          [BK_FILL_FLIGHT];
   logic                               cap_done_valid;
   logic          [   BK_VICTIM_W-1:0] cap_done_victim;
   logic          [      BK_PIPES-1:0] vb_free;
@@ -118,6 +120,8 @@ module mshr_env
       .fill_cmd         (fill_cmd),
       .install_valid    (install_valid),
       .install          (install),
+      .fit_valid        (fit_valid),
+      .fit_line         (fit_line),
       .cap_done_valid   (cap_done_valid),
       .cap_done_victim  (cap_done_victim),
       .vb_free          (vb_free),
@@ -206,6 +210,10 @@ module mshr_env
     int target_rid[BK_SECTORS];
     bk_target_t deferred_target[BK_SECTORS];
     int deferred_rid[BK_SECTORS];
+    // freed at the booking of its last fill, the line stays active until that install
+    logic released;
+    // last cycle of an install or a deferred primary, which the entry table sees a cycle later
+    int touched_at;
   } entry_t;
 
   entry_t entries[SETS][WAYS];
@@ -223,6 +231,8 @@ module mshr_env
     int sector_event;
     int victim_event;
     int ways_event;
+    // releases of its set while it was its buffer's oldest way waiter of that set
+    int ways_turns;
     int woken_at;
     int ready_since;
     logic [BK_SECTORS-1:0] failed;
@@ -253,6 +263,8 @@ module mshr_env
     int key;
     int sector;
     bk_pipe_op_t op;
+    // a device fill of the op's line was in flight when the op was in T1
+    logic filling;
   } stage_t;
 
   stage_t t1[BK_PIPES];
@@ -335,6 +347,8 @@ module mshr_env
   int count_races;
   int count_splits;
   int count_fill_releases;
+  int count_filling;
+  int count_early_releases;
 
   function automatic int key_of(input int set, input int way);
     return set * WAYS + way;
@@ -371,7 +385,7 @@ module mshr_env
   function automatic int entry_by_txn(input int txn);
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
-        if (entries[s][w].active && entries[s][w].txn == txn) return key_of(s, w);
+        if (entries[s][w].active && !entries[s][w].released && entries[s][w].txn == txn) return key_of(s, w);
       end
     end
     return -1;
@@ -380,7 +394,7 @@ module mshr_env
   function automatic int entry_by_line(input logic [BK_LINE_W-1:0] line);
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
-        if (entries[s][w].active && entries[s][w].line == line) return key_of(s, w);
+        if (entries[s][w].active && !entries[s][w].released && entries[s][w].line == line) return key_of(s, w);
       end
     end
     return -1;
@@ -594,6 +608,7 @@ module mshr_env
     reason   = BK_WAIT_SECTOR;
     if (order) reason = BK_WAIT_ORDER;
     else if (present && (ways[set][way].pending & open) != '0) reason = BK_WAIT_SECTOR;
+    else if (present && st.filling && need_mshr) reason = BK_WAIT_SECTOR;
     else if (held) reason = BK_WAIT_VICTIM;
     else if (flip_active && op.line[BK_LINE_W-1:4] == flip_page) reason = BK_WAIT_FLIP;
     else if (need_new && !(st.op.replay ? mshr_avail_replay[pipe] : mshr_avail_new[pipe]))
@@ -617,7 +632,8 @@ module mshr_env
     // a waiting request serves the sectors that nothing blocks and parks with the rest
     blocked = open & ((present ? ways[set][way].pending : '0) | held_sectors);
     split_hits = hit_sectors & ~blocked;
-    split_misses = (present && ways[set][way].active) ? ((read_sectors | upgrade_sectors) & ~blocked) : '0;
+    split_misses = (present && ways[set][way].active && !st.filling) ?
+        ((read_sectors | upgrade_sectors) & ~blocked) : '0;
     split = wait_now && present && !order && !(flip_active && op.line[BK_LINE_W-1:4] == flip_page) &&
         (split_hits | split_misses) != '0;
 
@@ -720,13 +736,17 @@ module mshr_env
           target: '{default: '0},
           target_rid: '{default: -1},
           deferred_target: '{default: '0},
-          deferred_rid: '{default: -1}
+          deferred_rid: '{default: -1},
+          released: 1'b0,
+          touched_at: -1
       };
       valid_from[set][way] = cycle + 1;
       valid_until[set][way] = 32'h7fffffff;
       if (m.wait_capture) count_capture_waits++;
     end else if (!entries[set][way].active) begin
       fail("merge into a line without an entry");
+    end else if (entries[set][way].released) begin
+      fail("merge into an entry released at the booking of its fill");
     end
     for (int s = 0; s < BK_SECTORS; s++) begin
       if (m.target_mask[s]) begin
@@ -782,7 +802,7 @@ module mshr_env
     if (pk.park && !pk.op.replay) begin
       buffers[pipe][port].push_back('{rid: t3_rid[pipe], op: requests[t3_rid[pipe]].op, reason: pk.reason,
                                     flight: 1'b0, index: -1, parked_at: cycle, sector_event: -1,
-                                    victim_event: -1, ways_event: -1, woken_at: -1, ready_since: -1,
+                                    victim_event: -1, ways_event: -1, ways_turns: 0, woken_at: -1, ready_since: -1,
                                     failed: park_failed(pipe, pk)});
       requests[t3_rid[pipe]].phase = R_PARKED;
       return;
@@ -802,6 +822,7 @@ module mshr_env
       buffers[pipe][port][found].failed = park_failed(pipe, pk);
       buffers[pipe][port][found].flight = 1'b0;
       buffers[pipe][port][found].woken_at = -1;
+      buffers[pipe][port][found].ways_turns = 0;
       buffers[pipe][port][found].parked_at = cycle;
       buffers[pipe][port][found].ready_since = -1;
       requests[t3_rid[pipe]].phase = R_PARKED;
@@ -823,6 +844,9 @@ module mshr_env
           b = buffers[p][q][i];
           sector_now = (install_valid[p] && !install[p].hold_pending && install[p].line == b.op.line &&
                         (install[p].mask & open_of(b.op)) != '0) ||
+              (install_valid[p] && install[p].mask != '0 && !install[p].error && device_page(install[p].line) &&
+               install[p].line == b.op.line &&
+               ((install[p].hold_pending ? ~install[p].mask : 4'hf) & open_of(b.op)) != '0) ||
               (primary_done_valid[p] && primary_done_line[p] == b.op.line &&
                (primary_done_mask[p] & open_of(b.op)) != '0);
           victim_now = vb_free[p];
@@ -831,11 +855,24 @@ module mshr_env
           if (sector_now) b.sector_event = cycle;
           if (victim_now) b.victim_event = cycle;
           if (ways_now) b.ways_event = cycle;
+          // A release wakes the oldest way waiter of its set in one buffer, taking the buffers in turn,
+          // so a waiter is surely woken once it has been its buffer's oldest for one release per port.
+          if (ways_now && b.reason == BK_WAIT_WAYS && !b.flight && b.parked_at <= cycle) begin
+            logic oldest;
+            oldest = 1'b1;
+            for (int k = 0; k < i; k++) begin
+              if (buffers[p][q][k].reason == BK_WAIT_WAYS &&
+                  buffers[p][q][k].op.line[SET_BITS-1:0] == b.op.line[SET_BITS-1:0]) begin
+                oldest = 1'b0;
+              end
+            end
+            if (oldest) b.ways_turns++;
+          end
           if (!b.flight && b.woken_at < 0) begin
             unique case (b.reason)
               BK_WAIT_SECTOR: if (b.sector_event >= b.parked_at) b.woken_at = cycle;
               BK_WAIT_VICTIM: if (b.victim_event >= b.parked_at) b.woken_at = cycle;
-              BK_WAIT_WAYS: if (b.ways_event >= b.parked_at) b.woken_at = cycle;
+              BK_WAIT_WAYS: if (b.ways_turns >= BK_PORTS) b.woken_at = cycle;
               BK_WAIT_FLIP: if (!flip_active) b.woken_at = cycle;
               BK_WAIT_ORDER: b.woken_at = cycle;
               default: ;
@@ -1004,6 +1041,17 @@ module mshr_env
     e.sector = s;
     e.deferred = !complete;
     expect_installs.push_back(e);
+    // a device entry whose booked sector completes in the pass and is all it has left is freed now
+    if (entries[set][way].device && complete && c.status == BK_STATUS_OK &&
+        entries[set][way].pending == (BK_SECTORS'(1) << s) && entries[set][way].deferred == '0 &&
+        entries[set][way].owed == '0 && entries[set][way].touched_at != cycle) begin
+      entries[set][way].released = 1'b1;
+      valid_until[set][way] = cycle + 1;
+      count_early_releases++;
+      // the admission of the next cycle already counts this entry as free
+      free_seen++;
+      room_q = free_seen > waiters_seen + BK_PIPES;
+    end
     if (complete) begin
       complete_sector(entries[set][way].target_rid[s], s);
     end else begin
@@ -1035,11 +1083,12 @@ module mshr_env
       begin
         bk_install_t want;
         want = expect_installs[found].install;
-        want.release_line = in.release_line && entries[set][way].device;
+        want.release_line = entries[set][way].released || (in.release_line && entries[set][way].device);
         if (in !== want) fail($sformatf("install %p expected %p", in, want));
         if (in.release_line) count_fill_releases++;
       end
       if ((ways[set][way].pending & in.mask) != in.mask) fail("install of a sector that is not pending");
+      entries[set][way].touched_at = cycle;
       for (int s = 0; s < BK_SECTORS; s++) begin
         if (in.mask[s]) begin
           ways[set][way].state[s] = in.state;
@@ -1081,7 +1130,8 @@ module mshr_env
       end
       entries[set][way].active = 1'b0;
       ways[set][way].active = 1'b0;
-      valid_until[set][way] = cycle + 1;
+      if (!entries[set][way].released) valid_until[set][way] = cycle + 1;
+      entries[set][way].released = 1'b0;
       count_releases++;
     end
   endtask
@@ -1186,7 +1236,7 @@ module mshr_env
   task automatic arbitrate(input int pipe);
     int order[$];
     stage_t pick;
-    pick = '{valid: 1'b0, rid: -1, primary: 1'b0, key: -1, sector: 0, op: '0};
+    pick = '{valid: 1'b0, rid: -1, primary: 1'b0, key: -1, sector: 0, op: '0, filling: 1'b0};
     rep_grant[pipe] = '0;
     if (chance(10)) begin
       t1[pipe] = pick;
@@ -1330,6 +1380,7 @@ module mshr_env
         s   = primary_t3[p][0].sector;
         if (key >= 0) begin
           entries[key/WAYS][key%WAYS].deferred[s] = 1'b0;
+          entries[key/WAYS][key%WAYS].touched_at = cycle;
           complete_sector(entries[key/WAYS][key%WAYS].deferred_rid[s], s);
           if (!entries[key/WAYS][key%WAYS].device) begin
             entries[key/WAYS][key%WAYS].owed[s] = 1'b1;
@@ -1337,7 +1388,7 @@ module mshr_env
           end
         end
       end
-      primary_t3[p][0] = '{valid: 1'b0, rid: -1, primary: 1'b0, key: -1, sector: 0, op: '0};
+      primary_t3[p][0] = '{valid: 1'b0, rid: -1, primary: 1'b0, key: -1, sector: 0, op: '0, filling: 1'b0};
     end
 
     drive_victims();
@@ -1437,8 +1488,13 @@ module mshr_env
     end
     watch_wakeups();
 
-    // picks of this cycle
+    // picks of this cycle; the op in T1 notes the device fills in flight of its line
     for (int p = 0; p < BK_PIPES; p++) begin
+      t1[p].filling = 1'b0;
+      for (int k = 0; k < BK_FILL_FLIGHT; k++) begin
+        if (fit_valid[k] === 1'b1 && fit_line[k] == t1[p].op.line) t1[p].filling = 1'b1;
+      end
+      if (t1[p].valid && t1[p].filling) count_filling++;
       t2[p] = t1[p];
       arbitrate(p);
     end
@@ -1488,7 +1544,8 @@ module mshr_env
     primary_done_valid = '0;
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
-        if (valid_from[s][w] <= cycle && valid_until[s][w] > cycle &&
+        if (((valid_from[s][w] <= cycle && valid_until[s][w] > cycle) ||
+             (entries[s][w].active && entries[s][w].released)) &&
             entries[s][w].line[BK_LINE_W-1:4] == flip_page && flip_active) begin
           busy_expect = 1'b1;
         end
@@ -1544,7 +1601,7 @@ module mshr_env
       park[p] = '0;
       wo_look_op[p] = '0;
       rep_grant[p] = '0;
-      t1[p] = '{valid: 1'b0, rid: -1, primary: 1'b0, key: -1, sector: 0, op: '0};
+      t1[p] = '{valid: 1'b0, rid: -1, primary: 1'b0, key: -1, sector: 0, op: '0, filling: 1'b0};
       t2[p] = t1[p];
       t3_miss_valid[p] = 1'b0;
       t3_park_valid[p] = 1'b0;
@@ -1558,6 +1615,7 @@ module mshr_env
       for (int w = 0; w < WAYS; w++) begin
         ways[s][w] = '{line: '1, state: '0, pending: '0, active: 1'b0, device: 1'b0};
         entries[s][w].active = 1'b0;
+        entries[s][w].released = 1'b0;
         entries[s][w].line = '1;
         valid_from[s][w] = 32'h7fffffff;
         valid_until[s][w] = 0;
@@ -1605,6 +1663,8 @@ module mshr_env
     $display("[%0d] parks sector %0d order %0d victim %0d flip %0d mshr %0d ways %0d", SEED, count_parks[0],
              count_parks[1], count_parks[2], count_parks[3], count_parks[4], count_parks[5]);
     $display("[%0d] wake-ups in the park cycle %0d, requests served in part %0d", SEED, count_races, count_splits);
+    $display("[%0d] entries freed at the booking of their fill %0d, ops that met a fill in flight %0d", SEED,
+             count_early_releases, count_filling);
     $display("[%0d] requests behind a way waiter of their set %0d", SEED, count_ways_queued);
     $display("[%0d] replays with failed sectors %0d, done by them alone %0d", SEED, count_failed_waits,
              count_failed_done);
@@ -1617,7 +1677,7 @@ module mshr_env
     if (count_deferred == 0 || count_primaries == 0 || count_parks[0] == 0 || count_parks[1] == 0 ||
         count_parks[2] == 0 || count_parks[3] == 0 || count_parks[4] + count_parks[5] == 0 ||
         count_error_grants == 0 || count_bounces == 0 || count_capture_waits == 0 || count_bogus == 0 ||
-        count_fill_releases == 0) begin
+        count_fill_releases == 0 || count_early_releases == 0 || count_filling == 0) begin
       fail("a case the test must reach did not happen");
     end
     finished = 1'b1;

@@ -68,6 +68,16 @@ module tag_pipe_env
   bk_probe_res_t                         probe_res;
   logic                                  install_valid;
   bk_install_t                           install;
+  // no device fills in flight in this bench
+  logic                                  fit_valid          [BK_FILL_FLIGHT];
+  logic                  [BK_LINE_W-1:0] fit_line           [BK_FILL_FLIGHT];
+
+  always_comb begin
+    for (int k = 0; k < BK_FILL_FLIGHT; k++) begin
+      fit_valid[k] = 1'b0;
+      fit_line[k]  = '0;
+    end
+  end
   bk_evt_t                               evt;
 
   // the arbiter's tag RAM read follows its pick
@@ -123,6 +133,8 @@ module tag_pipe_env
       .install           (install),
       .fix_install_valid (install_valid),
       .fix_install       (install),
+      .fit_valid         (fit_valid),
+      .fit_line          (fit_line),
       .evt               (evt)
   );
 
