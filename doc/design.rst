@@ -552,7 +552,10 @@ register of its own. A queue of four bursts per id holds the first sector and th
 requested mask of every open burst, so the beats of each id are matched in order while
 different ids interleave freely. Beats of sectors that were not requested are dropped
 together with their response. An R beat is taken whenever the fill register is free, so
-the read side adds one cycle to the memory latency and takes one beat per cycle.
+the read side adds one cycle to the memory latency and takes one beat per cycle. A burst's
+queue place is freed by its last beat, and the MSHR entry of a device miss can retire a few
+cycles later at the booking of that beat's fill, so an id is used again for another line
+while the fill of its last beat is still in the fill pass.
 
 ``bk_mem_axi_wr`` loads the AW of a write-back together with its first W beat and inserts
 zero-strobe beats for the clean sectors between dirty ones. A write-back of one sector
@@ -703,7 +706,10 @@ Synthesis estimates that the layout meets the clock with 38 ps to spare. Most of
 before repair is lost on high fan-out nets (the round-robin pointers and the pick), which the
 repair buffering recovers. The figures before repair move by up to about 250 ps between runs
 of the same RTL, and by more when another unit changes, because synthesis then buffers the
-high fan-out nets differently. Registers whose fan-out would precede a late decision are
+high fan-out nets differently. The check of the device fills in flight is formed in T1 from
+registers (the fill head, whose line is read from the entry table, the booking register and the
+pass stages) and registered for T2, so it adds no logic to the T2 decision beyond one input.
+Registers whose fan-out would precede a late decision are
 therefore kept in copies that synthesis does not merge: the due claims, the T3 way enables and
 the installs for the T2 forwarding, the read return selects, and the tag RAM read address.
 

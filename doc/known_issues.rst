@@ -35,6 +35,11 @@ These items are open in release 1.0. Figures name the make target that measured 
        9.4 GB and the full size needs about one and a half times the cells. The reduced build
        cannot come near 150,000 cells, because the 64 accumulate lanes, the response buffers
        and the snoop and victim data do not scale with the configuration.
+   * - figures of the earlier RTL
+     - The synthesis, layout, equivalence, gate-level, coverage, formal and Murphi figures of
+       the results were taken before device entries were released at the booking of their last
+       fill, and those runs were not repeated. The tag pipeline model and the design review do
+       not yet cover the hold-back of merges behind a device fill in flight.
    * - completion bound
      - The bound rests on three rules: a freed MSHR goes to a parked request before any new
        miss, misses and merges of a set queue behind its way waiters, which are woken one port

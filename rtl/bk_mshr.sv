@@ -772,6 +772,33 @@ module bk_mshr
     a_install_from_flop :
     assert property (@(posedge clk) disable iff (!rst_n) install_valid[p] |-> install[p].set[0] == 1'(p));
   end
+  // a line with a fill in flight is never allocated, and the install of a fill whose entry was
+  // released at its booking finds no entry of its line
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_flight
+    logic alloc_in_flight;
+    logic line_entry;
+
+    always_comb begin
+      alloc_in_flight = 1'b0;
+      for (int k = 0; k < BK_FILL_FLIGHT; k++) begin
+        if (fit_valid[k] && fit_line[k] == miss[p].line) alloc_in_flight = 1'b1;
+      end
+      line_entry = 1'b0;
+      for (int i = 0; i < N; i++) begin
+        if (entry_valid[i] && entry_pipe[i] == 1'(p) && entry_set[i] == install_data[p].set &&
+            entry_way[i] == install_data[p].way) begin
+          line_entry = 1'b1;
+        end
+      end
+    end
+
+    a_alloc_not_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc[p] |-> !alloc_in_flight);
+    a_released_line_free :
+    assert property (@(posedge clk) disable iff (!rst_n) install_q[p] && released_q[p] |-> !line_entry);
+    a_released_not_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) install_q[p] && released_q[p] |-> !release_kill[p]);
+  end
   a_entries_counted :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(entries_q) == $countones(entry_valid));
 `endif

@@ -545,6 +545,9 @@ module bk_tag_decide
 `ifndef SYNTHESIS
   a_one_hit_way :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> $onehot0(hit_ways));
+  // a line with a device fill in flight takes no merge and no new entry
+  a_filling_no_miss :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid && present && line_filling |-> !miss_valid);
   a_pending_needs_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && present && line_pending != '0 |-> line_active);
