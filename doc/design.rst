@@ -346,6 +346,51 @@ while misses stream. A device entry whose booked sector is all it has left, with
 completing in the pass, retires earlier still, in the booking cycle (see `Device fills in
 flight`_).
 
+A request that must wait still serves the sectors that nothing blocks, provided its line is
+present and neither an older request of its port nor a flip holds it back. Sectors held with
+the permission it needs are read or written in that pass, sectors that need a grant are merged
+into the line's active entry as primary targets, and the op parks with the rest. The sectors
+served so far are kept in the op's ``served`` mask. Its ``mask`` stays whole, so every later
+pass books the same bank, return and store-data slots as the first one and accesses only the
+sectors outside ``served``. The wait buffer wakes an entry, and holds back later requests of its
+port, on the unserved sectors alone. The port's response unit counts sector completions per
+engine id, so a store still returns its one beat after its last sector.
+
+A failed fill installs its sector invalid with the install's error flag set. Each wait-buffer
+entry whose last park was for a sector marks that sector failed if it is still open, and keeps
+the mark while the entry is woken, waits for a replay slot and replays. The order lookup of a
+replay in T2 also returns its failed sectors, with an error install of the same cycle included.
+The pipe answers them in their booked slots with a bank command whose ``fail`` mask makes the
+data unit return ERR and give back the store-data slot of a store without a merge. It adds them
+to ``served`` and decides the rest of the op as usual, and an op with nothing else left is done
+without touching the line. A park for a sector takes the error installs of its own cycle and
+the cycle before, which the pipe may not have seen. A request parked only behind an older
+request of its port never carries the mark, so it misses again once the older one is done.
+
+.. list-table:: MSHR file modules
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``bk_mshr``
+     - fill retries, installs and line releases, errors, and the wiring of the modules below
+   * - ``bk_mshr_entries``
+     - entry table: per-sector phases, primary targets, allocation and merge updates, flip page
+       check
+   * - ``bk_mshr_replay``
+     - deferred primaries, replay slots, the eight wait buffers and the entry wake-up rotation
+   * - ``bk_mshr_wait``
+     - one wait buffer with its order matrix and replay candidate
+   * - ``bk_mshr_alloc``
+     - free entries offered to the pipes
+   * - ``bk_mshr_send``
+     - host and device memory requests with the queue of new entries, completion acknowledges
+   * - ``bk_mshr_fill``
+     - grant and R beat intake, fill pass booking, the device fills in flight and early release
+   * - ``bk_mshr_pick``
+     - round-robin pick over the entries
+
 Device fills in flight
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -396,7 +441,7 @@ as for the entries of its page.
      - AR valid and accepted
    * - *a* + 122
      - *a* + 122
-     - R beat taken, 120 cycles of memory latency and the memory's output register
+     - R beat taken, 121 cycles after AR with the 120-cycle memory of ``perf_miss_dev``
    * - *a* + 123
      - *a* + 123
      - beat in the R holding register, offered to the MSHR file
@@ -425,51 +470,6 @@ beats queue at one a cycle and a freed entry waits behind the free entries alrea
 ``perf_miss_dev`` measures an average of 136 cycles from one allocation of an entry to the next
 (149 before the early release), of which 121.5 are from AR to R.
 
-A request that must wait still serves the sectors that nothing blocks, provided its line is
-present and neither an older request of its port nor a flip holds it back. Sectors held with
-the permission it needs are read or written in that pass, sectors that need a grant are merged
-into the line's active entry as primary targets, and the op parks with the rest. The sectors
-served so far are kept in the op's ``served`` mask. Its ``mask`` stays whole, so every later
-pass books the same bank, return and store-data slots as the first one and accesses only the
-sectors outside ``served``. The wait buffer wakes an entry, and holds back later requests of its
-port, on the unserved sectors alone. The port's response unit counts sector completions per
-engine id, so a store still returns its one beat after its last sector.
-
-A failed fill installs its sector invalid with the install's error flag set. Each wait-buffer
-entry whose last park was for a sector marks that sector failed if it is still open, and keeps
-the mark while the entry is woken, waits for a replay slot and replays. The order lookup of a
-replay in T2 also returns its failed sectors, with an error install of the same cycle included.
-The pipe answers them in their booked slots with a bank command whose ``fail`` mask makes the
-data unit return ERR and give back the store-data slot of a store without a merge. It adds them
-to ``served`` and decides the rest of the op as usual, and an op with nothing else left is done
-without touching the line. A park for a sector takes the error installs of its own cycle and
-the cycle before, which the pipe may not have seen. A request parked only behind an older
-request of its port never carries the mark, so it misses again once the older one is done.
-
-.. list-table:: MSHR file modules
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Module
-     - Contents
-   * - ``bk_mshr``
-     - fill retries, installs and line releases, errors, and the wiring of the modules below
-   * - ``bk_mshr_entries``
-     - entry table: per-sector phases, primary targets, allocation and merge updates, flip page
-       check
-   * - ``bk_mshr_replay``
-     - deferred primaries, replay slots, the eight wait buffers and the entry wake-up rotation
-   * - ``bk_mshr_wait``
-     - one wait buffer with its order matrix and replay candidate
-   * - ``bk_mshr_alloc``
-     - free entries offered to the pipes
-   * - ``bk_mshr_send``
-     - host and device memory requests with the queue of new entries, completion acknowledges
-   * - ``bk_mshr_fill``
-     - grant and R beat intake, fill pass booking, the device fills in flight and early release
-   * - ``bk_mshr_pick``
-     - round-robin pick over the entries
-
 Completion bound
 ~~~~~~~~~~~~~~~~
 
@@ -494,7 +494,8 @@ default configuration, four with ``BK_CFG_SMALL``). This term is not in the form
 specification. One more *G* covers a write-back
 acknowledge that a sector in the victim buffer or tracker waits for, one the time in the request
 queue, and one is kept as margin. The constant of 1,000 cycles covers the pipe, captures, fill
-bookings and replays.
+bookings and replays. It also covers the hold-back behind a device fill in flight, which ends with
+the install about 16 cycles after the fill head, plus any booking delay.
 
 Host agent
 ----------
