@@ -256,7 +256,7 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
      - The host may have at most 8 snoops outstanding to the block, and the block has a slot
        for each. While two or more snoops wait for one pipe, their banks are held from other
        operations and fills, so the queued snoops are picked back to back.
-     - ``snoop_burst``, ``a_hold_covers_head``
+     - ``snoop_burst``, ``a_hold_covers_head``, ``a_hold_kept``
    * - G4
      - A store of another port picked in the cycle a replay claims still holds the sector at
        the claim's due cycle, because the hold-back starts a cycle after the claim.

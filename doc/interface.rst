@@ -1368,8 +1368,8 @@ Snoop latency
 
 A snoop to a clean sector meets the bound above in every traffic pattern, with up to 8
 snoops outstanding (see `Host obligations`_) and all of them to the lines of one tag pipe
-(``line``\ [0]), because snoops have the highest priority in the tag pipes and on the snoop-
-response channel. A snoop that finds its bank slot booked claims a later slot that no other
+(``line``\ [0]), because snoops have the highest priority in the tag pipes and on the
+snoop-response channel. A snoop that finds its bank slot booked claims a later slot that no other
 operation and no fill may take. Once such a claim has been placed while two or more snoops
 wait for one tag pipe, the banks of every waiting snoop are held from engine requests,
 replays, captures and fills until fewer than two wait, so the queued snoops are served back
