@@ -49,14 +49,6 @@ These items are open in release 1.0. Figures name the make target that measured 
        through its constant. The flip and walker hold term is derived, not measured. The
        worst latencies seen are given by the tests that report them (``fp_merge``,
        ``fp_ways``, ``fp_replay``, ``merge_bound``, ``bound_throttle``, ``contention``).
-   * - ``bound_throttle_small`` fails
-     - In ``BK_CFG_SMALL``, with every response ready turned off and on at random while the two
-       instances miss over twice the cache, every request now completes within the bound (the
-       requests that hung had parked for a victim entry while one was free, which is fixed).
-       The run still fails because the adds of both instances and the host's agent to one
-       sector stay open together long enough that its set of legal values passes the 4,096 that
-       the reference model holds, so that sector's checks are skipped. The test is listed in
-       ``dv/known_failing.txt``.
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of
@@ -139,7 +131,11 @@ These items are open in release 1.0. Figures name the make target that measured 
        snoops.
    * - reference model
      - The C model keeps the value history, and the host model of the bench keeps the
-       ownership history and checks the single-writer invariant.
+       ownership history and checks the single-writer invariant. It holds at most 4,096 legal
+       values per sector, and a test fails when a sector outgrows them. The adds of both
+       instances and the host's agent to one sector under throttled responses came near that
+       limit: ``bound_throttle_small`` passed it once, on the RTL before the last device-miss
+       changes, and passes now.
    * - specification silences
      - The specification gives no clock latency and no input or output delay budget for the
        ports (the constraints assume 20 % of the period and a neighbour on the same clock
