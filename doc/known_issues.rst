@@ -134,7 +134,7 @@ These items are open in release 1.0. Figures name the make target that measured 
        ownership history and checks the single-writer invariant. It holds at most 4,096 legal
        values per sector, and a test fails when a sector outgrows them. The adds of both
        instances and the host's agent to one sector under throttled responses came near that
-       limit: ``bound_throttle_small`` passed it once, on the RTL before the last device-miss
+       limit: ``bound_throttle_small`` outgrew it once, on the RTL before the last device-miss
        changes, and passes now.
    * - specification silences
      - The specification gives no clock latency and no input or output delay budget for the
