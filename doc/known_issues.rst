@@ -52,7 +52,7 @@ These items are open in release 1.0. Figures name the make target that measured 
        the way waiter woken for it, each a bounded bypass. Waits behind a flip or a walker
        hold are not in the derivation, and a claim ended by a snoop's override must be made
        again. The worst latencies seen are 954 cycles (``fp_merge``), 1,108
-       (``fp_ways``), 2,361 (``fp_replay``) and 731 (``contention``) against 13,000, and 2,607
+       (``fp_ways``), 2,356 (``fp_replay``) and 971 (``contention``) against 13,000, and 2,618
        (``contention_slow_host``) against 37,000.
    * - review of the way and claim rules
      - A review of the later rules from the documents alone found three open faults (G1,
