@@ -10,6 +10,19 @@ checks formed a cycle ahead with the four-stage accumulate lane, and the device-
 read rules). Its cases F1 to F10 were checked against the RTL. The Murphi models are run
 by ``make model``, and their counterexamples are kept as test inputs in ``dv/tests/cases``.
 
+A fourth review covered the device-miss changes from the interface specification and the
+design notes alone. These are the release of a device entry and its AXI read id at the
+booking of its last fill, with the table of fills in flight and the flip's wait for it, up to
+eight outstanding snoops with the bank hold, the entry rule for merges, the store hold-back of
+a claimed replay from its placing cycle, and the new terms of the completion bound. It found
+the cases G5 to G8. No fault was found in the store hold-back, because the slot table keeps
+a single replay claim and a store picked in the placing cycle has left the tracker when the claim falls
+due, nor in the two closed way bypasses. The budgets were recomputed. 128 entries that turn
+over every 136 cycles give 0.94 sectors per cycle against the 0.9 target, and the completion
+bound comes to 14,200 cycles by default and 12,400 with ``BK_CFG_SMALL``, with 2,800 cycles
+for each flip or walker hold. The 64-cycle snoop bound holds for bursts of snoops to clean
+sectors, but not once the other snoops return data (G6).
+
 .. list-table::
    :header-rows: 1
    :widths: 6 38 12 28 16
@@ -265,6 +278,46 @@ by ``make model``, and their counterexamples are kept as test inputs in ``dv/tes
        past the tracker's hold of a store picked in that cycle.
      - ``port`` (a store offered at offsets 0 to 16 beside a claimed replay), ``a_replay_claim_late``,
        ``a_claimed_replay_clear``
+   * - G5
+     - A device read of one sector fails (SLVERR), and its fill is the last of the entry with
+       the primary completing in the pass, so the booking frees the entry. A failed fill does not
+       enter the table of fills in flight, so a write of another port to a second sector of the
+       line reaches T2 before the install, finds the line active with no fill in flight, and
+       merges into an entry that has been freed or already given to another line.
+     - data corruption, hang
+     - none yet, listed in the known issues
+     - no test yet
+   * - G6
+     - Seven snoop-invalidates to lines with four M sectors, then one snoop to a clean sector,
+       reach one pipe in consecutive cycles while four ports stream full-line reads. The first
+       snoop is refused and claims at least 10 cycles ahead, so the first response starts at
+       about cycle 20. The seven data responses hold the channel for 56 cycles, and the clean
+       snoop, last in the round-robin, is answered at about cycle 76, 69 cycles after it was
+       valid. The limit of eight counts the flits but not the time before the first response.
+     - target miss (snoop bound), spec contradiction
+     - none yet, listed in the known issues
+     - no test yet (``snoop_burst`` sends clean snoops only)
+   * - G7
+     - The host keeps four or more snoops to clean sectors of one pipe's lines outstanding,
+       spread over the four banks, and sends another whenever a response ends. The pipe picks a
+       snoop at most every other cycle, so two or more always wait, and the bank hold placed at
+       the first claim never clears. No engine request, replay, capture or fill that uses a
+       bank is picked or booked while this lasts, so a request accepted before it passes the
+       completion bound, and the fill path holds ``host_rsp_ready`` and ``axi_r_ready`` low
+       for longer than any bound.
+     - hang (completion bound)
+     - none yet, listed in the known issues
+     - no test yet
+   * - G8
+     - In ``BK_CFG_SMALL`` all eight entries are active and port 0 waits for an entry. A read of
+       port 1 that would add a new sector to the active entry of line L parks for an entry. The
+       next release wakes port 1 first, and its replay adds the sector to L's entry while port 0
+       still waits. The specification says that no such sector joins an active entry while a
+       request waits, and the derivation of the bound relies on it, although each such replay
+       can keep an entry active for another round trip.
+     - spec contradiction
+     - none yet, listed in the known issues
+     - no test yet
 
 Reading of the scatter-add target
 ---------------------------------

@@ -38,8 +38,8 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - figures of the earlier RTL
      - The synthesis, layout, equivalence, gate-level, coverage, formal and Murphi figures of
        the results were taken before device entries were released at the booking of their last
-       fill, and those runs were not repeated. The tag pipeline model and the design review do
-       not yet cover the hold-back of merges behind a device fill in flight.
+       fill, and those runs were not repeated. The tag pipeline model does not yet cover the
+       hold-back of merges behind a device fill in flight.
    * - completion bound
      - The bound rests on four rules: a freed MSHR goes to a parked request before any new
        miss, no new sector merges into an entry while a request waits for one, misses and
@@ -49,6 +49,22 @@ These items are open in release 1.0. Figures name the make target that measured 
        through its constant. The flip and walker hold term is derived, not measured. The
        worst latencies seen are given by the tests that report them (``fp_merge``,
        ``fp_ways``, ``fp_replay``, ``merge_bound``, ``bound_throttle``, ``contention``).
+   * - failed device fills
+     - A failed fill does not enter the table of fills in flight, while the booking of the last
+       fill of a device entry may still free the entry. A request to another sector of the line
+       can then merge into the freed entry before the install (design review G5).
+   * - snoops that return data
+     - With seven snoops to four dirty sectors ahead of it, a snoop to a clean sector under full
+       port load waits for 56 cycles of data flits after a first response that a claim delays,
+       and is answered after about 69 cycles (design review G6).
+   * - bank hold of snoop bursts
+     - The banks of waiting snoops stay held for as long as two or more snoops wait for one pipe,
+       which a host can keep up without end. Engine requests, replays, captures and fills on
+       those banks then wait past the completion bound (design review G7).
+   * - merges while a request waits for an entry
+     - A request woken by the entry rotation may add a new sector to an active entry while others
+       still wait for one. The specification states that no such sector joins, and the
+       derivation of the completion bound assumes it (design review G8).
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of
