@@ -76,8 +76,8 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - ``store_holdback`` fails
      - With ports 1 to 3 streaming whole-line writes to a line whose last sector port 0 is
        missing, port 0's write that waits behind the miss, and the other ports' writes that wait
-       for the same fill, are not served for 13,000 cycles at one offset of the sweep (sector 3,
-       port 1's stream starting 79 cycles after the miss) while port 1's writes complete. No
+       for the same fill, are not served for 13,000 cycles at two offsets of the sweep (sector 3,
+       port 1's stream starting 79 and 80 cycles after the miss) while port 1's writes complete. No
        replay holds a claim in that pass. The test is listed in ``dv/known_failing.txt``.
    * - ``merge_bound`` fails
      - In ``BK_CFG_SMALL``, eight lines whose sectors are snooped away after each acknowledge and

@@ -1210,7 +1210,7 @@ module bk_tb_tests
     endtask
 
     static task store_holdback();
-      test_store_holdback(12, 52);
+      test_store_holdback(8, 40);
     endtask
 
     static task merge_bound();
