@@ -71,8 +71,9 @@ These items are open in release 1.0. Figures name the make target that measured 
      - Eight snoops sent in consecutive cycles to clean sectors of one pipe, while four ports
        stream full-line reads, are answered about one every 13 cycles, so the last of a burst is
        answered up to 67 cycles after it was first valid (55 after its acceptance), against the
-       64 of the specification. The specification is getting a limit of eight outstanding snoops
-       to one block (``BK_SNOOPS_OUT``). The test is listed in ``dv/known_failing.txt``.
+       64 of the specification. A burst holds no more than the eight outstanding snoops to one
+       block that the specification is to allow (``BK_SNOOPS_OUT``). The test is listed in
+       ``dv/known_failing.txt``.
    * - ``store_holdback`` fails
      - With ports 1 to 3 streaming whole-line writes to a line whose last sector port 0 is
        missing, port 0's write that waits behind the miss, and the other ports' writes that wait
