@@ -46,6 +46,14 @@ DECLARATION = re.compile(
 
 
 def unit_of(name):
+    if name.startswith("bk_home"):
+        for prefix, unit in (("bk_home_in", "home_in"), ("bk_home_dir", "home_dir"), ("bk_home_sf", "home_dir"),
+                             ("bk_home_tt", "home_tt"), ("bk_home_snp", "home_tt"), ("bk_home_mem", "home_mem"),
+                             ("bk_home_rsp", "home_rsp"), ("bk_home_db", "home_rsp"),
+                             ("bk_home_regs", "home_regs")):
+            if name == prefix or name.startswith(prefix + "_"):
+                return unit
+        return None
     if name.startswith("bk_port") or name == "bk_data_sched":
         return "port"
     if name.startswith("bk_tag") or name == "bk_evict_plru":
@@ -60,10 +68,14 @@ def unit_of(name):
 
 # unit tests in order of preference, then a top-level test
 UNIT_TESTS = {"port": ["port"], "tag": ["tag_pipe"], "data": ["data"], "evict": ["evict"], "mshr": ["mshr"],
-              "host": ["host"], "mem": ["mem"], "regs": ["regs"]}
+              "host": ["host"], "mem": ["mem"], "regs": ["regs"], "home_in": ["home_edge"],
+              "home_dir": ["home_dir"], "home_tt": ["home_tt"], "home_mem": ["home_edge"],
+              "home_rsp": ["home_edge"], "home_regs": ["home_regs"]}
 FILE_TESTS = {"bk_ram_sp": "ram_asap7", "bk_ram_2p": "ram_asap7", "bk_fifo": "fifo", "bk_rr_arb": "rr_arb",
               "bk_rst_sync": "rst_sync", "bk_data_lane": "fpadd"}
-TOP_TEST = {"mem": "hit_miss", "regs": "regs", "mshr": "mshr_full", "host": "sharing"}
+TOP_TEST = {"mem": "hit_miss", "regs": "regs", "mshr": "mshr_full", "host": "sharing", "home_in": "home_basic",
+            "home_dir": "home_basic", "home_tt": "home_basic", "home_mem": "home_basic", "home_rsp": "home_basic",
+            "home_regs": "home_basic"}
 
 
 def test_of(unit, name):
@@ -239,7 +251,7 @@ def main():
     for path in sorted(glob.glob("rtl/bk_*.sv")):
         name = os.path.basename(path)[:-3]
         unit = unit_of(name)
-        if name in ("bk_pkg", "bk_cache") or not unit or (units and unit not in units):
+        if name in ("bk_pkg", "bk_cache", "bk_home_pkg", "bk_home", "bk_home_tt_pkg") or not unit or (units and unit not in units):
             continue
         for candidate in candidates(path):
             candidate["unit"] = unit
