@@ -120,6 +120,24 @@ of the set in an entry waits for a way, and one that finds no free transaction e
 for an entry. Both wait in arrival order and are woken before any new request takes the
 way or the entry.
 
+Line match and command
+----------------------
+
+The line match reports, per sector of ``match_line``, whether an entry holds it
+(``busy``) and which (``holder``). A sector whose transaction has ended and that has
+been handed to its oldest waiter is not busy. It is marked ``handed`` with the waiter's
+record, and ``holder`` still names the entry whose wait list it heads. ``wb_from`` lists
+the agents whose write-back of the sector the holder will take, which are the agents it
+has a snoop outstanding to and those that answered it with ``wbpend``. An eviction entry
+holds every sector of its line and takes a write-back from every holder it was given.
+``way_open`` marks the ways of the looked-up set whose line has an open transaction or
+write-back entry, found from the set and the ``way`` that each command names.
+
+A command that needs a new entry takes the one named by ``free_txn_entry``,
+``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command. The pipe does not
+send a command that needs an entry while the count is zero, and it keeps the entry
+numbers of its last two commands to forward them to younger operations.
+
 Interfaces between units
 ------------------------
 
@@ -159,6 +177,14 @@ Every group is a valid/ready handshake unless marked as a pulse.
    * - ``free_txns``, ``free_evicts``, ``free_wbs``
      - tables, pipe
      - free entry counts, registered
+   * - ``free_txn_entry``, ``free_evict_entry``, ``free_wb_entry``
+     - tables, pipe
+     - the entry that the next command allocating in that table takes, valid while
+       its count is not zero
+   * - ``entry_waiting``
+     - tables, pipe
+     - a request waits for a transaction or eviction entry, or has been woken for one
+       and is not yet back through the pipe
    * - ``cmd_valid``, ``cmd``
      - pipe, tables
      - ``bkh_dir_cmd_t`` in D3, a pulse, always taken
@@ -194,4 +220,6 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - window base line bits and enable
    * - ``pt_init``, ``init_done``
      - registers, pipe
-     - page table clear after reset and on command
+     - ``pt_init`` is held for ``init_cycles`` cycles to clear the page table, after
+       reset and on command. The pipe picks nothing while it is set or before
+       ``init_done``.

@@ -27,6 +27,7 @@ package bk_home_pkg;
   localparam int unsigned BKH_SLOT_W = 8;
   localparam int unsigned BKH_SET_W = 12;
   localparam int unsigned BKH_WAY_W = 3;
+  localparam int unsigned BKH_WAYS_MAX = 8;
 
   // host obligation of the cache: snoops outstanding to one agent
   localparam int unsigned BKH_SNOOPS_OUT = 8;
@@ -281,8 +282,11 @@ package bk_home_pkg;
     // sectors handed to a woken waiter, and the record it is
     logic [BKH_SECTORS-1:0]                    handed;
     logic [BKH_SECTORS-1:0][BKH_REC_W-1:0]     handed_rec;
-    // sectors whose entry waits for a write-back of this agent
+    // agents whose write-back of the sector the holder takes: a snoop of that agent is
+    // outstanding or it answered with wbpend
     logic [BKH_SECTORS-1:0][BKH_AGENTS_MAX-1:0] wb_from;
+    // ways of the looked-up set whose line has an open transaction or write-back entry
+    logic [BKH_WAYS_MAX-1:0]                   way_open;
   } bkh_match_t;
 
   // the decision of the directory pipe for one operation, carried out by the tables
@@ -316,6 +320,8 @@ package bk_home_pkg;
     logic                                      wait_entry;
     logic                                      wait_way;
     logic [BKH_SET_W-1:0]                      set;
+    // filter way of the line, kept by the entry for way_open
+    logic [BKH_WAY_W-1:0]                      way;
     // entry: an existing transaction entry of the line, or a new one
     logic                                      use_existing;
     logic [BKH_ENTRY_W-1:0]                    entry;
