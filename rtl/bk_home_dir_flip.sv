@@ -1,0 +1,165 @@
+module bk_home_dir_flip
+  import bk_home_pkg::*;
+#(
+    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic pt_init,
+
+    // operation in D2 and its page entry
+    input logic [BKH_AGENT_W-1:0] agent,
+    input logic [ BKH_PAGE_W-1:0] page,
+    input logic [            3:0] page_line,
+    input logic                   page_device,
+    input logic [BKH_AGENT_W-1:0] page_owner,
+
+    // line state for the decision
+    output logic owned_other,
+    output logic flip_free,
+    output logic release_owner,
+
+    // record updates at the end of D2
+    input logic flip_take,
+    input logic release_take,
+
+    // page entry write, carried out in D3
+    output logic                   page_set,
+    output logic                   page_set_device,
+    output logic [BKH_AGENT_W-1:0] page_set_owner
+);
+
+  localparam int unsigned AGENTS = CFG.agents;
+
+  typedef enum logic {
+    TO_DEVICE = 1'b0,
+    TO_HOST   = 1'b1
+  } direction_e;
+
+  typedef struct packed {
+    logic                      busy;
+    direction_e                direction;
+    logic [BKH_PAGE_W-1:0]     page;
+    logic [BKH_PAGE_LINES-1:0] lines;
+  } record_t;
+
+  record_t                      records       [AGENTS];
+  record_t                      own;
+  record_t                      own_next;
+  logic    [BKH_PAGE_LINES-1:0] line_bit;
+  logic    [        AGENTS-1:0] granted_here;
+  logic                         released_here;
+  logic                         own_to_device;
+  logic                         own_to_host;
+  logic                         own_aborting;
+  logic    [BKH_PAGE_LINES-1:0] lines_next;
+
+  assign line_bit = BKH_PAGE_LINES'(1) << page_line;
+  always_comb begin
+    own = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (BKH_AGENT_W'(a) == agent) begin
+        own = records[a];
+      end
+    end
+  end
+
+  // lines held by another agent's flip to device
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      granted_here[a] = records[a].busy && records[a].direction == TO_DEVICE &&
+          records[a].page == page && (records[a].lines & line_bit) != '0 &&
+          BKH_AGENT_W'(a) != agent;
+    end
+  end
+
+  // lines already handed back by the owner of a device page
+  always_comb begin
+    released_here = 1'b0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (BKH_AGENT_W'(a) == page_owner && records[a].busy && records[a].direction == TO_HOST &&
+          records[a].page == page && (records[a].lines & line_bit) != '0) begin
+        released_here = 1'b1;
+      end
+    end
+  end
+
+  assign owned_other = (|granted_here) || (page_device && page_owner != agent && !released_here);
+
+  assign own_to_device = own.busy && own.direction == TO_DEVICE && own.page == page;
+  assign own_to_host = own.busy && own.direction == TO_HOST && own.page == page;
+  assign own_aborting = own_to_device && (own.lines & line_bit) != '0;
+  assign flip_free = !own.busy || own_to_device;
+  assign release_owner = (page_device && page_owner == agent && (!own.busy || own_to_host)) ||
+      own_aborting;
+
+  // next state of the operation's own record
+  always_comb begin
+    own_next = own;
+    lines_next = '0;
+    page_set = 1'b0;
+    page_set_device = 1'b0;
+    page_set_owner = agent;
+    if (flip_take) begin
+      lines_next = (own_to_device ? own.lines : '0) | line_bit;
+      own_next.busy = !(&lines_next);
+      own_next.direction = TO_DEVICE;
+      own_next.page = page;
+      own_next.lines = lines_next;
+      page_set = &lines_next;
+      page_set_device = 1'b1;
+    end else if (release_take && own_aborting) begin
+      lines_next = own.lines & ~line_bit;
+      own_next.busy = |lines_next;
+      own_next.lines = lines_next;
+    end else if (release_take && release_owner) begin
+      lines_next = (own_to_host ? own.lines : '0) | line_bit;
+      own_next.busy = !(&lines_next);
+      own_next.direction = TO_HOST;
+      own_next.page = page;
+      own_next.lines = lines_next;
+      page_set = &lines_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < AGENTS; a++) begin
+        records[a] <= '0;
+      end
+    end else if (pt_init) begin
+      for (int a = 0; a < AGENTS; a++) begin
+        records[a] <= '0;
+      end
+    end else if (flip_take || release_take) begin
+      for (int a = 0; a < AGENTS; a++) begin
+        if (BKH_AGENT_W'(a) == agent) begin
+          records[a] <= own_next;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_update :
+  assert property (@(posedge clk) disable iff (!rst_n) !(flip_take && release_take));
+  a_flip_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_take |-> flip_free);
+  a_agent_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flip_take || release_take |-> 32'(agent) < AGENTS);
+
+  // a line is granted to at most one flip to device
+  for (genvar a = 0; a < AGENTS; a++) begin : g_exclusive
+    for (genvar b = a + 1; b < AGENTS; b++) begin : g_pairs
+      a_lines_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          records[a].busy && records[b].busy && records[a].direction == TO_DEVICE &&
+          records[b].direction == TO_DEVICE && records[a].page == records[b].page
+          |-> (records[a].lines & records[b].lines) == '0);
+    end
+  end
+`endif
+
+endmodule
