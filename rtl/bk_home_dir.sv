@@ -86,6 +86,7 @@ module bk_home_dir
   logic         [  BKH_LINE_W-1:0] pick_line;
   logic         [ WORD_ADDR_W-1:0] pick_word_addr;
   logic                            pick_enable;
+  logic                            filter_ready;
   logic                            new_enable;
   logic                            wb_enable;
   logic         [             1:0] reqs_ahead;
@@ -168,7 +169,7 @@ module bk_home_dir
   end
 
   // new requests hold back while an older one waits for an entry, so they never need to wait for one
-  assign pick_enable = init_done && !pt_init && !d3_word_write;
+  assign pick_enable = init_done && filter_ready && !pt_init && !d3_word_write;
   assign new_enable = !entry_waiting && free_txns > BKH_ENTRY_W'(reqs_ahead) &&
       free_evicts > BKH_ENTRY_W'(reqs_ahead);
   assign wb_enable = free_wbs > BKH_ENTRY_W'(wbs_ahead);
@@ -211,6 +212,7 @@ module bk_home_dir
   ) u_banks (
       .clk         (clk),
       .rst_n       (rst_n),
+      .ready       (filter_ready),
       .read_enable (pick_valid),
       .read_set    (pick_line[SET_W-1:0]),
       .read_row    (ram_row),

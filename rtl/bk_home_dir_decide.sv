@@ -1,8 +1,8 @@
 module bk_home_dir_decide
   import bk_home_pkg::*;
 #(
-    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT,
-    parameter int unsigned ROW_W = 399
+    parameter bk_home_cfg_t CFG   = BKH_CFG_DEFAULT,
+    parameter int unsigned  ROW_W = 399
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,6 +66,7 @@ module bk_home_dir_decide
   logic     [     TAG_W-1:0]            tag;
   logic     [      WAYS-1:0]            way_valid;
   logic     [      WAYS-1:0][TAG_W-1:0] way_tags;
+  logic     [      WAYS-1:0]            way_empty;
   logic                                 hit;
   logic     [      WAYS-1:0]            hit_ways;
   logic     [     WAY_W-1:0]            hit_way;
@@ -151,6 +152,7 @@ module bk_home_dir_decide
     for (int w = 0; w < WAYS; w++) begin
       way_valid[w] = row_in.way[w].valid;
       way_tags[w]  = row_in.way[w].tag;
+      way_empty[w] = row_in.way[w].sharers == '0;
     end
   end
 
@@ -174,6 +176,7 @@ module bk_home_dir_decide
       .WAYS(WAYS)
   ) u_victim (
       .valid  (way_valid),
+      .empty  (way_empty),
       .open   (match.way_open[WAYS-1:0]),
       .plru   (row_in.plru),
       .found  (victim_found),
@@ -318,11 +321,7 @@ module bk_home_dir_decide
           end
         end
       end
-      if (is_flip) begin
-        if (hit && row_out.way[used_way].sharers == '0) begin
-          row_out.way[used_way].valid = 1'b0;
-        end
-      end else begin
+      if (!is_flip) begin
         row_out.plru = plru_touched;
       end
     end else if ((is_wb || is_snpres) && !is_bad && hit) begin
@@ -333,9 +332,6 @@ module bk_home_dir_decide
         end else if (is_snpres && op.snp.mask[s] && current[s] == me) begin
           row_out.way[hit_way].excl[s] = 1'b0;
         end
-      end
-      if (row_out.way[hit_way].sharers == '0) begin
-        row_out.way[hit_way].valid = 1'b0;
       end
     end
   end

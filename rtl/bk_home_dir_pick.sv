@@ -157,22 +157,33 @@ module bk_home_dir_pick
       wake_valid && !wake_ready |=> wake_valid && $stable(
       wake
   ));
+  // a request or write-back that was not taken is offered again unchanged
   for (genvar a = 0; a < AGENTS; a++) begin : g_stable
-    bkh_req_t held_req;
-    bkh_wb_t  held_wb;
-    assign held_req = new_req[a];
-    assign held_wb  = wb[a];
+    bkh_req_t last_req;
+    bkh_wb_t  last_wb;
+    logic     new_stalled;
+    logic     wb_stalled;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        new_stalled <= 1'b0;
+        wb_stalled  <= 1'b0;
+      end else begin
+        new_stalled <= new_valid[a] && !new_ready[a];
+        wb_stalled  <= wb_valid[a] && !wb_ready[a];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      last_req <= new_req[a];
+      last_wb  <= wb[a];
+    end
 
     a_new_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        new_valid[a] && !new_ready[a] |=> new_valid[a] && $stable(
-        held_req
-    ));
+        new_stalled |-> new_valid[a] && new_req[a] == last_req);
     a_wb_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wb_valid[a] && !wb_ready[a] |=> wb_valid[a] && $stable(
-        held_wb
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) wb_stalled |-> wb_valid[a] && wb[a] == last_wb);
   end
 `endif
 

@@ -2,6 +2,7 @@ module bk_home_sf_victim #(
     parameter int unsigned WAYS = 8
 ) (
     input  logic [        WAYS-1:0] valid,
+    input  logic [        WAYS-1:0] empty,
     input  logic [        WAYS-1:0] open,
     input  logic [        WAYS-2:0] plru,
     output logic                    found,
@@ -17,7 +18,16 @@ module bk_home_sf_victim #(
   logic            lru_found;
   logic [WAYS-1:0] chosen;
 
-  assign free_ways  = ~valid;
+  logic [WAYS-1:0] closed;
+  logic [WAYS-1:0] closed_empty;
+  logic [WAYS-1:0] allowed;
+
+  // an empty line goes without a back-invalidation, so it is taken before a held one
+  assign closed = valid & ~open;
+  assign closed_empty = closed & empty;
+  assign allowed = (|closed_empty) ? closed_empty : closed;
+
+  assign free_ways = ~valid;
   assign first_free = free_ways & (~free_ways + WAYS'(1));
 
   // least recently used line with no open entry
@@ -25,7 +35,7 @@ module bk_home_sf_victim #(
       .WAYS(WAYS)
   ) u_plru (
       .bits   (plru),
-      .allowed(valid & ~open),
+      .allowed(allowed),
       .found  (lru_found),
       .victim (lru_ways)
   );
@@ -45,8 +55,9 @@ module bk_home_sf_victim #(
 
 `ifndef SYNTHESIS
   always_comb begin
-    a_one_victim : assert final ($onehot0(chosen));
-    a_victim_closed : assert final (!replace || (chosen & open) == '0);
+    a_one_victim : assert final ($isunknown(chosen) || $onehot0(chosen));
+    a_victim_closed :
+    assert final ($isunknown({replace, chosen, open}) || !replace || (chosen & open) == '0);
   end
 `endif
 
