@@ -1,0 +1,69 @@
+module tb_home_dir;
+  import bk_home_pkg::*;
+
+  logic clk;
+  int   errors  [3];
+  logic finished[3];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // two ways per set and few entries: evictions, way and entry waits are common
+  home_dir_env #(
+      .CFG      (BKH_CFG_SMALL),
+      .SEED     (5),
+      .CYCLES   (20000),
+      .USED_SETS(4),
+      .TAGS     (6)
+  ) u_small (
+      .clk     (clk),
+      .finished(finished[0]),
+      .errors  (errors[0])
+  );
+
+  // one set only, so nearly every operation takes its row and line match from an older one
+  home_dir_env #(
+      .CFG      (BKH_CFG_SMALL),
+      .SEED     (17),
+      .CYCLES   (20000),
+      .USED_SETS(1),
+      .TAGS     (4),
+      .FLIP_RATE(2)
+  ) u_one_set (
+      .clk     (clk),
+      .finished(finished[1]),
+      .errors  (errors[1])
+  );
+
+  home_dir_env #(
+      .CFG        (BKH_CFG_DEFAULT),
+      .SEED       (29),
+      .CYCLES     (10000),
+      .USED_SETS  (4),
+      .TAGS       (12),
+      .REQ_PERCENT(10)
+  ) u_default (
+      .clk     (clk),
+      .finished(finished[2]),
+      .errors  (errors[2])
+  );
+
+  initial begin
+    repeat (2) @(posedge clk);
+    fork
+      wait (finished[0] && finished[1] && finished[2]);
+      begin
+        #20000000;
+        $fatal(1, "timeout");
+      end
+    join_any
+    if (errors[0] + errors[1] + errors[2] != 0) begin
+      $fatal(1, "%0d errors", errors[0] + errors[1] + errors[2]);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
