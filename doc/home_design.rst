@@ -91,34 +91,225 @@ Directory pipe
    * - D3
      - Command to the tables, filter and page row written, pseudo-LRU update.
 
-The filter is four single-port banks by ``set[1:0]``. D0 does not pick an operation whose
-bank is written in D3 of the same cycle. A younger operation on the same set takes the row
-and the line match from the older operations in D2 and D3, so it never acts on state that
-changed after it read it. The tables change a sector from free to busy only on a command
-of the pipe, so the forwarding covers every such change. A sector can go from busy to free
-between D1 and D3, because its transaction ended. A command that puts a request on the wait
-list of a sector that is no longer held wakes the request at once.
+``bk_home_dir`` holds the stage registers and a copy of the D3 state kept one more cycle
+as D4 for forwarding. Its parts are listed below. The pick, the flip records and the RAM
+wrappers hold state, and the rest is combinational.
 
-Decisions
----------
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
 
-A request is checked sector by sector. A sector held by an entry, or handed to a woken
-waiter other than this record, puts the request on that sector's wait list. A sector of a
-page owned by another agent (page entry in device bias, or a flip record of another agent
-that covers the line) gets an error grant. The other sectors are served now. Served sectors
-snoop the holders that the filter lists and that are not the requester: read-shared snoops
-an exclusive holder with snoop-shared, read-own and upgrade snoop-invalidate every other
-holder. A served sector reads memory unless an exclusive holder may supply dirty data, in
-which case the read starts only when that holder answers without data. The requester is
-written into the filter in D3, as a sharer or as the exclusive holder, and snoop outcomes
-later remove the snooped agents that answered I.
+   * - Module
+     - Job
+   * - ``bk_home_dir_pick``
+     - D0 pick by class and agent, bank check, room for entries
+   * - ``bk_home_sf_banks``
+     - four filter banks behind ``bk_ram_sp``, cleared once after reset
+   * - ``bk_home_dir_page``
+     - page table behind ``bk_ram_sp``, cleared while ``pt_init`` is set
+   * - ``bk_home_dir_fwd``
+     - filter row, page word and line match forwarded from D3 and D4
+   * - ``bk_home_dir_flip``
+     - one flip record per agent, page entry writes
+   * - ``bk_home_dir_decide``
+     - tag compare, decision, new filter row, errors and counts
+   * - ``bk_home_sf_tags``
+     - way hit
+   * - ``bk_home_sf_victim``, ``bk_home_sf_plru``, ``bk_home_sf_touch``
+     - victim choice, tree pseudo-LRU walk and update
 
-A line missing from the filter takes an invalid way, or else the pseudo-LRU way whose line
-has no open entry. That line's holders move with it into an eviction entry, which
-snoop-invalidates them and writes their dirty data to memory. A request that finds every way
-of the set in an entry waits for a way, and one that finds no free transaction entry waits
-for an entry. Both wait in arrival order and are woken before any new request takes the
-way or the entry.
+Filter array
+~~~~~~~~~~~~
+
+A filter row holds the ways of one set and the set's pseudo-LRU bits. A way is a valid bit,
+the tag, and per sector a sharer vector of ``agents`` bits and an exclusive flag. The
+exclusive flag is only set with exactly one sharer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Field
+     - Default
+     - Small
+   * - way (valid, tag, 4 x (sharers, exclusive))
+     - 1 + 8 + 40 = 49 bits
+     - 1 + 16 + 16 = 33 bits
+   * - row (ways, pseudo-LRU)
+     - 8 x 49 + 7 = 399 bits
+     - 2 x 33 + 1 = 67 bits
+   * - rows per bank
+     - 1024
+     - 4
+
+The four banks are single-port. A bank is read in D0 and written in D3 by every operation
+except releases and refused messages. D0 picks nothing in the bank of the operation in D3,
+which costs a cycle only to an operation three behind another one on the same bank. After
+reset the banks write zero to every row, one row per bank and cycle, and D0 picks nothing
+until they are done (1024 cycles at the default size, inside the page table clear).
+
+Requests
+~~~~~~~~
+
+A request is decided sector by sector, over its mask or, for a woken request, over the
+sectors it was woken for. A sector is blocked when an entry holds it or when it has been
+handed to another record. A blocked sector puts the request on the wait list of the
+sector's holder (``wait_on``). An open sector of a line that another agent owns gets an
+error grant, and so does every open sector of a no-data upgrade from an agent whose flip
+record covers another page. The other open sectors are served.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 24 14 24
+
+   * - Request
+     - Snooped
+     - Memory read
+     - Grant
+     - Filter after D3
+   * - read-shared
+     - an exclusive holder, snoop-shared
+     - unless a holder is snooped
+     - E with no other holder, else S
+     - requester added, exclusive only if alone
+   * - read-own
+     - every other holder, snoop-invalidate
+     - unless an exclusive holder is snooped
+     - E
+     - requester alone, exclusive
+   * - upgrade
+     - every other holder, snoop-invalidate
+     - when the requester is not listed and no exclusive holder is snooped
+     - E, data when the requester is not listed
+     - requester alone, exclusive
+   * - no-data upgrade
+     - every other holder, snoop-invalidate
+     - never
+     - E, no data
+     - sectors emptied, line marked in the flip record
+
+When an exclusive holder is snooped, ``mem_if_clean`` asks the tables to read memory only
+if that holder answers without data. The requester is never snooped, because a copy that
+the filter still lists for it has been dropped without a message. Agents that are
+snoop-invalidated leave the filter in D3, so their snoop outcomes change nothing. An agent
+that is snoop-shared stays a sharer until its outcome says I. A line keeps its way when
+its last holder leaves, and it is replaced without a back-invalidation when a new line
+needs the way.
+
+A served request for a line that the filter does not hold needs a way. The way is, in this
+order, the lowest invalid way, a way with no holder whose line has no open entry, and the
+pseudo-LRU way among the ways whose line has no open entry. A chosen line that has holders
+moves with them into an eviction entry (``evict``). When no way is left, the whole request
+waits for a way (``wait_way``). A request that needs a new transaction entry, or an
+eviction entry, when none is free waits for an entry (``wait_entry``). A request on either
+list is offered again as a woken request and decided again in full.
+
+New requests are picked only while the free transaction and eviction counts exceed the
+number of requests in D1 to D3 and ``entry_waiting`` is clear. A new request therefore
+never waits for an entry and never takes an entry that a woken request waits for.
+Write-backs are picked only while the free write-back count exceeds the number of
+write-backs in D1 to D3, because a write-back has no wait list.
+
+Write-backs and snoop outcomes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write-back is decided per sector of its mask.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Sector
+     - Command
+   * - held, and ``wb_from`` lists the agent
+     - ``wait_sector`` and ``wait_on``, the data goes to that entry
+   * - not held, and the agent is its exclusive holder
+     - ``serve``, a new write-back entry holds the sector until B
+   * - otherwise
+     - ``error_grant``, the data is dropped and WB_OWNER recorded once
+
+The action is ``BKH_DO_WB_ENTRY`` when a sector is served, else ``BKH_DO_WB_TO`` when a
+sector goes to an entry, else ``BKH_DO_WB_ERROR``. The agent leaves the filter for every
+sector that is served or goes to an entry.
+
+A snoop outcome clears the agent from every snooped sector that it did not keep in S, and
+clears the exclusive flag of a kept sector whose only sharer it is. An outcome for a line
+that is no longer in the filter changes nothing. An outcome with ``error`` records
+SNP_DEVICE.
+
+Page table and flip records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The page table has a 5-bit entry per page (device flag, owner agent), 32 entries to a
+160-bit word, in ``pages / 32`` words. The word is read in D0 with the filter row,
+forwarded like the row, and written back in D3 when a flip completes. D0 picks nothing in
+the cycle of a page write. While ``pt_init`` is set, one word is cleared per cycle and the
+flip records are reset, so ``init_cycles`` must be at least ``pages / 32``. In the small
+configuration the page index is the low 8 bits of the page, and pages 256 apart share an
+entry.
+
+Each agent has one flip record (busy, direction, page, 16-line mask), updated at the end of
+D2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Event
+     - Record and page entry
+   * - no-data upgrade with a served sector
+     - record to device on the page, line marked; the 16th line writes the page entry
+       (device, owner) and frees the record
+   * - release of a marked line of a flip to device
+     - line unmarked, which is how an abandoned flip is undone; the record is freed with
+       its last line
+   * - release by the owner of a device page
+     - record to host on the page, line marked; the 16th line writes the page entry back
+       to host bias and frees the record
+   * - any other release
+     - acknowledged, RELEASE recorded
+
+A line is owned by another agent when another agent's flip to device has marked it, or when
+its page is in device bias for another owner whose flip to host has not marked it. Requests
+for such a line get error grants and send no snoop.
+
+Forwarding
+~~~~~~~~~~
+
+The operation in D2 read its row, page word and line match before the two commands ahead
+of it took effect. ``bk_home_dir_fwd`` takes the newer of the rows that D3 and D4 wrote to
+the same set, and the newer of their page words at the same address. It replays the D4 and
+then the D3 command on the line match. The sectors that a request serves or refuses become
+busy under its transaction entry, with its snooped agents in ``wb_from``. The sectors of an
+evicted line become busy under the eviction entry, with its holders in ``wb_from``. Sectors
+served by a write-back become busy under the write-back entry. The way of every command
+that opens or extends an entry is marked open in its set. A new entry number is taken from
+``free_*_entry`` while the command is in D3 and is kept with the command in D4. The
+operation three ahead wrote its bank in the cycle of this operation's D0, which the bank
+check prevents, so it needs no forwarding.
+
+Timing
+~~~~~~
+
+These are estimates at the default configuration and have not been through synthesis.
+The longest path inside the pipe is in D2: the row forwarding mux, tag compare, hit way
+select, sharer logic, the hold decision and the write of the new way into the row, about
+30 logic levels. The flip record compare (nine 16-bit compares) and the page entry select
+run beside it. The D0 path from the inputs through the bank check, round-robin pick and
+line mux to ``match_line`` is about 12 levels, and it continues into the tables'
+line compare, which must end in their register. That path crosses two units and is the
+first to check after synthesis.
+
+Unit bench
+~~~~~~~~~~
+
+The bench ``tb_home_dir`` runs the pipe against a behavioural model of the tables (entries
+with random sector lifetimes, per-sector wait lists, way and entry waiters, snoop outcomes
+after random delays) and a reference of the decisions with its own filter, page table,
+flip records and forwarding. It compares every field of every command and error, and
+fails when a sector is held by two entries or a request is never answered. It runs three
+benches: the small configuration on four sets, the small configuration on one set, and
+the default configuration with nine agents.
 
 Line match and command
 ----------------------
@@ -129,14 +320,20 @@ been handed to its oldest waiter is not busy. It is marked ``handed`` with the w
 record, and ``holder`` still names the entry whose wait list it heads. ``wb_from`` lists
 the agents whose write-back of the sector the holder will take, which are the agents it
 has a snoop outstanding to and those that answered it with ``wbpend``. An eviction entry
-holds every sector of its line and takes a write-back from every holder it was given.
-``way_open`` marks the ways of the looked-up set whose line has an open transaction or
-write-back entry, found from the set and the ``way`` that each command names.
+holds every sector of its line until it ends as a whole, and takes a write-back from every
+holder it was given. ``way_open`` marks the ways of the looked-up set whose line has an
+open transaction or write-back entry, found from the set and the ``way`` of the latest
+command that opened or extended the entry.
 
 A command that needs a new entry takes the one named by ``free_txn_entry``,
 ``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command. The pipe does not
-send a command that needs an entry while the count is zero, and it keeps the entry
-numbers of its last two commands to forward them to younger operations.
+send a command that needs an entry while the count is zero.
+
+A command can name an entry that has ended since its line match was taken, as the line's
+transaction entry (``use_existing``) or in ``wait_on``. An entry that ends is therefore not
+reused for three cycles. A command with ``use_existing`` in that time reopens it, and a
+``wait_on`` that names it wakes the request at once. A request put on the way or entry wait
+list when a way or an entry is already free again is woken at once as well.
 
 Interfaces between units
 ------------------------
