@@ -1,0 +1,265 @@
+module bk_home_tb_mem
+  import bk_home_pkg::*;
+  import bk_home_tb_pkg::*;
+(
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            ar_valid,
+    input  bk_home_axi_ax_t ar,
+    output logic            ar_ready,
+    output logic            r_valid,
+    output bk_home_axi_r_t  r,
+    input  logic            r_ready,
+    input  logic            aw_valid,
+    input  bk_home_axi_ax_t aw,
+    output logic            aw_ready,
+    input  logic            w_valid,
+    input  bk_home_axi_w_t  w,
+    output logic            w_ready,
+    output logic            b_valid,
+    output bk_home_axi_b_t  b,
+    input  logic            b_ready
+);
+
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  typedef struct {
+    int                    id;
+    logic [BKH_LINE_W-1:0] line;
+    int                    first;
+    int                    beats;
+    int                    sent;
+    longint                due;
+    longint                order;
+  } read_t;
+
+  typedef struct {
+    int                    id;
+    logic [BKH_LINE_W-1:0] line;
+    int                    first;
+    int                    beats;
+    bk_home_axi_w_t        data[4];
+    longint                due;
+    bit                    failed;
+  } write_t;
+
+  typedef struct {
+    int     id;
+    bit     failed;
+    longint order;
+  } b_item_t;
+
+  read_t           reads[$];
+  bk_home_axi_ax_t aw_q[$];
+  bk_home_axi_w_t  w_q[$];
+  write_t          writes[$];
+  b_item_t         b_q[$];
+  int              r_burst;
+  longint          sequence_count;
+
+  // counts for the tests
+  int     ar_count;
+  int     aw_count;
+  int     read_errors;
+  int     write_errors;
+  longint first_ar_cycle;
+
+  function automatic void mem_error(input string text);
+    agent_errors++;
+    $error("memory: %s", text);
+  endfunction
+
+  function automatic bit [511:0] load(input logic [BKH_LINE_W-1:0] line, input int sector);
+    bit [511:0] data;
+    logic [BKH_LINE_W+1:0] key = {line, 2'(sector)};
+    if (mem_store.exists(key)) return mem_store[key];
+    bkh_ref_pattern(int'(line[BKH_WLINE_W-1:0]), sector, 0, data);
+    return data;
+  endfunction
+
+  function automatic bit check_ax(input bk_home_axi_ax_t ax, input string channel);
+    int first = int'(ax.addr[7:6]);
+    if (ax.size != BKH_AXI_SIZE_64B || ax.burst != BKH_AXI_BURST_INCR || ax.addr[5:0] != 0 ||
+        first + int'(ax.len) > 3) begin
+      mem_error($sformatf("%s id %0d addr %h len %0d size %0d burst %0d leaves the line or the format",
+                          channel, ax.id, ax.addr, ax.len, ax.size, ax.burst));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // reads of one id return in order, bursts of different ids in any order
+  function automatic int pick_read();
+    int choices[$];
+    foreach (reads[i]) begin
+      bit older = 0;
+      if (reads[i].due > cycle) continue;
+      for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) older = 1;
+      if (!older) choices.push_back(i);
+    end
+    if (choices.size() == 0) return -1;
+    return choices[$urandom_range(choices.size() - 1)];
+  endfunction
+
+  function automatic int pick_b();
+    int choices[$];
+    foreach (b_q[i]) begin
+      bit older = 0;
+      for (int j = 0; j < i; j++) if (b_q[j].id == b_q[i].id) older = 1;
+      if (!older) choices.push_back(i);
+    end
+    if (choices.size() == 0) return -1;
+    return choices[$urandom_range(choices.size() - 1)];
+  endfunction
+
+  function automatic void pair_writes();
+    while (aw_q.size() != 0 && w_q.size() >= int'(aw_q[0].len) + 1) begin
+      bk_home_axi_ax_t ax = aw_q.pop_front();
+      write_t item;
+      item.id = int'(ax.id);
+      item.line = ax.addr[BKH_ADDR_W-1:8];
+      item.first = int'(ax.addr[7:6]);
+      item.beats = int'(ax.len) + 1;
+      for (int i = 0; i < item.beats; i++) begin
+        item.data[i] = w_q.pop_front();
+        if (item.data[i].last != (i == item.beats - 1))
+          mem_error($sformatf("W beat %0d of %0d of id %0d has last %0b", i, item.beats, item.id,
+                              item.data[i].last));
+        if (item.data[i].strb != '0 && item.data[i].strb != '1)
+          mem_error($sformatf("W beat %0d of id %0d with a partial strobe", i, item.id));
+      end
+      item.due = cycle + $urandom_range(mem_knobs.write_max, mem_knobs.write_min);
+      item.failed = chance(mem_knobs.write_err);
+      writes.push_back(item);
+    end
+  endfunction
+
+  // a write reaches the store only when its B is due, so reads issued meanwhile see older data
+  function automatic void commit_writes();
+    for (int i = 0; i < writes.size(); i++) begin
+      b_item_t done;
+      if (writes[i].due > cycle) continue;
+      for (int beat = 0; beat < writes[i].beats; beat++) begin
+        int sector = writes[i].first + beat;
+        bk_home_axi_w_t data = writes[i].data[beat];
+        if (data.strb == '0) continue;
+        if (bkh_ref_mem_write(int'(writes[i].line[BKH_WLINE_W-1:0]), sector, data.data,
+                              int'(writes[i].failed)) != 0)
+          mem_error($sformatf("reference model refused a write of line %h sector %0d", writes[i].line,
+                              sector));
+        if (!writes[i].failed) mem_store[{writes[i].line, 2'(sector)}] = data.data;
+      end
+      if (writes[i].failed) write_errors++;
+      done.id = writes[i].id;
+      done.failed = writes[i].failed;
+      done.order = sequence_count++;
+      b_q.push_back(done);
+      writes.delete(i);
+      i--;
+    end
+  endfunction
+
+  function automatic void clear_all();
+    reads.delete();
+    aw_q.delete();
+    w_q.delete();
+    writes.delete();
+    b_q.delete();
+    r_burst = -1;
+  endfunction
+
+  initial begin
+    clear_all();
+    ar_count = 0;
+    aw_count = 0;
+    read_errors = 0;
+    write_errors = 0;
+    first_ar_cycle = -1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_all();
+      ar_ready <= 1'b0;
+      aw_ready <= 1'b0;
+      w_ready <= 1'b0;
+      r_valid <= 1'b0;
+      r <= '0;
+      b_valid <= 1'b0;
+      b <= '0;
+    end else begin
+      if (ar_valid && ar_ready) begin
+        read_t item;
+        ar_count++;
+        if (first_ar_cycle < 0) first_ar_cycle = cycle;
+        void'(check_ax(ar, "AR"));
+        item.id = int'(ar.id);
+        item.line = ar.addr[BKH_ADDR_W-1:8];
+        item.first = int'(ar.addr[7:6]);
+        item.beats = int'(ar.len) + 1;
+        if (item.first + item.beats > 4) item.beats = 4 - item.first;
+        item.sent = 0;
+        item.due = cycle + $urandom_range(mem_knobs.read_max, mem_knobs.read_min);
+        item.order = sequence_count++;
+        reads.push_back(item);
+      end
+      if (aw_valid && aw_ready) begin
+        aw_count++;
+        void'(check_ax(aw, "AW"));
+        aw_q.push_back(aw);
+      end
+      if (w_valid && w_ready) w_q.push_back(w);
+      if (r_valid && r_ready) begin
+        automatic int sector = reads[r_burst].first + reads[r_burst].sent;
+        bkh_ref_mem_read(int'(reads[r_burst].line[BKH_WLINE_W-1:0]), sector, int'(r.resp != BKH_AXI_OKAY));
+        if (r.resp != BKH_AXI_OKAY) read_errors++;
+        reads[r_burst].sent++;
+        if (r.last) begin
+          reads.delete(r_burst);
+          r_burst = -1;
+        end
+      end
+      if (b_valid && b_ready) void'(b_q.pop_front());
+
+      pair_writes();
+      commit_writes();
+
+      // R: one burst at a time, chosen among those due
+      if (r_burst < 0) r_burst = pick_read();
+      if (r_burst >= 0 && !(r_valid && !r_ready) && !chance(mem_knobs.r_stall)) begin
+        automatic read_t item = reads[r_burst];
+        bk_home_axi_r_t beat;
+        beat.id = BKH_AXI_ID_W'(item.id);
+        beat.data = load(item.line, item.first + item.sent);
+        beat.resp = chance(mem_knobs.read_err) ? SLVERR : BKH_AXI_OKAY;
+        beat.last = item.sent == item.beats - 1;
+        r_valid <= 1'b1;
+        r <= beat;
+      end else if (!(r_valid && !r_ready)) begin
+        r_valid <= 1'b0;
+        r <= '0;
+      end
+
+      // B: the picked response is moved to the front so that the pop above takes it
+      if (!(b_valid && !b_ready)) begin
+        automatic int pick = b_q.size() != 0 && !chance(mem_knobs.b_stall) ? pick_b() : -1;
+        if (pick >= 0) begin
+          automatic b_item_t item = b_q[pick];
+          b_q.delete(pick);
+          b_q.push_front(item);
+          b_valid <= 1'b1;
+          b.id <= BKH_AXI_ID_W'(item.id);
+          b.resp <= item.failed ? SLVERR : BKH_AXI_OKAY;
+        end else begin
+          b_valid <= 1'b0;
+          b <= '0;
+        end
+      end
+
+      ar_ready <= !chance(mem_knobs.ar_stall);
+      aw_ready <= !chance(mem_knobs.aw_stall);
+      w_ready <= !chance(mem_knobs.w_stall);
+    end
+  end
+
+endmodule
