@@ -5,13 +5,565 @@ bk_home is the home agent of the device-memory window. It orders every sector of
 window, keeps an inclusive snoop filter of the agents that may hold each sector, snoops
 only the agents that the filter lists, and reads and writes device memory through an
 AXI4 manager. Up to 16 coherent agents connect to it, each through the home side of the
-cache's host port: in the default configuration the eight bk_cache instances on ports 0
-to 7 and a host bridge on port 8. A router outside bk_home sends window addresses to it
+cache's host port. In the default configuration the eight bk_cache instances use ports 0
+to 7 and a host bridge uses port 8. A router outside bk_home sends window addresses to it
 and every other address to the host.
 
 The block has one clock (``clk``, 533 MHz) and one reset. This document describes what is
 seen at its ports and registers, and the block is verified from it. Where the
 implementation and this document disagree, this document decides which of them is fixed.
+The message formats, snoop outcomes and agent rules are those of the Balikesir-ACC
+interface specification, section Host port, which this document calls the cache
+specification. bk_home plays the host's part there for every window address.
+
+Window and addresses
+--------------------
+
+Byte addresses are 48 bits wide and messages carry 40-bit line addresses (address bits
+47:8). Lines are 256 bytes of four 64-byte sectors, and pages are 4 KiB of 16 lines, as in
+the cache. The window is 256 MiB aligned to 256 MiB. A line is inside the window when
+WINDOW_LO.enable is set and line bits [39:20] equal the window base (address bits 47:28).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Line bits
+     - Use
+   * - window line
+     - [19:0]
+     - line inside the window, 1,048,576 lines
+   * - filter set
+     - [11:0]
+     - 4096 filter sets, the low log2(``sf_sets``) bits in smaller configurations
+   * - filter tag
+     - [19:12]
+     - the remaining window line bits
+   * - page
+     - [19:4]
+     - 65536 pages, the low log2(``pages``) bits select a page-table entry
+   * - line in page
+     - [3:0]
+     - also the flip transaction id, 128 + ``line``\ [3:0]
+
+With fewer page-table entries than pages, pages of the window alias in the page table, as
+the bias table of the cache does.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``CFG``
+     - ``BKH_CFG_DEFAULT``
+     - configuration struct ``bk_home_cfg_t`` (below)
+   * - ``req_flit_t``, ``rsp_flit_t``, ``snp_t``, ``srsp_flit_t``
+     - ``bk_home_req_flit_t`` and so on
+     - the four coherence message types
+   * - ``axi_ax_t``, ``axi_w_t``, ``axi_r_t``, ``axi_b_t``
+     - ``bk_home_axi_ax_t`` and so on
+     - the AXI4 payload types
+
+The type parameters must have the fields, names and widths of their defaults in
+``bk_home_pkg``. Those have exactly the layout of the cache's ``bk_hreq_flit_t``,
+``bk_hrsp_flit_t``, ``bk_snp_t``, ``bk_srsp_flit_t`` and ``bk_axi_*`` types, so a bk_cache
+host port connects to an agent port without adapters.
+
+.. list-table:: ``bk_home_cfg_t`` fields
+   :header-rows: 1
+   :widths: 16 11 10 63
+
+   * - Field
+     - Default
+     - Small
+     - Meaning
+   * - ``agents``
+     - 9
+     - 3
+     - agent ports, 2 to 16
+   * - ``sf_sets``
+     - 4096
+     - 16
+     - filter sets, a power of two up to 4096
+   * - ``sf_ways``
+     - 8
+     - 2
+     - filter ways per set, a power of two up to 8
+   * - ``txns``
+     - 192
+     - 8
+     - transaction entries, at most 255
+   * - ``evicts``
+     - 32
+     - 4
+     - eviction entries, at most 63
+   * - ``wbs``
+     - 32
+     - 4
+     - write-back entries, at most 63 (``txns`` + ``evicts`` + ``wbs`` at most 512)
+   * - ``axi_reads``
+     - 128
+     - 8
+     - AXI reads in flight, read ids 0 to ``axi_reads`` - 1, at most 128
+   * - ``axi_writes``
+     - 64
+     - 4
+     - AXI writes in flight, write ids 0 to ``axi_writes`` - 1, at most 128
+   * - ``db_slots``
+     - 192
+     - 24
+     - data buffer sectors
+   * - ``snoops``
+     - 8
+     - 8
+     - snoops outstanding per agent, snoop ids 0 to ``snoops`` - 1, at most 8
+   * - ``pages``
+     - 65536
+     - 256
+     - page-table entries, a power of two
+   * - ``init_cycles``
+     - 2048
+     - 16
+     - length of the initialization after reset and of a page-table clear
+
+``BKH_CFG_SMALL`` is meant for quick tests of capacity and ordering: with two ways in 16
+sets the filter is full after a few dozen lines and nearly every new line evicts one. The
+sizes in the rest of this document are those of the default configuration.
+
+Ports
+-----
+
+Port *a* is bit or element *a* of each ``agt_*`` signal, and the struct fields are listed
+in the cache specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 7 25 44
+
+   * - Signal
+     - Dir
+     - Type
+     - Description
+   * - ``clk``
+     - in
+     - logic
+     - clock, 533 MHz nominal
+   * - ``rst_n``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``agt_req_valid``, ``agt_req``, ``agt_req_ready``
+     - in, in, out
+     - ``req_flit_t`` [``agents``]
+     - request channel of each agent (read-shared, read-own, upgrade, write-back,
+       release)
+   * - ``agt_rsp_valid``, ``agt_rsp``, ``agt_rsp_ready``
+     - out, out, in
+     - ``rsp_flit_t`` [``agents``]
+     - response channel (grants and write-back acknowledges)
+   * - ``agt_snp_valid``, ``agt_snp``, ``agt_snp_ready``
+     - out, out, in
+     - ``snp_t`` [``agents``]
+     - snoop channel
+   * - ``agt_srsp_valid``, ``agt_srsp``, ``agt_srsp_ready``
+     - in, in, out
+     - ``srsp_flit_t`` [``agents``]
+     - snoop-response channel (snoop responses and completion acknowledges)
+   * - ``axi_ar_valid``, ``axi_ar``, ``axi_ar_ready``
+     - out, out, in
+     - ``axi_ax_t``
+     - AXI4 read address
+   * - ``axi_r_valid``, ``axi_r``, ``axi_r_ready``
+     - in, in, out
+     - ``axi_r_t``
+     - AXI4 read data
+   * - ``axi_aw_valid``, ``axi_aw``, ``axi_aw_ready``
+     - out, out, in
+     - ``axi_ax_t``
+     - AXI4 write address
+   * - ``axi_w_valid``, ``axi_w``, ``axi_w_ready``
+     - out, out, in
+     - ``axi_w_t``
+     - AXI4 write data
+   * - ``axi_b_valid``, ``axi_b``, ``axi_b_ready``
+     - in, in, out
+     - ``axi_b_t``
+     - AXI4 write response
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - logic
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - logic [11:0]
+     - register byte address
+   * - ``apb_pwdata``
+     - in
+     - logic [31:0]
+     - write data
+   * - ``apb_pstrb``, ``apb_pprot``
+     - in
+     - logic [3:0], [2:0]
+     - ignored, every write writes the whole register
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - out
+     - logic [31:0], logic, logic
+     - read data, transfer done, error
+   * - ``irq``
+     - out
+     - logic
+     - level interrupt
+
+Every channel except APB follows the handshake rules of the cache specification (section
+Ports, Handshake rules): valid does not wait for ready, valid and payload hold until the
+handshake, and the flits of one message are never interleaved with another message on the
+same channel. Messages from bk_home carry the port number in ``agent`` and zero in every
+field that they do not use.
+
+Flow control
+~~~~~~~~~~~~
+
+bk_home takes every message off the agent channels without waiting for any other message
+of any agent, so it keeps the host's flow-control obligation of the cache specification.
+
+* ``agt_req_ready`` is low only during reset and initialization and while the data
+  buffer has no room for the data flits of a write-back. That room is freed by AXI writes
+  and by grants reading forwarded data, never by a message of an agent. Requests without
+  data are always taken, because every transaction id an agent can have open has its own
+  record.
+* ``agt_srsp_ready`` is low only during reset and initialization. Room for the data of
+  every sector a snoop names is reserved before the snoop is sent.
+* ``axi_r_ready`` and ``axi_b_ready`` are low only during reset and initialization and,
+  for a few cycles, while earlier errors are being recorded. Room for every requested R
+  beat is reserved before its AR.
+
+An agent may hold ``agt_rsp_ready`` or ``agt_snp_ready`` low for any time. This delays that
+agent's grants and snoops and every transaction that waits for them. It never stops
+bk_home from taking messages of other agents.
+
+Messages
+--------
+
+bk_home takes the request and snoop-response messages of the cache specification and sends
+its response and snoop messages. Every message from an agent is checked as described in
+`Errors and unexpected messages`_ before it has any effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 65
+
+   * - Message
+     - Channel
+     - Effect at bk_home
+   * - read-shared
+     - request
+     - Each sector of ``mask`` is served by its own transaction and granted with data,
+       in E when the filter lists no other agent for it and in S otherwise.
+   * - read-own
+     - request
+     - Each sector is granted E with data after every other holder has been
+       snoop-invalidated.
+   * - upgrade
+     - request
+     - Each sector is granted E after every other holder has been snoop-invalidated, with
+       data exactly when the filter does not list the requester for the sector.
+   * - upgrade, no data
+     - request
+     - The line is taken out of the filter and granted E on all four sectors without data,
+       once memory holds its newest data (see `Bias flips`_).
+   * - write-back
+     - request
+     - The data is written to memory and the write-back acknowledged after the B (see
+       `Write-backs`_).
+   * - release
+     - request
+     - The agent's device-bias ownership of the line ends, and the release is acknowledged
+       with a write-back acknowledge of its ``txn``.
+   * - snoop response
+     - snoop response
+     - Completes one snoop (see `Snoops`_).
+   * - completion acknowledge
+     - snoop response
+     - Ends the transactions of the granted sectors in its ``mask``.
+   * - grant
+     - response
+     - ``granted``, ``excl`` and ``datamask`` as the cache specification describes. One
+       request can be answered by several grants with disjoint ``granted`` masks.
+   * - write-back acknowledge
+     - response
+     - answers a write-back or a release, ``txn`` of that message
+   * - snoop-invalidate, snoop-shared
+     - snoop
+     - one flit, ``mask`` the snooped sectors of one line, ``id`` 0 to 7
+
+Transaction ids
+~~~~~~~~~~~~~~~
+
+A request is named by its agent, ``txn`` and sector. bk_home keeps a record for every
+agent and ``txn`` 0 to 143, holding the line and the open sectors. A record is open from
+the request until every sector of it has been acknowledged, error grants included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Message
+     - ``txn``
+     - Rule
+   * - read-shared, read-own, upgrade
+     - 0 to 127
+     - A request may use the ``txn`` of an open record of the same line when its sectors
+       are not open under it.
+   * - upgrade, no data
+     - 128 + ``line``\ [3:0]
+     - The record must not be open.
+   * - release
+     - 128 + ``line``\ [3:0]
+     - The record must not be open. The release is answered at once and opens nothing.
+   * - write-back
+     - 0 to 127
+     - Not checked. Write-back ids are the agent's own, separate from the record ids,
+       and come back in the write-back acknowledge.
+
+Serving a request
+-----------------
+
+The directory decides one operation per cycle. A request is taken sector by sector. A
+sector that another transaction, an eviction or a write-back holds makes the request wait
+for that sector (see `Ordering`_), a sector of a line owned in device bias by an agent is
+answered with an error grant (see `Bias flips`_), and every other sector is served at
+once. The sectors served in one decision share a transaction entry and their snoops, and
+any sector may be granted as soon as its own data and snoop answers are in.
+
+A served sector is held from the decision until the requester's completion acknowledge
+for it and the B of every memory write of it have arrived. The requester is listed in the
+filter from the decision, as the exclusive holder for read-own and upgrade and for a
+read-shared granted E, and as a sharer otherwise.
+
+.. list-table:: Snoops and data source of a served sector
+   :header-rows: 1
+   :widths: 24 28 48
+
+   * - Request
+     - Filter at the decision
+     - Snoops and data
+   * - read-shared
+     - no other agent listed
+     - no snoop, memory read at once, granted E
+   * - read-shared
+     - sharers only
+     - no snoop, memory read at once, granted S
+   * - read-shared
+     - another agent exclusive
+     - snoop-shared to it, granted S. Data from its response when it returns data, else
+       from memory read after the response.
+   * - read-own, upgrade of a lost sector
+     - sharers only, or none
+     - snoop-invalidate to every other listed agent and memory read at once, granted E
+       when both are in
+   * - read-own, upgrade of a lost sector
+     - another agent exclusive
+     - snoop-invalidate to it. Data from its response when it returns data, else from
+       memory read after the response.
+   * - upgrade, requester listed
+     - requester a sharer
+     - snoop-invalidate to every other listed agent, granted E without data
+
+A snoop response with data for the sector supplies the grant's data and is also written
+to memory, because the protocol has no dirty shared state and the agent that keeps S, or
+the new E holder, may drop a clean copy without a message. A response with ``wbpend``
+makes the transaction wait for that agent's write-back of the sector, whose data is then
+used in the same way (see `Write-backs`_). A memory read is started only when no listed
+agent may hold dirty data, so a grant is never served from stale memory.
+
+Snoops
+~~~~~~
+
+Snoops go only to agents that the filter lists for a sector, never to the requester, and
+never for a line owned in device bias. The filter may list an agent that has dropped a
+clean sector without a message, so a response of I is normal and clears the agent.
+
+* A transaction sends each agent one snoop covering every sector of its decision that
+  needs that agent snooped, so several sectors of one line go in one snoop.
+* An agent has at most one snoop outstanding per sector, from the snoop until its
+  response.
+* An agent has at most ``snoops`` (8) snoops outstanding, with ids 0 to 7 from its own
+  pool. An id is free again when its response has arrived. Every outstanding snoop to
+  one agent has a different id.
+* A response with ``kept_s`` keeps the agent as a sharer. Every other snooped sector
+  loses the agent in the filter, except one answered with ``wbpend``, on which the agent
+  stays the owner until its write-back arrives.
+* A snoop that an agent leaves unanswered keeps its transaction open. bk_home does not
+  time out.
+
+Write-backs
+-----------
+
+A write-back is taken whatever else bk_home waits for. Each of its sectors goes one of
+these ways:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - State of the sector when the write-back is decided
+     - Effect
+   * - held by nothing, the filter lists the agent as exclusive holder
+     - A write-back entry takes the sector, the agent leaves the filter, and the data is
+       written to memory. The sector is held until the B.
+   * - held by a transaction or eviction that has snooped the agent for the sector, or
+       will, and has no answer yet
+     - The data goes to that entry. Its snoop response will report ``wbpend``.
+   * - held by a transaction that has had ``wbpend`` from the agent for the sector
+     - The data goes to that entry, which waits for it.
+   * - held by the agent's own transaction, after its grant and before its acknowledge
+     - The data goes to that transaction and is written to memory. The transaction ends
+       when both the acknowledge and the B are in.
+   * - anything else
+     - error 5, the whole write-back is dropped and acknowledged
+
+Data that goes to a transaction serves its grant when the grant still needs data and is
+always written to memory. The write-back acknowledge is sent once the B of every sector of
+the write-back has arrived, whichever way each sector went, so memory always holds the
+data before the agent's tracker entry is freed. Because a sector is held until the B of
+its write, no read of the sector can overtake the write at the AXI subordinate.
+
+Snoop filter and evictions
+--------------------------
+
+The filter is inclusive: every agent that may hold a sector of the window is listed on it.
+Each line entry holds a tag and, per sector, the listed agents and an exclusive flag. A
+line that is not in the filter is held by nobody outside an eviction.
+
+A request for a line missing from the filter takes an invalid way of the set, or else the
+pseudo-LRU way whose line has no open transaction, eviction or write-back. Its memory read
+starts without waiting for the old line. When the old line lists holders, it moves with
+them into an eviction entry, which back-invalidates it: it snoop-invalidates every listed
+holder for the sectors that list it, writes the data of the responses (and of write-backs
+announced by ``wbpend``) to memory, and ends when every response and B is in. A request
+for the old line waits on the eviction's sectors and is then decided as a miss. An old
+line that lists no holder is dropped.
+
+A request waits for a way when every way of its set holds a line with an open entry, and
+for an entry when no transaction entry, or no eviction entry that it needs, is free (see
+`Ordering`_).
+
+Bias flips
+----------
+
+A page is in host bias or in device bias on one agent. The page table keeps one entry per
+page (device flag and owner) and is cleared to host bias after reset and by PT_CMD. Each
+agent also has a flip record (page, a mask of its 16 lines and a direction), which covers
+a flip of that agent in progress.
+
+* A no-data upgrade of a line in a page in host bias snoop-invalidates every other listed
+  holder of the line, writes the newest data of every sector to memory (snoop data and
+  write-backs announced by ``wbpend``), and waits until no write of the line is
+  outstanding, write-backs taken before it included. It then takes the line out of the
+  filter, sets the line in the agent's flip record and grants all four sectors E without
+  data. Its acknowledge ends the transaction.
+* Once all 16 lines of the page are set in the record, the page entry records the agent
+  as owner in device bias and the record is free again.
+* A request of another agent for an owned line is answered with an error grant of its
+  whole mask, without a snoop or a memory access. So is a request of the owner itself,
+  which the cache never sends. A request ordered before the no-data upgrade, or waiting
+  for its sectors, is served normally before the flip or answered with an error grant
+  after it.
+* A release of an owned line is acknowledged at once and returns the line to host bias:
+  the record marks it released, and after the 16th release the page entry returns to
+  host bias and the record is free. After an error grant stopped a flip to device bias,
+  the agent releases the lines it was granted, which clears them from the record.
+* A no-data upgrade of a line owned in device bias, or of a page other than the one its
+  agent's record covers while that record is in use, gets an error grant.
+
+Software must not start flips of one page on two agents. If it does, each line goes to the
+agent whose no-data upgrade was decided first, and the other agent gets an error grant for
+it, releases its lines and leaves the page in host bias.
+
+Host obligations kept
+---------------------
+
+bk_home keeps every host obligation of the cache specification for window addresses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Obligation
+     - How bk_home keeps it
+   * - one transaction per sector, complete with every snoop response and the
+       acknowledge before the next
+     - A sector is held from its decision to its acknowledge and the B of its memory
+       writes, and waiters are served only after that.
+   * - no snoop for a granted sector before its acknowledge
+     - The sector is held until the acknowledge, and an eviction takes only a line with no
+       open entry.
+   * - snoop responses, acknowledges and write-backs taken whatever else it waits for
+     - `Flow control`_
+   * - an upgrade grant carries data for every sector the agent lost
+     - Data is sent when the filter does not list the requester at the decision. A
+       snoop-invalidate clears the agent before any later transaction of the sector is
+       decided.
+   * - before a no-data upgrade grant, other holders snooped, newest data in memory,
+       write complete
+     - `Bias flips`_
+   * - write-back acknowledge only after the data is in memory
+     - The acknowledge waits for the B of every sector.
+   * - after a no-data upgrade grant, error grants to others and no snoops until the
+       release, every release acknowledged
+     - The flip record and page table, and the line leaves the filter.
+   * - a read-shared or read-own grant carries data for every granted sector
+     - every such grant with status OK has ``datamask`` = ``granted``
+   * - after ``wbpend``, the agent stays owner and nothing is granted from memory until the
+       write-back arrives
+     - The transaction waits for the write-back and takes its data.
+   * - requests of one agent for different sectors may be served in any order
+     - Sectors are served independently.
+   * - at most 8 snoops outstanding to one agent, each with its own id
+     - the per-agent id pool, ids 0 to 7
+
+Device memory
+-------------
+
+Device memory is reached through an AXI4 manager with 512-bit data and 48-bit addresses,
+used as the cache uses its own (cache specification, section Device memory): INCR bursts
+of 64-byte beats (``size`` = 6) inside one line, one beat per sector from the lowest to the
+highest sector needed, with no lock, cache, protection, QoS or user signals. The address is
+the line's full byte address with the lowest sector needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Channel
+     - Use
+   * - AR
+     - ``id`` from a pool of ``axi_reads`` ids, freed by the burst's last R beat. One burst
+       per decision for the sectors that read memory at once, and one per sector read
+       after a snoop answered without data. Beats of sectors not requested inside the
+       span are dropped.
+   * - R
+     - Bursts of different ids may be interleaved and returned in any order.
+   * - AW
+     - ``id`` from a pool of ``axi_writes`` ids, freed by the B. One burst per write-back,
+       per snoop response with data and per write-back handed to an entry.
+   * - W
+     - ``strb`` all ones for written sectors and zero for the sectors between them,
+       ``last`` on the final beat. W beats follow AW order and may precede their AW.
+   * - B
+     - completes the write of every sector of the burst
+
+bk_home never has a read and a write of one sector outstanding together, and never two
+writes of one sector, because the sector stays held until the B. A burst can still span a
+sector that is being written, and that beat is dropped. The subordinate therefore needs
+no ordering between reads and writes, and may return a read before an earlier write to
+another sector of the line.
 
 Errors and unexpected messages
 ------------------------------
@@ -68,7 +620,7 @@ agent whose request or write-back the memory access served (0 for an eviction).
    * - 5
      - WB_OWNER
      - a write-back with a sector in ``mask`` for which the agent is neither listed as
-       exclusive holder in the filter nor awaited by an entry (see Write-backs)
+       exclusive holder in the filter nor awaited by an entry (see `Write-backs`_)
      - line
      - The whole write-back is acknowledged and its data dropped. The filter and memory are
        not changed.
@@ -77,7 +629,10 @@ agent whose request or write-back the memory access served (0 for an eviction).
      - a flit whose ``sector``, ``half`` or ``last`` is not what the message requires, whose
        header differs from the first flit of its message, or a request with a reserved
        ``op`` (5 to 7), a zero ``mask``, ``nodata`` set on another op than upgrade, or a
-       no-data upgrade or release whose ``mask`` is not 1111
+       no-data upgrade or release whose ``mask`` is not 1111, or a snoop response whose
+       ``mask`` differs from its snoop's, with ``kept_s``, ``datamask`` or ``wbpend`` outside
+       that mask, ``kept_s`` after a snoop-invalidate, or ``datamask`` and ``wbpend`` on one
+       sector
      - line, 0 for a snoop response or acknowledge
      - Flits are dropped up to and including the next flit with ``last``. A read-shared,
        read-own or upgrade with a nonzero ``mask`` gets an error grant, a write-back or
@@ -102,8 +657,9 @@ agent whose request or write-back the memory access served (0 for an eviction).
      - dropped
    * - 10
      - REQ_ID
-     - a read-shared, read-own, upgrade, no-data upgrade or release whose ``txn`` is already
-       open on that agent, is above 143, or does not fit the op (see Transaction ids)
+     - a read-shared, read-own, upgrade, no-data upgrade or release whose ``txn`` is above
+       143, does not fit the op, or names an open record of another line or with one of
+       its sectors open (see `Transaction ids`_)
      - line
      - Dropped without an answer, because a grant with that ``txn`` would be taken for the
        open request's. The open request goes on.
@@ -119,8 +675,187 @@ agent whose request or write-back the memory access served (0 for an eviction).
      - acknowledged, no other effect
 
 "line" means the byte address of the line (address bits 7:0 zero). Error grants that are
-the normal answer to a request for a line in device bias on another agent (see Bias
-flips) are not errors and are counted only in the error-grant counter.
+the normal answer to a request for a line in device bias on another agent (see `Bias
+flips`_) are not errors and are counted only in the error-grant counter.
+
+Ordering
+--------
+
+bk_home orders every sector of the window. Requests and protocol events can meet on one
+sector, line or resource, with the following outcome, or the freedom that bk_home has.
+
+Requests that cannot be served wait in one of three kinds of list, each served in arrival
+order (the order in which the directory decided them, round-robin between agents for
+messages that arrive together).
+
+* Sector wait lists. A request for a held sector joins that sector's list. When the
+  sector's transaction, eviction or write-back ends, the oldest waiter is handed the sector
+  and decided again before any other request can take it. Sectors end one by one, so a
+  line kept busy on other sectors does not hold up a waiter. Because an agent sends at
+  most one request for a sector at a time, at most ``agents`` requests wait on one
+  sector.
+* Entry waiters. A request that needs a transaction entry while none is free, or an
+  eviction entry while none is free, waits. A freed entry goes to the oldest waiter before
+  any new request. While a request waits for an entry, every new request waits behind it,
+  also one whose line already has an entry, so open entries drain.
+* Way waiters. A request whose set has no way it may take waits for a way of that set.
+  A freed way goes to the oldest waiter of the set, and while a request waits, every new
+  request for a line of that set waits behind it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Meeting
+     - Outcome
+   * - requests of different agents for one sector
+     - served one at a time in arrival order. At any time a sector is held by one writer
+       or by readers only.
+   * - requests of one agent for different sectors, and the sectors of one request
+     - any order. A request can be answered by several grants, each as soon as its
+       sectors are ready.
+   * - a write-back and another agent's request for the sector
+     - The request is served after the write-back's B, so it sees the written data.
+   * - a write-back and a snoop of the same agent for the sector
+     - The snoop response reports ``wbpend`` and the write-back's data serves the
+       transaction, whichever of the two arrives first.
+   * - a request for a line whose back-invalidation runs
+     - waits until the eviction ends, then is decided as a miss
+   * - a no-data upgrade and write-backs of the line
+     - The grant follows the B of every write-back taken before the no-data upgrade was
+       decided and of every one announced by ``wbpend``.
+   * - a release and another agent's request for the line
+     - A request decided after the release is served normally, one decided before it gets
+       an error grant.
+   * - a grant and a snoop for different sectors to one agent
+     - any order, the channels are independent
+   * - grants and write-back acknowledges to one agent
+     - any order on the response channel, never interleaved within a message
+   * - a snoop response or acknowledge and anything bk_home waits for
+     - always taken (see `Flow control`_)
+   * - reads and writes of device memory
+     - ordered by bk_home per sector, nothing required of the subordinate
+   * - a window change or page-table clear and traffic
+     - not allowed, software does them only while idle (see `Registers`_)
+
+Completion bound
+~~~~~~~~~~~~~~~~
+
+Every accepted request completes, with the grant of its last sector sent, within
+*T*\ :sub:`c` cycles of its acceptance, counted from the cycle from which
+``agt_rsp_ready`` and ``agt_snp_ready`` of every agent and the AXI ready inputs stay high.
+The agents must also keep the latencies below.
+
+*T*\ :sub:`c` = *K* · *U* + 1,000, with
+
+*U* = 64 + *S* · *L*\ :sub:`s` + 2 · *M* · *L*\ :sub:`m` + *L*\ :sub:`a`
+
+*K* = ⌈4\ *Q* / *N*\ ⌉ + ⌈*Q* / *E*\ ⌉ + ⌈4\ *Q* / *V*\ ⌉ + *A* + 2
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Symbol
+     - Default
+     - Meaning
+   * - *L*\ :sub:`s`
+     - 64
+     - Snoop latency. The longest time from a snoop's valid to the last flit of its
+       response, and after ``wbpend`` to the last flit of the announced write-back.
+   * - *L*\ :sub:`m`
+     - 160
+     - Memory latency. The longest time from an AR to the last beat of its burst, and
+       from the last W beat of a write to its B.
+   * - *L*\ :sub:`a`
+     - 32
+     - Acknowledge latency. The longest time from the last flit of a grant to the
+       acknowledge of its sectors.
+   * - *A*
+     - 9
+     - ``agents``
+   * - *O*
+     - 144
+     - Requests that one agent keeps open at most (144 by the transaction ids)
+   * - *Q*
+     - 1,296
+     - *A* · *O*, requests open in the system
+   * - *N*, *E*, *V*
+     - 192, 32, 8
+     - ``txns``, ``evicts``, ``sf_ways``
+   * - *S*
+     - 112
+     - ⌈4 (``txns`` + ``evicts``) / ``snoops``\ ⌉, rounds of the snoop id pool that one
+       snoop can wait behind
+   * - *M*
+     - 16
+     - the larger of ⌈4 ``txns`` / ``axi_reads``\ ⌉ and ⌈4 (``txns`` + ``evicts`` +
+       ``wbs``) / ``axi_writes``\ ⌉, rounds of the AXI id pools that one access can wait
+       behind
+
+*U* bounds one sector transaction from its decision to its end. It is the pipe and
+response time (64), one snoop with the worst wait for an id, one write-back's wait for
+data-buffer room, one memory access with the worst wait for an id, and the acknowledge.
+*K* counts the transactions that one request can wait behind: ⌈4\ *Q* / *N*\ ⌉ while it
+waits for a transaction entry (every *U*, each open entry ends at least one older sector
+transaction), ⌈*Q* / *E*\ ⌉ for an eviction entry, ⌈4\ *Q* / *V*\ ⌉ for a way, *A* + 1 on
+its sector's wait list, and its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 14 14 32
+
+   * - Configuration
+     - *O*
+     - *U*
+     - *K*
+     - *T*\ :sub:`c`
+   * - ``BKH_CFG_DEFAULT``
+     - 144
+     - 12,384
+     - 727
+     - 9,004,168
+   * - ``BKH_CFG_DEFAULT``
+     - 8
+     - 12,384
+     - 52
+     - 644,968
+   * - ``BKH_CFG_SMALL``
+     - 144
+     - 5,600
+     - 1,193
+     - 6,681,800
+   * - ``BKH_CFG_SMALL``
+     - 8
+     - 5,600
+     - 71
+     - 398,600
+
+The bound is a worst case over every traffic pattern, reached only when every open request
+of every agent goes to one filter set and every snoop to one agent. A testbench whose
+agents keep fewer requests open uses its own *O*, and one whose models are faster uses its
+own latencies. The bound holds while the agents keep the rules of the cache specification
+for an agent, in particular at most one request per sector at a time.
+
+Reset and initialization
+------------------------
+
+``rst_n`` is asserted asynchronously and its deassertion is synchronized inside the block.
+Initialization then clears the snoop filter and the page table in ``init_cycles`` cycles.
+
+While ``rst_n`` is low and during initialization no port accepts a transfer:
+``agt_req_ready``, ``agt_srsp_ready``, ``axi_r_ready``, ``axi_b_ready`` and ``apb_pready``
+are low, and every valid output and ``irq`` are low. The one exception is an APB read of
+STATUS, which completes during initialization and returns ``init_done`` = 0 and
+``pt_busy`` = 1. Other APB transfers started during initialization wait and complete after
+it. The ports start accepting no sooner than ``init_cycles`` and no later than
+``init_cycles`` + 4 cycles after the first rising clock edge at which ``rst_n`` is high.
+
+A reset loses everything in flight. The agents and the memory are reset with the block,
+and a reset of an agent or of the memory alone while the block runs is not supported.
+After a reset the filter is empty, every page is in host bias, no flip record is in use,
+every counter and status bit is zero and the registers hold their reset values. A message
+presented in the first cycle after initialization is accepted in that cycle.
 
 Registers
 ---------
@@ -277,3 +1012,44 @@ Side effects and rules:
    * - 8
      - error grants
      - grants sent with status ERR, for any reason
+
+Performance
+-----------
+
+The targets hold for the default configuration at 533 MHz, measured in the standalone
+testbench with every ready input high unless stated otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Measure
+     - Target
+     - Traffic and what is counted
+   * - request to AR
+     - at most 8 cycles
+     - A read-shared of a line that no agent holds, on an idle block. Cycles from the
+       request's handshake to the AR valid.
+   * - R beat to grant
+     - at most 4 cycles
+     - Cycles from the handshake of the R beat of a requested sector to the valid of the
+       first grant flit that carries it, on an idle block.
+   * - request to snoop
+     - at most 8 cycles
+     - A read-own of a sector that another agent holds, on an idle block. Cycles from the
+       request's handshake to the snoop valid.
+   * - random read-shared rate
+     - at least 0.8 sectors per cycle
+     - Eight agents send single-sector read-shared requests to random sectors of a range
+       larger than the filter, with no sharing. Memory returns the first R beat 120 cycles
+       after AR and one beat per cycle, agents acknowledge within 20 cycles. After the
+       filter is full, so that every new line evicts one, granted sectors in 20,000 cycles
+       divided by 20,000.
+   * - snoops
+     - only to listed agents
+     - In a sharing test every snoop goes to an agent that may hold a copy or has a
+       write-back in flight. Snoops sent per request are reported.
+   * - directory throughput
+     - one operation per cycle
+     - at most one directory operation per request and one per snoop outcome, and none for
+       an eviction on the request's path
