@@ -133,7 +133,7 @@ host port connects to an agent port without adapters.
      - length of the initialization after reset and of a page-table clear
 
 ``BKH_CFG_SMALL`` is meant for quick tests of capacity and ordering: with two ways in 16
-sets the filter is full after a few dozen lines and nearly every new line evicts one. The
+sets the filter is full after 32 lines and nearly every new line evicts one. The
 sizes in the rest of this document are those of the default configuration.
 
 Ports
