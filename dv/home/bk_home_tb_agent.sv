@@ -695,6 +695,7 @@ module bk_home_tb_agent
     snoop_item_t item;
     got_snoops[AGENT]++;
     if (snoop.agent != BKH_AGENT_W'(AGENT)) agent_error($sformatf("snoop for agent %0d", snoop.agent));
+    if (int'(snoop.id) >= SNOOPS) agent_error($sformatf("snoop id %0d outside the pool of %0d", snoop.id, SNOOPS));
     if (snoop_live[snoop.id]) agent_error($sformatf("snoop id %0d reused while outstanding", snoop.id));
     if (snoops_open >= SNOOPS) agent_error($sformatf("snoop with %0d already outstanding", snoops_open));
     ref_result(bkh_ref_snoop(AGENT, int'(snoop.op), int'(snoop.id), wline(snoop.line), int'(snoop.mask)),
@@ -788,6 +789,7 @@ module bk_home_tb_agent
       if (req_valid && req_ready) begin
         automatic req_item_t item = req_q.pop_front();
         automatic bk_home_req_flit_t flit = item.flit;
+        if (flit.last) taken_by_op[flit.op]++;
         if (flit.last && flit.op != BKH_REQ_WRITEBACK) begin
           automatic int bad = flit.agent != BKH_AGENT_W'(AGENT) || flit.line[BKH_LINE_W-1:BKH_WLINE_W] != window_base ||
               item.raw || window_state == 0 ? 1 : window_state == 1 ? 2 : 0;

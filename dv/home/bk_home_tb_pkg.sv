@@ -9,6 +9,7 @@ package bk_home_tb_pkg;
   );
   import "DPI-C" function void bkh_ref_time(input longint cycle);
   import "DPI-C" function void bkh_ref_release(input longint cycle);
+  import "DPI-C" function void bkh_ref_set_bound(input longint cycles);
   import "DPI-C" function void bkh_ref_pattern(
     input int line,
     input int sector,
@@ -236,6 +237,7 @@ package bk_home_tb_pkg;
   int open_work[AGENTS_MAX];
   int flips_done[AGENTS_MAX];
   int flips_failed[AGENTS_MAX];
+  longint taken_by_op[8];
 
   function automatic logic [BKH_LINE_W-1:0] window_line(input longint index);
     return {window_base, BKH_WLINE_W'(index)};

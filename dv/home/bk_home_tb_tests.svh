@@ -4,6 +4,53 @@
   int     test_checks;
   int     test_failures;
   int     expected_errors;
+  bit     check_counters;
+
+  // completion bound of the specification with the bench's own requests open per agent
+  function automatic longint bound_for(input longint open_per_agent);
+    longint requests = longint'(AGENTS) * open_per_agent;
+    longint snoop_rounds = (4 * longint'(CFG.txns + CFG.evicts) + CFG.snoops - 1) / CFG.snoops;
+    longint read_rounds = (4 * longint'(CFG.txns) + CFG.axi_reads - 1) / CFG.axi_reads;
+    longint write_rounds = (4 * longint'(CFG.txns + CFG.evicts + CFG.wbs) + CFG.axi_writes - 1) / CFG.axi_writes;
+    longint memory_rounds = read_rounds > write_rounds ? read_rounds : write_rounds;
+    longint unit = 64 + snoop_rounds * 64 + 2 * memory_rounds * 160 + 32;
+    longint waits = (4 * requests + CFG.txns - 1) / CFG.txns + (requests + CFG.evicts - 1) / CFG.evicts +
+        (4 * requests + CFG.sf_ways - 1) / CFG.sf_ways + AGENTS + 2;
+    return waits * unit + 1000;
+  endfunction
+
+  task automatic read_counter(input int index, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    apb.read(BKH_REG_COUNTER_BASE + 12'(4 * index), low);
+    apb.read(BKH_REG_CNT_HI, high);
+    value = {high, low};
+  endtask
+
+  // the home's counters against what the bench saw
+  task automatic compare_counters();
+    longint value;
+    longint expected[BKH_COUNTERS];
+    expected[0] = taken_by_op[BKH_REQ_RD_SHARED];
+    expected[1] = taken_by_op[BKH_REQ_RD_OWN];
+    expected[2] = taken_by_op[BKH_REQ_UPGRADE];
+    expected[3] = taken_by_op[BKH_REQ_WRITEBACK];
+    expected[4] = 0;
+    expected[5] = -1;
+    expected[6] = memory.ar_count;
+    expected[7] = memory.aw_count;
+    expected[8] = 0;
+    for (int a = 0; a < AGENTS; a++) begin
+      expected[4] += got_snoops[a];
+      expected[8] += got_error_grants[a];
+    end
+    for (int i = 0; i < BKH_COUNTERS; i++) begin
+      read_counter(i, value);
+      if (expected[i] >= 0)
+        expect_that(value == expected[i], $sformatf("counter %0d reads %0d, the bench saw %0d", i, value,
+                                                    expected[i]));
+    end
+  endtask
 
   function automatic void expect_that(input bit ok, input string text);
     test_checks++;
@@ -115,6 +162,7 @@
     release_backpressure();
     wait_quiet();
     expect_that(bkh_ref_final() == 0, "reference model end checks");
+    if (check_counters) compare_counters();
     read_errors(status, count);
     if (expected_errors >= 0)
       expect_that(count == 32'(expected_errors), $sformatf("ERR_COUNT %0d (status %h), expected %0d", count,
@@ -459,6 +507,17 @@
       order(round % AGENTS, CMD_REQUEST, window_line(200 + round), 4'b0001, BKH_REQ_RD_SHARED);
       grants_before = got_grants[round % AGENTS];
       @(negedge clk) rst_n = 1'b1;
+      fork
+        begin
+          longint first;
+          longint at;
+          @(posedge clk) first = cycle;
+          wait_request(round % AGENTS, BKH_REQ_RD_SHARED, at);
+          expect_that(at - first >= CFG.init_cycles && at - first <= CFG.init_cycles + 4,
+                      $sformatf("request of the first cycle taken %0d cycles after reset, initialization %0d",
+                                at - first, CFG.init_cycles));
+        end
+      join_none
       apb.read(BKH_REG_ID, id);
       expect_that(id == BKH_ID_VALUE, $sformatf("ID %h after reset", id));
       wait_init();
@@ -500,8 +559,8 @@
       logic [BKH_LINE_W-1:0] line = window_line(4200 + 9 * i);
       order(1, CMD_REQUEST, line, 4'b0001, BKH_REQ_RD_OWN);
       wait_quiet();
-      order(0, CMD_REQUEST, line, 4'b0001, BKH_REQ_RD_SHARED);
-      wait_request(0, BKH_REQ_RD_SHARED, at);
+      order(0, CMD_REQUEST, line, 4'b0001, BKH_REQ_RD_OWN);
+      wait_request(0, BKH_REQ_RD_OWN, at);
       do @(posedge clk); while (!agt_snp_valid[1]);
       to_snoop = cycle - at;
       wait_quiet();
@@ -518,15 +577,20 @@
   initial begin
     int cycles;
     int stall;
+    int warmup;
+    int window;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
-    if (!$value$plusargs("bound=%d", completion_bound)) completion_bound = 20000;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("stall=%d", stall)) stall = 20;
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 45000;
+    if (!$value$plusargs("window=%d", window)) window = 20000;
     test_checks = 0;
+    check_counters = 1;
     test_failures = 0;
     expected_errors = 0;
     cycle = 0;
+    if (!$value$plusargs("bound=%d", completion_bound)) completion_bound = bound_for(64);
     bkh_ref_setup(AGENTS, CFG.snoops, completion_bound);
     idle_agents();
     start_bench();
@@ -549,10 +613,11 @@
       "errors": test_errors();
       "reset": begin
         expected_errors = -1;
+        check_counters = 0;
         test_reset();
       end
       "latency": test_latency();
-      "perf_rd": test_read_rate(8192, cycles / 2, cycles / 2, 8);
+      "perf_rd": test_read_rate(8192, warmup, window, 8);
       default: $fatal(1, "no test named %s", test_name);
     endcase
     finish_test();

@@ -34,8 +34,10 @@ typedef struct {
 
 typedef struct {
   int owner;
+  int releasing;
   int64_t owned_at;
   int64_t released_at;
+  uint16_t flipping;
 } line_t;
 
 // one record per agent and txn; a cache may have requests for disjoint sectors of its line
@@ -187,6 +189,8 @@ void bkh_ref_time(long long cycle) { now = cycle; }
 
 void bkh_ref_release(long long cycle) { released = cycle; }
 
+void bkh_ref_set_bound(long long cycles) { bound = cycles; }
+
 // requests as the home accepted them
 int bkh_ref_request(int agent, int txn, int op, int line, int mask, int nodata, int bad) {
   long before = errors;
@@ -208,6 +212,8 @@ int bkh_ref_request(int agent, int txn, int op, int line, int mask, int nodata, 
   request->live = 1;
   request->nodata = nodata;
   if (bad > request->bad) request->bad = bad;
+  if (op == OP_RELEASE) lines[(uint32_t)line & LINE_MASK].releasing = 1;
+  if (op == OP_UPGRADE && nodata) lines[(uint32_t)line & LINE_MASK].flipping |= 1u << agent;
   request->line = (uint32_t)line & LINE_MASK;
   request->remaining |= mask;
   for (int sector = 0; sector < SECTORS; sector++)
@@ -234,6 +240,7 @@ static int error_grant_allowed(int agent, request_t *request, int sector) {
   sector_t *entry = sector_of(request->line, sector);
   if (request->bad) return 1;
   if (owner->owner >= 0 && owner->owner != agent) return 1;
+  if (owner->flipping & ~(1u << agent)) return 1;
   if (owner->released_at >= request->accepted[sector] && owner->released_at > 0) return 1;
   if (entry->read_err) {
     entry->read_err--;
@@ -277,7 +284,7 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
     int64_t oldest = now;
     for (int sector = 0; sector < SECTORS; sector++)
       if ((granted >> sector & 1) && request->accepted[sector] < oldest) oldest = request->accepted[sector];
-    check(!(owner->owner >= 0 && owner->owner != agent && owner->owned_at < oldest),
+    check(!(owner->owner >= 0 && owner->owner != agent && !owner->releasing && owner->owned_at < oldest),
           "agent %d txn %d line %05x granted while in device bias on agent %d", agent, txn, request->line,
           owner->owner);
     check(request->bad != 1, "agent %d txn %d: a refused request granted with status OK", agent, txn);
@@ -326,12 +333,15 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
     if (request->nodata && (request->remaining & ~granted) == 0) {
       lines[request->line].owner = agent;
       lines[request->line].owned_at = now;
+      lines[request->line].releasing = 0;
     }
   }
   for (int sector = 0; sector < SECTORS; sector++)
     if (status && (granted >> sector & 1)) sector_of(request->line, sector)->unacked |= 1u << agent;
   for (int sector = 0; sector < SECTORS; sector++)
     if ((granted & request->remaining) >> sector & 1) complete(agent, txn, request, sector);
+  if (request->nodata && (request->remaining & ~granted) == 0)
+    lines[request->line].flipping &= ~(1u << agent);
   request->remaining &= ~granted;
   request->unacked |= granted;
   return (int)(errors - before);
@@ -408,6 +418,7 @@ int bkh_ref_wb_ack(int agent, int txn) {
     check(owner->owner == agent, "agent %d release of line %05x acknowledged, owner %d", agent, request->line,
           owner->owner);
     owner->owner = -1;
+    owner->releasing = 0;
     owner->released_at = now;
     request->live = 0;
     complete(agent, txn, request, 0);
@@ -590,9 +601,8 @@ void bkh_ref_reset(void) {
     entry->touched = 1;
   }
   for (uint32_t line = 0; line < WINDOW_LINES; line++) {
+    memset(&lines[line], 0, sizeof(line_t));
     lines[line].owner = -1;
-    lines[line].owned_at = 0;
-    lines[line].released_at = 0;
   }
   memset(requests, 0, sizeof(requests));
   memset(writebacks, 0, sizeof(writebacks));
