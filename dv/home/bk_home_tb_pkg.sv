@@ -8,6 +8,7 @@ package bk_home_tb_pkg;
     input longint completion_bound
   );
   import "DPI-C" function void bkh_ref_time(input longint cycle);
+  import "DPI-C" function void bkh_ref_trace(input int line);
   import "DPI-C" function void bkh_ref_release(input longint cycle);
   import "DPI-C" function void bkh_ref_set_bound(input longint cycles);
   import "DPI-C" function void bkh_ref_pattern(

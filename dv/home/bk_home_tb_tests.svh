@@ -303,7 +303,7 @@
   task automatic test_read_rate(input int lines_per_agent, input int warmup, input int window,
                                 input int readers);
     longint grants_before;
-    longint snoops_before;
+    longint evictions_before;
     longint reads;
     longint evictions;
     mem_knobs.read_min = 120;
@@ -324,11 +324,12 @@
     repeat (warmup) @(posedge clk);
     grants_before = 0;
     for (int a = 0; a < readers; a++) grants_before += got_grants[a];
-    snoops_before = bkh_ref_stat("snoops");
+    read_counter(5, evictions_before);
     repeat (window) @(posedge clk);
     reads = -grants_before;
     for (int a = 0; a < readers; a++) reads += got_grants[a];
-    evictions = bkh_ref_stat("snoops") - snoops_before;
+    read_counter(5, evictions);
+    evictions -= evictions_before;
     figure({test_name, "_sectors_per_cycle"}, real'(reads) / real'(window));
     figure({test_name, "_evictions_per_read"}, real'(evictions) / real'(reads));
     expect_that(reads > 0, "no read completed");
@@ -579,6 +580,7 @@
     int stall;
     int warmup;
     int window;
+    int traced;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
@@ -592,6 +594,7 @@
     cycle = 0;
     if (!$value$plusargs("bound=%d", completion_bound)) completion_bound = bound_for(64);
     bkh_ref_setup(AGENTS, CFG.snoops, completion_bound);
+    if ($value$plusargs("trace=%h", traced)) bkh_ref_trace(traced);
     idle_agents();
     start_bench();
     case (test_name)

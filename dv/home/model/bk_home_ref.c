@@ -85,6 +85,18 @@ static long checks, errors;
 static long stat_requests, stat_grants, stat_error_grants, stat_snoops, stat_snoop_sectors;
 static long stat_writebacks, stat_mem_writes, stat_mem_reads, stat_completed;
 static int64_t worst_latency, total_latency;
+static int64_t traced_line = -1;
+
+void bkh_ref_trace(int line) { traced_line = line; }
+
+#define TRACE(line, ...)                                                   \
+  do {                                                                     \
+    if ((int64_t)((line) & LINE_MASK) == traced_line) {                    \
+      printf("trace %lld: ", (long long)now);                             \
+      printf(__VA_ARGS__);                                                 \
+      printf("\n");                                                       \
+    }                                                                      \
+  } while (0)
 
 static void fail(const char *format, ...) {
   va_list args;
@@ -200,6 +212,7 @@ int bkh_ref_request(int agent, int txn, int op, int line, int mask, int nodata, 
     return 1;
   }
   request_t *request = &requests[agent][txn];
+  TRACE((uint32_t)line, "agent %d request op %d txn %d mask %x nodata %d", agent, op, txn, mask, nodata);
   if (request->live) {
     check(request->line == ((uint32_t)line & LINE_MASK), "agent %d txn %d names line %05x while open on %05x",
           agent, txn, line, request->line);
@@ -242,8 +255,10 @@ static int error_grant_allowed(int agent, request_t *request, int sector) {
   if (owner->owner >= 0 && owner->owner != agent) return 1;
   if (owner->flipping & ~(1u << agent)) return 1;
   if (owner->released_at >= request->accepted[sector] && owner->released_at > 0) return 1;
+  // the filter keeps the requester after a read error, so a later snoop of it is allowed
   if (entry->read_err) {
     entry->read_err--;
+    entry->may_hold |= 1u << agent;
     return 1;
   }
   return 0;
@@ -260,6 +275,8 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
   }
   request_t *request = &requests[agent][txn];
   int op = -1;
+  TRACE(request->line, "agent %d grant txn %d granted %x excl %x datamask %x status %d versions %d %d %d %d", agent,
+        txn, granted, excl, datamask, status, version0, version1, version2, version3);
   for (int sector = 0; sector < SECTORS; sector++) {
     if (!(granted >> sector & 1)) continue;
     if (op >= 0 && request->op[sector] != op) op = -2;
@@ -330,7 +347,8 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
       entry->unacked |= 1u << agent;
       check_holders(request->line, sector);
     }
-    if (request->nodata && (request->remaining & ~granted) == 0) {
+    // the line is the flipping agent's from its first no-data grant
+    if (request->nodata && lines[request->line].owner != agent) {
       lines[request->line].owner = agent;
       lines[request->line].owned_at = now;
       lines[request->line].releasing = 0;
@@ -367,6 +385,7 @@ int bkh_ref_comp_ack(int agent, int txn, int mask) {
 int bkh_ref_write(int agent, int line, int sector) {
   sector_t *entry = sector_of((uint32_t)line, sector);
   int state = state_of(entry, agent);
+  TRACE((uint32_t)line, "agent %d writes sector %d version %u", agent, sector, entry->latest + 1);
   check(state == ST_E || state == ST_M, "agent %d writes line %05x sector %d in %s", agent, line, sector,
         state_name(state));
   entry->latest++;
@@ -378,6 +397,7 @@ int bkh_ref_write(int agent, int line, int sector) {
 int bkh_ref_drop(int agent, int line, int sector) {
   sector_t *entry = sector_of((uint32_t)line, sector);
   int state = state_of(entry, agent);
+  TRACE((uint32_t)line, "agent %d drops sector %d", agent, sector);
   check(state == ST_S || state == ST_E, "agent %d drops line %05x sector %d in %s", agent, line, sector,
         state_name(state));
   set_state(entry, agent, ST_I);
@@ -388,6 +408,7 @@ int bkh_ref_drop(int agent, int line, int sector) {
 int bkh_ref_writeback(int agent, int txn, int line, int mask) {
   long before = errors;
   writeback_t *record = &writebacks[agent][txn & (WB_IDS - 1)];
+  TRACE((uint32_t)line, "agent %d write-back id %d mask %x", agent, txn, mask);
   check(!record->live, "agent %d reuses write-back id %d", agent, txn);
   record->live = 1;
   record->line = (uint32_t)line & LINE_MASK;
@@ -453,6 +474,7 @@ int bkh_ref_snoop(int agent, int op, int id, int line, int mask) {
   long before = errors;
   uint32_t window_line = (uint32_t)line & LINE_MASK;
   stat_snoops++;
+  TRACE(window_line, "agent %d snoop op %d id %d mask %x", agent, op, id, mask);
   check(mask != 0, "agent %d snoop with an empty mask", agent);
   check(id >= 0 && id < SNOOP_IDS && !snoops[agent][id].live,
         "agent %d snoop id %d reused while outstanding (line %05x)", agent, id, line);
@@ -490,6 +512,7 @@ int bkh_ref_snoop_resp(int agent, int id, int kept_s, int datamask, int wbpend, 
     return 1;
   }
   check(!error, "agent %d answers snoop of line %05x with error", agent, record->line);
+  TRACE(record->line, "agent %d snoop response id %d kept %x data %x wbpend %x", agent, id, kept_s, datamask, wbpend);
   for (int sector = 0; sector < SECTORS; sector++) {
     if (!(record->mask >> sector & 1)) continue;
     sector_t *entry = sector_of(record->line, sector);
@@ -524,6 +547,7 @@ int bkh_ref_mem_write(int line, int sector, const svBitVecVal *data, int failed)
   sector_t *entry = sector_of((uint32_t)line, sector);
   int version = decode((uint32_t)line, sector, 0, 16, data);
   stat_mem_writes++;
+  TRACE((uint32_t)line, "memory write sector %d version %d failed %d", sector, version, failed);
   check(version >= 0, "memory write of line %05x sector %d with data no agent wrote", line, sector);
   if (version < 0) return (int)(errors - before);
   if (failed) {
