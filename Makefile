@@ -24,6 +24,7 @@ SLANG_LINT := slang -q -Werror
 
 # tests: every dv/unit/<name>/test.f, and the top-level tests of dv/tests.mk
 TOP_TESTS :=
+HOME_TESTS :=
 include dv/tests.mk
 TB_C_FILES ?= $(if $(wildcard dv/tb/c_files.txt),$(shell grep -v '^#' dv/tb/c_files.txt))
 
@@ -64,9 +65,11 @@ test_row = $(1)$(TAB)$(2)$(TAB)$(3)$(TAB)$(4)$(TAB)$(or $($(1)_SEED),1)$(TAB)$(o
   SIM_INIT,$(or $($(1)_SEED),1))) $($(1)_ARGS)
 unit_c_files = $(wildcard dv/unit/$(1)/*.c) $(if $(wildcard dv/unit/$(1)/c_files.txt),$(shell \
   grep -v '^#' dv/unit/$(1)/c_files.txt))
+HOME_C_FILES := $(wildcard dv/home/model/*.c)
 MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/test.f,$(call \
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
-  test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))
+  test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))$(foreach t,$(HOME_TESTS),$(call \
+  test_row,$(t),$($(t)_TOP),$(or $($(t)_LIST),dv/home/tb.f),$(HOME_C_FILES))$(NEWLINE))
 
 .PHONY: tools lint test elab coverage model formal synth layout eqcheck eqcheck-design eqcheck-routed gls clean
 

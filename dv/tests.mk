@@ -297,3 +297,80 @@ cov_device_snoop_SEED := 84
 # gate-level runs on the synthesized netlist, the random test shortened
 GLS_TESTS := smoke basic_rw
 basic_rw_GLS_ARGS := +test=basic_rw +cycles=2000
+
+# bk_home on its standalone bench in dv/home; each test names its bench top, and its file list when it is not
+# dv/home/tb.f
+HOME_TESTS += home_smoke
+home_smoke_TOP := tb_home
+home_smoke_ARGS := +test=smoke
+home_smoke_SEED := 101
+
+HOME_TESTS += home_basic
+home_basic_TOP := tb_home
+home_basic_ARGS := +test=random +cycles=20000
+home_basic_SEED := 102
+
+HOME_TESTS += home_small
+home_small_TOP := tb_home_small
+home_small_ARGS := +test=small +cycles=20000
+home_small_SEED := 103
+
+# design review cases
+HOME_TESTS += home_h1
+home_h1_TOP := tb_home
+home_h1_ARGS := +test=h1
+home_h1_SEED := 111
+
+HOME_TESTS += home_h2
+home_h2_TOP := tb_home
+home_h2_ARGS := +test=h2
+home_h2_SEED := 112
+
+HOME_TESTS += home_h3
+home_h3_TOP := tb_home_small
+home_h3_ARGS := +test=h3 +cycles=10000
+home_h3_SEED := 113
+
+HOME_TESTS += home_h4
+home_h4_TOP := tb_home
+home_h4_ARGS := +test=h4 +cycles=20000
+home_h4_SEED := 114
+
+HOME_TESTS += home_h5
+home_h5_TOP := tb_home_small
+home_h5_ARGS := +test=h5
+home_h5_SEED := 115
+
+# flips, errors and reset
+HOME_TESTS += home_flip
+home_flip_TOP := tb_home
+home_flip_ARGS := +test=flip +cycles=20000
+home_flip_SEED := 121
+
+HOME_TESTS += home_errors
+home_errors_TOP := tb_home
+home_errors_ARGS := +test=errors
+home_errors_SEED := 122
+
+HOME_TESTS += home_reset
+home_reset_TOP := tb_home
+home_reset_ARGS := +test=reset
+home_reset_SEED := 123
+
+# performance targets of the specification
+HOME_TESTS += home_latency
+home_latency_TOP := tb_home
+home_latency_ARGS := +test=latency
+home_latency_SEED := 131
+
+HOME_TESTS += home_perf_rd
+home_perf_rd_TOP := tb_home
+home_perf_rd_ARGS := +test=perf_rd +warmup=45000 +window=20000
+home_perf_rd_SEED := 132
+
+# the bench against its behavioural home, so a fault of the bench shows apart from the design's
+HOME_TESTS += home_bench
+home_bench_TOP := tb_home
+home_bench_LIST := dv/home/fake.f
+home_bench_ARGS := +test=random +cycles=20000
+home_bench_SEED := 141

@@ -301,7 +301,7 @@
 
   // H3 and the read rate: single-sector reads sweeping more lines than the filter holds
   task automatic test_read_rate(input int lines_per_agent, input int warmup, input int window,
-                                input int readers);
+                                input int readers, input real target);
     longint grants_before;
     longint evictions_before;
     longint reads;
@@ -333,6 +333,8 @@
     figure({test_name, "_sectors_per_cycle"}, real'(reads) / real'(window));
     figure({test_name, "_evictions_per_read"}, real'(evictions) / real'(reads));
     expect_that(reads > 0, "no read completed");
+    expect_that(real'(reads) / real'(window) >= target, $sformatf("%0d sectors in %0d cycles, target %0.2f per cycle",
+                                                              reads, window, target));
     expect_that(evictions * 10 >= reads * 9, $sformatf("%0d evictions for %0d reads", evictions, reads));
   endtask
 
@@ -606,7 +608,7 @@
       "small": test_random(512, cycles, stall);
       "h1": test_h1();
       "h2": test_h2();
-      "h3": test_read_rate(256, cycles / 2, cycles / 2, AGENTS);
+      "h3": test_read_rate(256, cycles / 2, cycles / 2, AGENTS, 0.0);
       "h4": test_scatter(cycles);
       "h5": test_h5();
       "flip": begin
@@ -620,7 +622,7 @@
         test_reset();
       end
       "latency": test_latency();
-      "perf_rd": test_read_rate(8192, warmup, window, 8);
+      "perf_rd": test_read_rate(8192, warmup, window, 8, 0.8);
       default: $fatal(1, "no test named %s", test_name);
     endcase
     finish_test();
