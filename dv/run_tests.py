@@ -86,6 +86,9 @@ def prepare(test, folder, args):
     os.makedirs(folder, exist_ok=True)
     sources = []
     expand_list(os.path.join(ROOT, test["list"]), ROOT, sources)
+    # a source named by two nested lists (the primitives of two blocks) is compiled once
+    seen = set()
+    sources = [s for s in sources if not s.endswith((".sv", ".v")) or not (s in seen or seen.add(s))]
     files = os.path.join(folder, "sources.f")
     with open(files, "w") as handle:
         handle.write("\n".join(sources) + "\n")
