@@ -937,6 +937,9 @@ module bk_tb_tests
   `include "bk_tb_tests_race.svh"
   `include "bk_tb_tests_progress.svh"
   `include "bk_tb_tests_cover.svh"
+`ifdef BK_TB_HOME
+  `include "bk_home_tb_system.svh"
+`endif
 
   // one method a test: Verilator inlines every task a process calls, and the tests inlined into the
   // selection below made one function too large to compile
@@ -1305,6 +1308,9 @@ module bk_tb_tests
       "cov_snoop_evict": test_list::cov_snoop_evict();
       "cov_flip_storm": test_list::cov_flip_storm();
       "cov_device_snoop": test_list::cov_device_snoop();
+`ifdef BK_TB_HOME
+      "home_system": test_home_system();
+`endif
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -47,25 +47,57 @@ module tb_top
   bk_srsp_flit_t host_srsp[AGENTS];
   logic [AGENTS-1:0] host_srsp_ready;
 
+  // the host model's side of the host ports; with BK_TB_HOME a router per instance sends the window
+  // lines to bk_home instead
+  logic [AGENTS-1:0] model_req_valid;
+  bk_hreq_flit_t model_req[AGENTS];
+  logic [AGENTS-1:0] model_req_ready;
+  logic [AGENTS-1:0] model_rsp_valid;
+  bk_hrsp_flit_t model_rsp[AGENTS];
+  logic [AGENTS-1:0] model_rsp_ready;
+  logic [AGENTS-1:0] model_snp_valid;
+  bk_snp_t model_snp[AGENTS];
+  logic [AGENTS-1:0] model_snp_ready;
+  logic [AGENTS-1:0] model_srsp_valid;
+  bk_srsp_flit_t model_srsp[AGENTS];
+  logic [AGENTS-1:0] model_srsp_ready;
+
   bk_tb_host #(
       .MSHRS(CFG.mshrs),
       .TRACKERS(CFG.trackers)
   ) u_host (
       .clk       (clk),
       .rst_n     (rst_n),
-      .req_valid (host_req_valid),
-      .req       (host_req),
-      .req_ready (host_req_ready),
-      .rsp_valid (host_rsp_valid),
-      .rsp       (host_rsp),
-      .rsp_ready (host_rsp_ready),
-      .snp_valid (host_snp_valid),
-      .snp       (host_snp),
-      .snp_ready (host_snp_ready),
-      .srsp_valid(host_srsp_valid),
-      .srsp      (host_srsp),
-      .srsp_ready(host_srsp_ready)
+      .req_valid (model_req_valid),
+      .req       (model_req),
+      .req_ready (model_req_ready),
+      .rsp_valid (model_rsp_valid),
+      .rsp       (model_rsp),
+      .rsp_ready (model_rsp_ready),
+      .snp_valid (model_snp_valid),
+      .snp       (model_snp),
+      .snp_ready (model_snp_ready),
+      .srsp_valid(model_srsp_valid),
+      .srsp      (model_srsp),
+      .srsp_ready(model_srsp_ready)
   );
+
+`ifdef BK_TB_HOME
+  `include "bk_home_tb_system_top.svh"
+`else
+  assign model_req_valid = host_req_valid;
+  assign model_req = host_req;
+  assign host_req_ready = model_req_ready;
+  assign host_rsp_valid = model_rsp_valid;
+  assign host_rsp = model_rsp;
+  assign model_rsp_ready = host_rsp_ready;
+  assign host_snp_valid = model_snp_valid;
+  assign host_snp = model_snp;
+  assign model_snp_ready = host_snp_ready;
+  assign model_srsp_valid = host_srsp_valid;
+  assign model_srsp = host_srsp;
+  assign host_srsp_ready = model_srsp_ready;
+`endif
 
   for (genvar inst = 0; inst < AGENTS; inst++) begin : g_inst
     logic [BK_PORTS-1:0] eng_req_valid;
