@@ -69,7 +69,7 @@ HOME_C_FILES := $(wildcard dv/home/model/*.c)
 MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/test.f,$(call \
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
   test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))$(foreach t,$(HOME_TESTS),$(call \
-  test_row,$(t),$($(t)_TOP),$(or $($(t)_LIST),dv/home/tb.f),$(HOME_C_FILES))$(NEWLINE))
+  test_row,$(t),$($(t)_TOP),$(or $($(t)_LIST),dv/home/tb.f),$(or $($(t)_C_FILES),$(HOME_C_FILES)))$(NEWLINE))
 
 .PHONY: tools lint test elab coverage model formal synth layout eqcheck eqcheck-design eqcheck-routed gls clean
 

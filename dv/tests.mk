@@ -374,3 +374,19 @@ home_bench_TOP := tb_home
 home_bench_LIST := dv/home/fake.f
 home_bench_ARGS := +test=random +cycles=20000
 home_bench_SEED := 141
+
+# the two cache instances of dv/tb with bk_home as the home of the window lines, and the same bench with
+# the behavioural home
+HOME_TESTS += home_system
+home_system_TOP := tb_top
+home_system_LIST := dv/home/system.f
+home_system_C_FILES = $(TB_C_FILES)
+home_system_ARGS := +test=home_system +cycles=20000
+home_system_SEED := 151
+
+HOME_TESTS += home_system_bench
+home_system_bench_TOP := tb_top
+home_system_bench_LIST := dv/home/system_fake.f
+home_system_bench_C_FILES = $(TB_C_FILES)
+home_system_bench_ARGS := +test=home_system +cycles=20000
+home_system_bench_SEED := 152

@@ -169,12 +169,12 @@ module bk_home
     rsp_flit_t flit = '0;
     int last = 0;
     flit.agent = BKH_AGENT_W'(agent);
-    flit.op = BKH_RSP_GRANT;
+    flit.op = type(flit.op)'(BKH_RSP_GRANT);
     flit.txn = BKH_TXN_W'(txn);
     flit.granted = granted;
     flit.excl = excl;
     flit.datamask = datamask;
-    flit.status = error ? BKH_ERR : BKH_OK;
+    flit.status = type(flit.status)'(error ? BKH_ERR : BKH_OK);
     if (error) begin
       counters[8]++;
       error_open[{agent, txn}] = (error_open.exists({agent, txn}) ? error_open[{agent, txn}] : 4'h0) | granted;
@@ -200,7 +200,7 @@ module bk_home
   function automatic void wb_ack(input int agent, input int txn);
     rsp_flit_t flit = '0;
     flit.agent = BKH_AGENT_W'(agent);
-    flit.op = BKH_RSP_WB_ACK;
+    flit.op = type(flit.op)'(BKH_RSP_WB_ACK);
     flit.txn = BKH_TXN_W'(txn);
     flit.last = 1'b1;
     rsp_q[agent].push_back(flit);
@@ -210,7 +210,7 @@ module bk_home
                                      input logic [3:0] mask);
     snp_t snoop = '0;
     snoop.agent = BKH_AGENT_W'(agent);
-    snoop.op = op;
+    snoop.op = type(snoop.op)'(op);
     snoop.line = t.line;
     snoop.mask = mask;
     t.snoop_wait[agent] |= mask;
@@ -612,7 +612,7 @@ module bk_home
               owner[head.line] = -1;
               wb_ack(a, head.txn);
             end else begin
-              ops.push_back('{a, int'(head.txn), head.op, head.nodata, head.line, head.mask});
+              ops.push_back('{a, int'(head.txn), bkh_req_op_e'(head.op), head.nodata, head.line, head.mask});
             end
             req_buf[a].delete();
           end
