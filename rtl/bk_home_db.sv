@@ -1,0 +1,238 @@
+module bk_home_db
+  import bk_home_pkg::*;
+#(
+    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // slot allocation for memory reads
+    input  logic                                   mem_alloc_valid,
+    input  logic [    BKH_SECTORS-1:0]             mem_alloc_mask,
+    output logic                                   mem_alloc_ready,
+    output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] mem_alloc_slot,
+
+    // slot allocation for write-backs and snoop data
+    input  logic                                   in_alloc_valid,
+    input  logic [    BKH_SECTORS-1:0]             in_alloc_mask,
+    output logic                                   in_alloc_ready,
+    output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_alloc_slot,
+
+    // slots given back by the tables
+    input logic [BKH_SECTORS-1:0]                 slot_free_valid,
+    input logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] slot_free,
+
+    // whole sectors of R beats; claim is raised the cycle before and blocks the half writes
+    input logic                       mem_claim,
+    input logic                       mem_write,
+    input logic [     BKH_SLOT_W-1:0] mem_write_slot,
+    input logic [BKH_SECTOR_BITS-1:0] mem_write_data,
+
+    // half sectors of data flits, one port per half
+    input  logic [1:0]                    half_write_valid,
+    output logic [1:0]                    half_write_ready,
+    input  logic [1:0][   BKH_SLOT_W-1:0] half_write_slot,
+    input  logic [1:0][BKH_FLIT_BITS-1:0] half_write_data,
+
+    // whole sector reads, data the cycle after the handshake
+    input  logic                       rsp_read_valid,
+    output logic                       rsp_read_ready,
+    input  logic [     BKH_SLOT_W-1:0] rsp_read_slot,
+    input  logic                       wr_read_valid,
+    output logic                       wr_read_ready,
+    input  logic [     BKH_SLOT_W-1:0] wr_read_slot,
+    output logic [BKH_SECTOR_BITS-1:0] read_data
+);
+
+  localparam int unsigned SLOTS = CFG.db_slots;
+  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
+  localparam int unsigned RING = 2 ** SLOT_IDX_W;
+  localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned POPS = 2 * BKH_SECTORS;
+  localparam int unsigned HALF_BITS = BKH_SECTOR_BITS / 2;
+
+  logic [ BKH_SLOT_W-1:0] ring          [RING];
+  logic [ SLOT_IDX_W-1:0] head;
+  logic [ SLOT_IDX_W-1:0] tail;
+  logic [    COUNT_W-1:0] free_count;
+  logic                   in_first;
+
+  logic [ BKH_SLOT_W-1:0] pop_list      [POPS];
+  logic [            2:0] mem_need;
+  logic [            2:0] in_need;
+  logic                   mem_grant;
+  logic                   in_grant;
+  logic [            3:0] mem_base;
+  logic [            3:0] in_base;
+  logic [            3:0] popped;
+
+  logic [            2:0] pushed;
+  logic [ BKH_SLOT_W-1:0] push_list     [BKH_SECTORS];
+
+  logic                   read_wr_turn;
+  logic                   read_fire;
+  logic [ SLOT_IDX_W-1:0] read_slot;
+  logic [          1:0]   half_fire;
+
+  // free list, read ahead eight deep
+  always_comb begin
+    for (int k = 0; k < POPS; k++) pop_list[k] = ring[SLOT_IDX_W'(head+SLOT_IDX_W'(k))];
+  end
+
+  assign mem_need = mem_alloc_valid ? bkh_popcount4(mem_alloc_mask) : 3'd0;
+  assign in_need  = in_alloc_valid ? bkh_popcount4(in_alloc_mask) : 3'd0;
+
+  // both ports may be served in one cycle; the one refused last time goes first
+  always_comb begin
+    mem_grant = 1'b0;
+    in_grant  = 1'b0;
+    if (in_first) begin
+      in_grant  = in_alloc_valid && (COUNT_W'(in_need) <= free_count);
+      mem_grant = mem_alloc_valid
+          && (COUNT_W'(mem_need) + (in_grant ? COUNT_W'(in_need) : '0) <= free_count);
+    end else begin
+      mem_grant = mem_alloc_valid && (COUNT_W'(mem_need) <= free_count);
+      in_grant  = in_alloc_valid
+          && (COUNT_W'(in_need) + (mem_grant ? COUNT_W'(mem_need) : '0) <= free_count);
+    end
+  end
+
+  assign mem_base = in_first && in_grant ? 4'(in_need) : 4'd0;
+  assign in_base = !in_first && mem_grant ? 4'(mem_need) : 4'd0;
+  assign popped = (mem_grant ? 4'(mem_need) : 4'd0) + (in_grant ? 4'(in_need) : 4'd0);
+  assign mem_alloc_ready = mem_grant;
+  assign in_alloc_ready = in_grant;
+
+  // popped slots handed to the requested sectors in ascending order
+  always_comb begin
+    logic [3:0] mem_rank;
+    logic [3:0] in_rank;
+    mem_rank = mem_base;
+    in_rank  = in_base;
+    for (int sector = 0; sector < BKH_SECTORS; sector++) begin
+      mem_alloc_slot[sector] = pop_list[3'(mem_rank)];
+      in_alloc_slot[sector]  = pop_list[3'(in_rank)];
+      mem_rank = mem_rank + 4'(mem_alloc_mask[sector]);
+      in_rank  = in_rank + 4'(in_alloc_mask[sector]);
+    end
+  end
+
+  // freed slots packed for the ring
+  always_comb begin
+    pushed = '0;
+    for (int k = 0; k < BKH_SECTORS; k++) push_list[k] = '0;
+    for (int sector = 0; sector < BKH_SECTORS; sector++) begin
+      if (slot_free_valid[sector]) begin
+        push_list[2'(pushed)] = slot_free[sector];
+        pushed = pushed + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < RING; index++) ring[index] <= BKH_SLOT_W'(index);
+      head <= '0;
+      tail <= SLOT_IDX_W'(SLOTS);
+      free_count <= COUNT_W'(SLOTS);
+      in_first <= 1'b0;
+    end else begin
+      for (int k = 0; k < BKH_SECTORS; k++) begin
+        if (3'(k) < pushed) ring[SLOT_IDX_W'(tail+SLOT_IDX_W'(k))] <= push_list[k];
+      end
+      head <= head + SLOT_IDX_W'(popped);
+      tail <= tail + SLOT_IDX_W'(pushed);
+      free_count <= free_count - COUNT_W'(popped) + COUNT_W'(pushed);
+      if (in_alloc_valid && !in_grant) in_first <= 1'b1;
+      else if (in_grant) in_first <= 1'b0;
+    end
+  end
+
+  // one sector read a cycle, the two readers take turns when both ask
+  assign rsp_read_ready = rsp_read_valid && !(wr_read_valid && read_wr_turn);
+  assign wr_read_ready = wr_read_valid && !rsp_read_ready;
+  assign read_fire = rsp_read_ready || wr_read_ready;
+  assign read_slot = SLOT_IDX_W'(rsp_read_ready ? rsp_read_slot : wr_read_slot);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wr_turn <= 1'b0;
+    end else if (rsp_read_valid && wr_read_valid) begin
+      read_wr_turn <= rsp_read_ready;
+    end
+  end
+
+  // an R beat takes both halves, flits wait behind it
+  assign half_write_ready = mem_claim ? 2'b00 : half_write_valid;
+  assign half_fire = half_write_ready;
+
+  // sector halves
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    logic                  write_enable;
+    logic [SLOT_IDX_W-1:0] write_slot;
+    logic [ HALF_BITS-1:0] write_data;
+
+    assign write_enable = mem_write || half_fire[half];
+    assign write_slot = SLOT_IDX_W'(mem_write ? mem_write_slot : half_write_slot[half]);
+    assign write_data = mem_write ? mem_write_data[half*HALF_BITS+:HALF_BITS]
+                                  : half_write_data[half];
+
+    bk_ram_2p #(
+        .DEPTH(SLOTS),
+        .WIDTH(HALF_BITS)
+    ) u_ram (
+        .clk  (clk),
+        .re   (read_fire),
+        .raddr(read_slot),
+        .rdata(read_data[half*HALF_BITS+:HALF_BITS]),
+        .we   (write_enable),
+        .waddr(write_slot),
+        .wdata(write_data)
+    );
+  end
+
+`ifndef SYNTHESIS
+  // every slot is out at most once, and only an allocated slot comes back
+  logic [SLOTS-1:0] slot_out;
+  logic [SLOTS-1:0] slot_taken;
+  logic [SLOTS-1:0] slot_given;
+
+  always_comb begin
+    slot_taken = '0;
+    slot_given = '0;
+    for (int sector = 0; sector < BKH_SECTORS; sector++) begin
+      if (mem_grant && mem_alloc_mask[sector]) slot_taken[SLOT_IDX_W'(mem_alloc_slot[sector])] = 1'b1;
+      if (in_grant && in_alloc_mask[sector]) slot_taken[SLOT_IDX_W'(in_alloc_slot[sector])] = 1'b1;
+      if (slot_free_valid[sector]) slot_given[SLOT_IDX_W'(slot_free[sector])] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_out <= '0;
+    else slot_out <= (slot_out | slot_taken) & ~slot_given;
+  end
+
+  a_alloc_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_taken & slot_out) == '0);
+  a_free_out_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_given & ~slot_out) == '0);
+  a_alloc_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(slot_taken) == 32'(popped));
+  a_free_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(slot_given) == 32'(pushed));
+  a_free_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_free_valid != '0 |-> free_count + COUNT_W'(pushed) <= COUNT_W'(SLOTS));
+  a_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(free_count) + $countones(slot_out) == SLOTS);
+  a_claim_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_write |-> mem_claim);
+  a_read_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire |->
+      32'(rsp_read_ready ? rsp_read_slot : wr_read_slot) < SLOTS);
+`endif
+
+endmodule
