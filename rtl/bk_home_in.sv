@@ -1,0 +1,349 @@
+module bk_home_in
+  import bk_home_pkg::*;
+#(
+    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT,
+    parameter type req_flit_t = bk_home_req_flit_t,
+    parameter type srsp_flit_t = bk_home_srsp_flit_t,
+    localparam int unsigned AGENTS = CFG.agents
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+
+    input logic [BKH_BASE_W-1:0] window_base,
+    input logic                  window_en,
+
+    // agent channels
+    input  logic       [AGENTS-1:0] agt_req_valid,
+    input  req_flit_t               agt_req        [AGENTS],
+    output logic       [AGENTS-1:0] agt_req_ready,
+    input  logic       [AGENTS-1:0] agt_srsp_valid,
+    input  srsp_flit_t              agt_srsp       [AGENTS],
+    output logic       [AGENTS-1:0] agt_srsp_ready,
+
+    // directory pipe
+    output logic     [AGENTS-1:0] new_valid,
+    output bkh_req_t              new_req  [AGENTS],
+    input  logic     [AGENTS-1:0] new_ready,
+    output logic     [AGENTS-1:0] wb_valid,
+    output bkh_wb_t               wb       [AGENTS],
+    input  logic     [AGENTS-1:0] wb_ready,
+
+    // tables
+    output logic                 srsp_valid,
+    output bkh_srsp_t            srsp,
+    input  logic                 srsp_ready,
+    output logic                 ack_valid,
+    output bkh_ack_t             ack,
+    input  logic                 ack_ready,
+    input  logic                 rec_read,
+    input  logic     [BKH_REC_W-1:0] rec_id,
+    output bkh_req_t             rec,
+
+    // data buffer
+    output logic                                   alloc_valid,
+    output logic [    BKH_SECTORS-1:0]             alloc_mask,
+    input  logic                                   alloc_ready,
+    input  logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] alloc_slot,
+    output logic [                1:0]             write_valid,
+    input  logic [                1:0]             write_ready,
+    output logic [                1:0][BKH_SLOT_W-1:0] write_slot,
+    output logic [                1:0][BKH_FLIT_BITS-1:0] write_data,
+
+    // request channel errors of every agent, then snoop-response channel errors
+    output logic     [2*AGENTS-1:0] err_valid,
+    output bkh_err_t                err      [2*AGENTS],
+    output bkh_evt_t                evt
+);
+
+  // data writers: request channels first, then snoop-response channels
+  localparam int unsigned WRITERS = 2 * AGENTS;
+  localparam int unsigned AGENT_IDX_W = (AGENTS > 1) ? $clog2(AGENTS) : 1;
+
+  logic     [     AGENTS-1:0] arrive_valid;
+  bkh_req_t                   arrive        [AGENTS];
+  logic     [     AGENTS-1:0] ack_seen;
+  logic     [  BKH_TXN_W-1:0] ack_seen_txn  [AGENTS];
+  logic     [BKH_SECTORS-1:0] ack_seen_mask [AGENTS];
+  logic     [     AGENTS-1:0] release_taken;
+
+  logic     [    WRITERS-1:0] writer_alloc_valid;
+  logic     [BKH_SECTORS-1:0] writer_alloc_mask  [WRITERS];
+  logic     [    WRITERS-1:0] writer_alloc_ready;
+  logic     [    WRITERS-1:0] writer_alloc_grant;
+  logic     [    WRITERS-1:0] writer_write_valid;
+  logic     [    WRITERS-1:0] writer_write_half;
+  logic     [ BKH_SLOT_W-1:0] writer_write_slot  [WRITERS];
+  logic     [BKH_FLIT_BITS-1:0] writer_write_data[WRITERS];
+  logic     [    WRITERS-1:0] writer_write_ready;
+  logic     [    WRITERS-1:0] half_request       [2];
+  logic     [    WRITERS-1:0] half_grant         [2];
+
+  logic     [     AGENTS-1:0] srsp_pending;
+  bkh_srsp_t                  srsp_head     [AGENTS];
+  logic     [     AGENTS-1:0] srsp_pick;
+  logic     [     AGENTS-1:0] srsp_grant;
+  logic     [     AGENTS-1:0] srsp_kept;
+  logic                       srsp_locked;
+  logic     [     AGENTS-1:0] ack_pending;
+  bkh_ack_t                   ack_head      [AGENTS];
+  logic     [     AGENTS-1:0] ack_pick;
+  logic     [     AGENTS-1:0] ack_grant;
+  logic     [     AGENTS-1:0] ack_kept;
+  logic                       ack_locked;
+
+  bkh_req_t                   table_data    [AGENTS];
+  logic     [AGENT_IDX_W-1:0] rec_agent;
+  bkh_evt_t                   agent_evt     [AGENTS];
+
+  for (genvar a = 0; a < AGENTS; a++) begin : g_agent
+    bk_home_in_req #(
+        .req_flit_t(req_flit_t),
+        .AGENT     (a)
+    ) u_req (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .enable       (enable),
+        .window_base  (window_base),
+        .window_en    (window_en),
+        .agt_req_valid(agt_req_valid[a]),
+        .agt_req      (agt_req[a]),
+        .agt_req_ready(agt_req_ready[a]),
+        .arrive_valid (arrive_valid[a]),
+        .arrive       (arrive[a]),
+        .ack_seen     (ack_seen[a]),
+        .ack_seen_txn (ack_seen_txn[a]),
+        .ack_seen_mask(ack_seen_mask[a]),
+        .release_taken(release_taken[a]),
+        .release_txn  (new_req[a].txn),
+        .alloc_valid  (writer_alloc_valid[a]),
+        .alloc_mask   (writer_alloc_mask[a]),
+        .alloc_ready  (writer_alloc_ready[a]),
+        .alloc_slot   (alloc_slot),
+        .write_valid  (writer_write_valid[a]),
+        .write_half   (writer_write_half[a]),
+        .write_slot   (writer_write_slot[a]),
+        .write_data   (writer_write_data[a]),
+        .write_ready  (writer_write_ready[a]),
+        .wb_valid     (wb_valid[a]),
+        .wb           (wb[a]),
+        .wb_ready     (wb_ready[a]),
+        .err_valid    (err_valid[a]),
+        .err          (err[a]),
+        .evt          (agent_evt[a])
+    );
+
+    bk_home_in_srsp #(
+        .srsp_flit_t(srsp_flit_t),
+        .AGENT      (a)
+    ) u_srsp (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .enable        (enable),
+        .agt_srsp_valid(agt_srsp_valid[a]),
+        .agt_srsp      (agt_srsp[a]),
+        .agt_srsp_ready(agt_srsp_ready[a]),
+        .alloc_valid   (writer_alloc_valid[AGENTS+a]),
+        .alloc_mask    (writer_alloc_mask[AGENTS+a]),
+        .alloc_ready   (writer_alloc_ready[AGENTS+a]),
+        .alloc_slot    (alloc_slot),
+        .write_valid   (writer_write_valid[AGENTS+a]),
+        .write_half    (writer_write_half[AGENTS+a]),
+        .write_slot    (writer_write_slot[AGENTS+a]),
+        .write_data    (writer_write_data[AGENTS+a]),
+        .write_ready   (writer_write_ready[AGENTS+a]),
+        .srsp_valid    (srsp_pending[a]),
+        .srsp          (srsp_head[a]),
+        .srsp_ready    (srsp_grant[a] && srsp_ready),
+        .ack_valid     (ack_pending[a]),
+        .ack           (ack_head[a]),
+        .ack_ready     (ack_grant[a] && ack_ready),
+        .ack_seen      (ack_seen[a]),
+        .ack_seen_txn  (ack_seen_txn[a]),
+        .ack_seen_mask (ack_seen_mask[a]),
+        .err_valid     (err_valid[AGENTS+a]),
+        .err           (err[AGENTS+a])
+    );
+
+    // arrival queue, deep enough for every id an agent can have open
+    bk_home_in_queue #(
+        .T    (bkh_req_t),
+        .DEPTH(BKH_REQ_IDS)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (arrive_valid[a]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .in_ready (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .in_data  (arrive[a]),
+        .out_valid(new_valid[a]),
+        .out_ready(new_ready[a]),
+        .out_data (new_req[a])
+    );
+
+    assign release_taken[a] = new_valid[a] && new_ready[a] && (new_req[a].op == BKH_REQ_RELEASE);
+
+    // request table, read for woken records
+    bk_ram_2p #(
+        .DEPTH(BKH_REQ_IDS),
+        .WIDTH($bits(bkh_req_t))
+    ) u_table (
+        .clk  (clk),
+        .re   (rec_read && (32'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]) == a)),
+        .raddr($clog2(BKH_REQ_IDS)'(rec_id[BKH_TXN_W-1:0])),
+        .rdata(table_data[a]),
+        .we   (arrive_valid[a]),
+        .waddr($clog2(BKH_REQ_IDS)'(arrive[a].txn)),
+        .wdata(arrive[a])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_read) rec_agent <= AGENT_IDX_W'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]);
+  end
+
+  assign rec = table_data[rec_agent];
+
+  // slot allocation, one writer a cycle
+  bk_rr_arb #(
+      .N(WRITERS)
+  ) u_alloc_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (writer_alloc_valid),
+      .grant(writer_alloc_grant),
+      .take (alloc_ready)
+  );
+
+  always_comb begin
+    alloc_mask = '0;
+    for (int writer = 0; writer < WRITERS; writer++) begin
+      if (writer_alloc_grant[writer]) alloc_mask = writer_alloc_mask[writer];
+    end
+  end
+
+  assign alloc_valid = |writer_alloc_valid;
+  assign writer_alloc_ready = alloc_ready ? writer_alloc_grant : '0;
+
+  // data flits, one writer for each half a cycle
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    assign half_request[half] = writer_write_valid & (half ? writer_write_half : ~writer_write_half);
+
+    bk_rr_arb #(
+        .N(WRITERS)
+    ) u_write_arb (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .req  (half_request[half]),
+        .grant(half_grant[half]),
+        .take (write_ready[half])
+    );
+
+    always_comb begin
+      write_slot[half] = '0;
+      write_data[half] = '0;
+      for (int writer = 0; writer < WRITERS; writer++) begin
+        if (half_grant[half][writer]) begin
+          write_slot[half] = writer_write_slot[writer];
+          write_data[half] = writer_write_data[writer];
+        end
+      end
+    end
+
+    assign write_valid[half] = |half_request[half];
+  end
+
+  assign writer_write_ready = (write_ready[0] ? half_grant[0] : '0) | (write_ready[1] ? half_grant[1] : '0);
+
+  // snoop responses and acknowledges to the tables, round-robin over agents; a choice that
+  // waits is kept, so the output stays stable until taken
+  bk_rr_arb #(
+      .N(AGENTS)
+  ) u_srsp_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (srsp_pending),
+      .grant(srsp_pick),
+      .take (srsp_ready && !srsp_locked)
+  );
+
+  bk_rr_arb #(
+      .N(AGENTS)
+  ) u_ack_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (ack_pending),
+      .grant(ack_pick),
+      .take (ack_ready && !ack_locked)
+  );
+
+  assign srsp_grant = srsp_locked ? srsp_kept : srsp_pick;
+  assign ack_grant  = ack_locked ? ack_kept : ack_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srsp_locked <= 1'b0;
+      srsp_kept <= '0;
+      ack_locked <= 1'b0;
+      ack_kept <= '0;
+    end else begin
+      srsp_locked <= srsp_valid && !srsp_ready;
+      srsp_kept <= srsp_grant;
+      ack_locked <= ack_valid && !ack_ready;
+      ack_kept <= ack_grant;
+    end
+  end
+
+  always_comb begin
+    srsp = '0;
+    ack  = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (srsp_grant[a]) srsp = srsp_head[a];
+      if (ack_grant[a]) ack = ack_head[a];
+    end
+  end
+
+  assign srsp_valid = |srsp_pending;
+  assign ack_valid  = |ack_pending;
+
+  // arrivals of every agent
+  always_comb begin
+    evt = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      evt.rd_shared = evt.rd_shared + agent_evt[a].rd_shared;
+      evt.rd_own = evt.rd_own + agent_evt[a].rd_own;
+      evt.upgrades = evt.upgrades + agent_evt[a].upgrades;
+      evt.writebacks = evt.writebacks + agent_evt[a].writebacks;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar a = 0; a < AGENTS; a++) begin : g_stable
+    bkh_req_t new_seen;
+    bkh_wb_t  wb_seen;
+    assign new_seen = new_req[a];
+    assign wb_seen  = wb[a];
+
+    a_new_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        new_valid[a] && !new_ready[a] |=> new_valid[a] && $stable(new_seen));
+    a_wb_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_valid[a] && !wb_ready[a] |=> wb_valid[a] && $stable(wb_seen));
+  end
+  a_srsp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srsp_valid && !srsp_ready |=> srsp_valid && $stable(srsp));
+  a_ack_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_valid && !ack_ready |=> ack_valid && $stable(ack));
+  a_rec_agent_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_read |-> 32'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]) < AGENTS
+          && 32'(rec_id[BKH_TXN_W-1:0]) < BKH_REQ_IDS);
+  a_alloc_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(writer_alloc_ready));
+`endif
+
+endmodule

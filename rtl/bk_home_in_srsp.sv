@@ -1,0 +1,288 @@
+module bk_home_in_srsp
+  import bk_home_pkg::*;
+#(
+    parameter type srsp_flit_t = bk_home_srsp_flit_t,
+    parameter int unsigned AGENT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+
+    input  logic       agt_srsp_valid,
+    input  srsp_flit_t agt_srsp,
+    output logic       agt_srsp_ready,
+
+    // snoop data
+    output logic                                   alloc_valid,
+    output logic [    BKH_SECTORS-1:0]             alloc_mask,
+    input  logic                                   alloc_ready,
+    input  logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] alloc_slot,
+    output logic                                   write_valid,
+    output logic                                   write_half,
+    output logic [     BKH_SLOT_W-1:0]             write_slot,
+    output logic [  BKH_FLIT_BITS-1:0]             write_data,
+    input  logic                                   write_ready,
+
+    output logic      srsp_valid,
+    output bkh_srsp_t srsp,
+    input  logic      srsp_ready,
+    output logic      ack_valid,
+    output bkh_ack_t  ack,
+    input  logic      ack_ready,
+
+    // acknowledges close their request ids
+    output logic                   ack_seen,
+    output logic [  BKH_TXN_W-1:0] ack_seen_txn,
+    output logic [BKH_SECTORS-1:0] ack_seen_mask,
+
+    output logic     err_valid,
+    output bkh_err_t err
+);
+
+  typedef enum logic [1:0] {
+    ST_HEAD,
+    ST_DATA,
+    ST_DROP
+  } state_e;
+
+  typedef struct packed {
+    logic [BKH_AGENT_W-1:0]  agent;
+    bkh_srsp_op_e            op;
+    logic [BKH_SNP_ID_W-1:0] id;
+    logic [BKH_SECTORS-1:0]  mask;
+    logic [BKH_SECTORS-1:0]  kept_s;
+    logic [BKH_SECTORS-1:0]  datamask;
+    logic [BKH_SECTORS-1:0]  wbpend;
+    logic                    error;
+  } header_t;
+
+  state_e                 state;
+  logic                   hold_valid;
+  srsp_flit_t             hold;
+  logic                   hold_done;
+
+  logic                   is_snoop;
+  logic                   has_data;
+  logic                   agent_bad;
+  header_t                first;
+  header_t                flit_header;
+  logic                   message_error;
+  logic [BKH_SECTORS-1:0] remaining;
+  logic                   half;
+  logic [            1:0] sector;
+  logic                   final_flit;
+  logic                   data_bad;
+  bkh_srsp_t              current;
+
+  logic                   srsp_push;
+  bkh_srsp_t              srsp_next;
+  logic                   srsp_room;
+  logic                   ack_push;
+  bkh_ack_t               ack_next;
+  logic                   ack_room;
+  logic                   err_new;
+  bkh_err_e               err_code;
+
+  // flit register
+  assign agt_srsp_ready = enable && (!hold_valid || hold_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else if (agt_srsp_ready) begin
+      hold_valid <= agt_srsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (agt_srsp_ready && agt_srsp_valid) hold <= agt_srsp;
+  end
+
+  assign is_snoop = hold.op == BKH_SRSP_SNOOP;
+  assign has_data = is_snoop && (hold.datamask != '0);
+  assign agent_bad = hold.agent != BKH_AGENT_W'(AGENT);
+  assign flit_header = '{
+          agent: hold.agent,
+          op: hold.op,
+          id: hold.id,
+          mask: hold.mask,
+          kept_s: hold.kept_s,
+          datamask: hold.datamask,
+          wbpend: hold.wbpend,
+          error: hold.error
+      };
+
+  // data flits, two per sector in ascending order
+  always_comb begin
+    sector = 2'd0;
+    for (int index = BKH_SECTORS - 1; index >= 0; index--) begin
+      if (remaining[index]) sector = 2'(index);
+    end
+  end
+
+  assign final_flit = half && (bkh_popcount4(remaining) == 3'd1);
+  assign data_bad = (flit_header != first) || (hold.sector != sector) || (hold.half != half)
+      || (hold.last != final_flit);
+
+  assign alloc_valid = hold_valid && (state == ST_HEAD) && has_data;
+  assign alloc_mask = hold.datamask;
+
+  assign write_valid = hold_valid && (state == ST_DATA) && (!(final_flit || hold.last) || srsp_room);
+  assign write_half = half;
+  assign write_slot = current.slot[sector];
+  assign write_data = hold.data;
+
+  always_comb begin
+    srsp_next.agent = BKH_AGENT_W'(AGENT);
+    srsp_next.id = hold.id;
+    srsp_next.mask = hold.mask;
+    srsp_next.kept_s = hold.kept_s;
+    srsp_next.datamask = hold.datamask;
+    srsp_next.wbpend = hold.wbpend;
+    srsp_next.error = hold.error;
+    srsp_next.slot = '0;
+    if (state == ST_DATA) srsp_next = current;
+    ack_next.agent = BKH_AGENT_W'(AGENT);
+    ack_next.txn = BKH_TXN_W'(hold.id);
+    ack_next.mask = hold.mask;
+  end
+
+  // one-flit messages leave at once, data messages after their last flit is written
+  always_comb begin
+    hold_done = 1'b0;
+    srsp_push = 1'b0;
+    ack_push  = 1'b0;
+    case (state)
+      ST_HEAD: begin
+        if (!is_snoop) begin
+          ack_push  = hold_valid && ack_room;
+          hold_done = ack_room;
+        end else if (!has_data) begin
+          srsp_push = hold_valid && srsp_room;
+          hold_done = srsp_room;
+        end
+      end
+      ST_DATA: begin
+        hold_done = write_ready;
+        srsp_push = write_ready && (final_flit || hold.last);
+      end
+      default: hold_done = 1'b1;
+    endcase
+  end
+
+  assign ack_seen = ack_push;
+  assign ack_seen_txn = ack_next.txn;
+  assign ack_seen_mask = ack_next.mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_HEAD;
+    end else if (hold_valid) begin
+      case (state)
+        ST_HEAD: begin
+          if (alloc_valid && alloc_ready) state <= ST_DATA;
+          else if (hold_done && !hold.last) state <= ST_DROP;
+        end
+        ST_DATA: begin
+          if (write_ready && hold.last) state <= ST_HEAD;
+          else if (write_ready && final_flit) state <= ST_DROP;
+        end
+        default: if (hold.last) state <= ST_HEAD;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid && alloc_ready) begin
+      first <= flit_header;
+      current <= srsp_next;
+      current.slot <= alloc_slot;
+      message_error <= agent_bad;
+      remaining <= hold.datamask;
+      half <= 1'b0;
+    end else if (state == ST_DATA && write_ready) begin
+      if (data_bad) message_error <= 1'b1;
+      if (half) remaining[sector] <= 1'b0;
+      half <= !half;
+    end
+  end
+
+  bk_fifo #(
+      .T    (bkh_srsp_t),
+      .DEPTH(2)
+  ) u_srsp_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (srsp_push),
+      .in_ready (srsp_room),
+      .in_data  (srsp_next),
+      .out_valid(srsp_valid),
+      .out_ready(srsp_ready),
+      .out_data (srsp),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  bk_fifo #(
+      .T    (bkh_ack_t),
+      .DEPTH(2)
+  ) u_ack_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ack_push),
+      .in_ready (ack_room),
+      .in_data  (ack_next),
+      .out_valid(ack_valid),
+      .out_ready(ack_ready),
+      .out_data (ack),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // one error a message: the agent field at its header, else its first bad flit
+  always_comb begin
+    err_new  = 1'b0;
+    err_code = BKH_ERR_NONE;
+    if (hold_valid && state == ST_HEAD && (hold_done || (alloc_valid && alloc_ready))) begin
+      err_new  = agent_bad || (!has_data && !hold.last);
+      err_code = agent_bad ? BKH_ERR_AGENT : BKH_ERR_FLIT;
+    end else if (hold_valid && state == ST_DATA) begin
+      err_new  = write_ready && data_bad && !message_error;
+      err_code = BKH_ERR_FLIT;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+    end else begin
+      err_valid <= err_new;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (err_new) begin
+      err.code <= err_code;
+      err.agent <= BKH_AGENT_W'(AGENT);
+      err.addr <= '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_ready_low_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !agt_srsp_ready);
+  a_srsp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srsp_valid && !srsp_ready |=> srsp_valid && $stable(srsp));
+  a_ack_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_valid && !ack_ready |=> ack_valid && $stable(ack));
+  a_srsp_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) srsp_push |-> srsp_room);
+  a_data_has_sectors :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_DATA |-> remaining != '0);
+`endif
+
+endmodule
