@@ -1,7 +1,8 @@
 module bk_home_db
   import bk_home_pkg::*;
 #(
-    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT
+    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT,
+    localparam int unsigned AGENTS = CFG.agents
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,15 +13,25 @@ module bk_home_db
     output logic                                   mem_alloc_ready,
     output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] mem_alloc_slot,
 
-    // slot allocation for write-backs and snoop data
+    // slot allocation for write-backs and snoop data; a snoop response gives back the
+    // reservation of its snoop, release slots, and takes its data slots from it
     input  logic                                   in_alloc_valid,
     input  logic [    BKH_SECTORS-1:0]             in_alloc_mask,
+    input  logic [                2:0]             in_alloc_release,
     output logic                                   in_alloc_ready,
     output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_alloc_slot,
 
-    // slots given back by the tables
+    // every snoop reserves a slot per sector before it is offered to its agent
+    input  logic [AGENTS-1:0]                  snoop_valid,
+    input  logic [AGENTS-1:0][BKH_SECTORS-1:0] snoop_mask,
+    input  logic [AGENTS-1:0]                  snoop_sent,
+    output logic [AGENTS-1:0]                  snoop_open,
+
+    // slots given back by the tables, and by ingress for data it dropped
     input logic [BKH_SECTORS-1:0]                 slot_free_valid,
     input logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] slot_free,
+    input logic [BKH_SECTORS-1:0]                 in_free_valid,
+    input logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_free,
 
     // whole sectors of R beats; claim is raised the cycle before and blocks the half writes
     input logic                       mem_claim,
@@ -47,27 +58,40 @@ module bk_home_db
   localparam int unsigned SLOTS = CFG.db_slots;
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam int unsigned RING = 2 ** SLOT_IDX_W;
-  localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned COUNT_W = $clog2(SLOTS + 1) + 1;
   localparam int unsigned POPS = 2 * BKH_SECTORS;
+  localparam int unsigned PUSHES = 2 * BKH_SECTORS;
   localparam int unsigned HALF_BITS = BKH_SECTOR_BITS / 2;
 
   logic [ BKH_SLOT_W-1:0] ring          [RING];
   logic [ SLOT_IDX_W-1:0] head;
   logic [ SLOT_IDX_W-1:0] tail;
   logic [    COUNT_W-1:0] free_count;
+  logic [    COUNT_W-1:0] reserved;
+  logic [    COUNT_W-1:0] spare;
   logic                   in_first;
 
   logic [ BKH_SLOT_W-1:0] pop_list      [POPS];
-  logic [            2:0] mem_need;
-  logic [            2:0] in_need;
+  logic [    COUNT_W-1:0] mem_need;
+  logic [    COUNT_W-1:0] in_need;
+  logic [    COUNT_W-1:0] in_release;
+  logic [    COUNT_W-1:0] after_reserve;
   logic                   mem_grant;
   logic                   in_grant;
   logic [            3:0] mem_base;
   logic [            3:0] in_base;
   logic [            3:0] popped;
 
-  logic [            2:0] pushed;
-  logic [ BKH_SLOT_W-1:0] push_list     [BKH_SECTORS];
+  logic [     AGENTS-1:0] held;
+  logic [     AGENTS-1:0] reserve_request;
+  logic [     AGENTS-1:0] reserve_pick;
+  logic [    COUNT_W-1:0] reserve_need;
+  logic                   reserve_grant;
+
+  logic [            3:0] pushed;
+  logic [ BKH_SLOT_W-1:0] push_list     [PUSHES];
+  logic [     PUSHES-1:0] push_valid;
+  logic [ BKH_SLOT_W-1:0] push_slot     [PUSHES];
 
   logic                   read_wr_turn;
   logic                   read_fire;
@@ -79,21 +103,47 @@ module bk_home_db
     for (int k = 0; k < POPS; k++) pop_list[k] = ring[SLOT_IDX_W'(head+SLOT_IDX_W'(k))];
   end
 
-  assign mem_need = mem_alloc_valid ? bkh_popcount4(mem_alloc_mask) : 3'd0;
-  assign in_need  = in_alloc_valid ? bkh_popcount4(in_alloc_mask) : 3'd0;
+  assign spare = free_count - reserved;
+  assign mem_need = mem_alloc_valid ? COUNT_W'(bkh_popcount4(mem_alloc_mask)) : '0;
+  assign in_need = in_alloc_valid ? COUNT_W'(bkh_popcount4(in_alloc_mask)) : '0;
+  assign in_release = (COUNT_W'(in_alloc_release) < reserved) ? COUNT_W'(in_alloc_release) : reserved;
 
-  // both ports may be served in one cycle; the one refused last time goes first
+  // snoop reservations, one agent a cycle, ahead of the allocations
+  assign reserve_request = snoop_valid & ~held;
+
+  bk_rr_arb #(
+      .N(AGENTS)
+  ) u_reserve_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (reserve_request),
+      .grant(reserve_pick),
+      .take (reserve_grant)
+  );
+
+  always_comb begin
+    reserve_need = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (reserve_pick[a]) reserve_need = COUNT_W'(bkh_popcount4(snoop_mask[a]));
+    end
+  end
+
+  assign reserve_grant = (reserve_request != '0) && (reserve_need <= spare);
+  assign after_reserve = reserve_grant ? spare - reserve_need : spare;
+  assign snoop_open = held | (reserve_grant ? reserve_pick : '0);
+
+  // both allocations may be served in one cycle; the one refused last time goes first
   always_comb begin
     mem_grant = 1'b0;
     in_grant  = 1'b0;
     if (in_first) begin
-      in_grant  = in_alloc_valid && (COUNT_W'(in_need) <= free_count);
+      in_grant  = in_alloc_valid && (in_need <= after_reserve + in_release);
       mem_grant = mem_alloc_valid
-          && (COUNT_W'(mem_need) + (in_grant ? COUNT_W'(in_need) : '0) <= free_count);
+          && (mem_need <= (in_grant ? after_reserve + in_release - in_need : after_reserve));
     end else begin
-      mem_grant = mem_alloc_valid && (COUNT_W'(mem_need) <= free_count);
+      mem_grant = mem_alloc_valid && (mem_need <= after_reserve);
       in_grant  = in_alloc_valid
-          && (COUNT_W'(in_need) + (mem_grant ? COUNT_W'(mem_need) : '0) <= free_count);
+          && (in_need <= (mem_grant ? after_reserve - mem_need : after_reserve) + in_release);
     end
   end
 
@@ -119,12 +169,18 @@ module bk_home_db
 
   // freed slots packed for the ring
   always_comb begin
-    pushed = '0;
-    for (int k = 0; k < BKH_SECTORS; k++) push_list[k] = '0;
     for (int sector = 0; sector < BKH_SECTORS; sector++) begin
-      if (slot_free_valid[sector]) begin
-        push_list[2'(pushed)] = slot_free[sector];
-        pushed = pushed + 3'd1;
+      push_valid[sector] = slot_free_valid[sector];
+      push_slot[sector] = slot_free[sector];
+      push_valid[BKH_SECTORS+sector] = in_free_valid[sector];
+      push_slot[BKH_SECTORS+sector] = in_free[sector];
+    end
+    pushed = '0;
+    for (int k = 0; k < PUSHES; k++) push_list[k] = '0;
+    for (int k = 0; k < PUSHES; k++) begin
+      if (push_valid[k]) begin
+        push_list[3'(pushed)] = push_slot[k];
+        pushed = pushed + 4'd1;
       end
     end
   end
@@ -135,14 +191,18 @@ module bk_home_db
       head <= '0;
       tail <= SLOT_IDX_W'(SLOTS);
       free_count <= COUNT_W'(SLOTS);
+      reserved <= '0;
+      held <= '0;
       in_first <= 1'b0;
     end else begin
-      for (int k = 0; k < BKH_SECTORS; k++) begin
-        if (3'(k) < pushed) ring[SLOT_IDX_W'(tail+SLOT_IDX_W'(k))] <= push_list[k];
+      for (int k = 0; k < PUSHES; k++) begin
+        if (4'(k) < pushed) ring[SLOT_IDX_W'(tail+SLOT_IDX_W'(k))] <= push_list[k];
       end
       head <= head + SLOT_IDX_W'(popped);
       tail <= tail + SLOT_IDX_W'(pushed);
       free_count <= free_count - COUNT_W'(popped) + COUNT_W'(pushed);
+      reserved <= reserved + (reserve_grant ? reserve_need : '0) - (in_grant ? in_release : '0);
+      held <= snoop_open & ~snoop_sent;
       if (in_alloc_valid && !in_grant) in_first <= 1'b1;
       else if (in_grant) in_first <= 1'b0;
     end
@@ -204,6 +264,7 @@ module bk_home_db
       if (mem_grant && mem_alloc_mask[sector]) slot_taken[SLOT_IDX_W'(mem_alloc_slot[sector])] = 1'b1;
       if (in_grant && in_alloc_mask[sector]) slot_taken[SLOT_IDX_W'(in_alloc_slot[sector])] = 1'b1;
       if (slot_free_valid[sector]) slot_given[SLOT_IDX_W'(slot_free[sector])] = 1'b1;
+      if (in_free_valid[sector]) slot_given[SLOT_IDX_W'(in_free[sector])] = 1'b1;
     end
   end
 
@@ -222,9 +283,12 @@ module bk_home_db
   a_free_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
       $countones(slot_given) == 32'(pushed));
-  a_free_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_free_valid != '0 |-> free_count + COUNT_W'(pushed) <= COUNT_W'(SLOTS));
+  a_reserve_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved <= free_count);
+  a_snoop_sent_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) (snoop_sent & ~snoop_open) == '0);
+  a_snoop_sent_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (snoop_sent & ~snoop_valid) == '0);
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(free_count) + $countones(slot_out) == SLOTS);

@@ -36,19 +36,23 @@ module bk_home_in
     output logic                 ack_valid,
     output bkh_ack_t             ack,
     input  logic                 ack_ready,
-    input  logic                 rec_read,
-    input  logic     [BKH_REC_W-1:0] rec_id,
-    output bkh_req_t             rec,
+    input  logic                   rec_read,
+    input  logic [  BKH_REC_W-1:0] rec_id,
+    input  logic [BKH_SECTORS-1:0] rec_mask,
+    output bkh_req_t               rec,
 
     // data buffer
     output logic                                   alloc_valid,
     output logic [    BKH_SECTORS-1:0]             alloc_mask,
+    output logic [                2:0]             alloc_release,
     input  logic                                   alloc_ready,
     input  logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] alloc_slot,
     output logic [                1:0]             write_valid,
     input  logic [                1:0]             write_ready,
     output logic [                1:0][BKH_SLOT_W-1:0] write_slot,
     output logic [                1:0][BKH_FLIT_BITS-1:0] write_data,
+    output logic [    BKH_SECTORS-1:0]             free_valid,
+    output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] free_slot,
 
     // request channel errors of every agent, then snoop-response channel errors
     output logic     [2*AGENTS-1:0] err_valid,
@@ -65,10 +69,11 @@ module bk_home_in
   logic     [     AGENTS-1:0] ack_seen;
   logic     [  BKH_TXN_W-1:0] ack_seen_txn  [AGENTS];
   logic     [BKH_SECTORS-1:0] ack_seen_mask [AGENTS];
-  logic     [     AGENTS-1:0] release_taken;
+  logic     [     AGENTS-1:0] arrive_ready;
 
   logic     [    WRITERS-1:0] writer_alloc_valid;
   logic     [BKH_SECTORS-1:0] writer_alloc_mask  [WRITERS];
+  logic     [            2:0] writer_alloc_release[WRITERS];
   logic     [    WRITERS-1:0] writer_alloc_ready;
   logic     [    WRITERS-1:0] writer_alloc_grant;
   logic     [    WRITERS-1:0] writer_write_valid;
@@ -76,6 +81,10 @@ module bk_home_in
   logic     [ BKH_SLOT_W-1:0] writer_write_slot  [WRITERS];
   logic     [BKH_FLIT_BITS-1:0] writer_write_data[WRITERS];
   logic     [    WRITERS-1:0] writer_write_ready;
+  logic     [    WRITERS-1:0] writer_free_valid;
+  logic     [BKH_SECTORS-1:0] writer_free_mask   [WRITERS];
+  logic     [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] writer_free_slot[WRITERS];
+  logic     [    WRITERS-1:0] writer_free_grant;
   logic     [    WRITERS-1:0] half_request       [2];
   logic     [    WRITERS-1:0] half_grant         [2];
 
@@ -92,7 +101,8 @@ module bk_home_in
   logic     [     AGENTS-1:0] ack_kept;
   logic                       ack_locked;
 
-  bkh_req_t                   table_data    [AGENTS];
+  logic     [     AGENTS-1:0] rec_agent_read;
+  bkh_req_t                   agent_rec     [AGENTS];
   logic     [AGENT_IDX_W-1:0] rec_agent;
   bkh_evt_t                   agent_evt     [AGENTS];
 
@@ -111,11 +121,14 @@ module bk_home_in
         .agt_req_ready(agt_req_ready[a]),
         .arrive_valid (arrive_valid[a]),
         .arrive       (arrive[a]),
+        .arrive_ready (arrive_ready[a]),
         .ack_seen     (ack_seen[a]),
         .ack_seen_txn (ack_seen_txn[a]),
         .ack_seen_mask(ack_seen_mask[a]),
-        .release_taken(release_taken[a]),
-        .release_txn  (new_req[a].txn),
+        .rec_read     (rec_agent_read[a]),
+        .rec_txn      (rec_id[BKH_TXN_W-1:0]),
+        .rec_mask     (rec_mask),
+        .rec          (agent_rec[a]),
         .alloc_valid  (writer_alloc_valid[a]),
         .alloc_mask   (writer_alloc_mask[a]),
         .alloc_ready  (writer_alloc_ready[a]),
@@ -125,6 +138,10 @@ module bk_home_in
         .write_slot   (writer_write_slot[a]),
         .write_data   (writer_write_data[a]),
         .write_ready  (writer_write_ready[a]),
+        .free_valid   (writer_free_valid[a]),
+        .free_mask    (writer_free_mask[a]),
+        .free_slot    (writer_free_slot[a]),
+        .free_ready   (writer_free_grant[a]),
         .wb_valid     (wb_valid[a]),
         .wb           (wb[a]),
         .wb_ready     (wb_ready[a]),
@@ -145,6 +162,7 @@ module bk_home_in
         .agt_srsp_ready(agt_srsp_ready[a]),
         .alloc_valid   (writer_alloc_valid[AGENTS+a]),
         .alloc_mask    (writer_alloc_mask[AGENTS+a]),
+        .alloc_release (writer_alloc_release[AGENTS+a]),
         .alloc_ready   (writer_alloc_ready[AGENTS+a]),
         .alloc_slot    (alloc_slot),
         .write_valid   (writer_write_valid[AGENTS+a]),
@@ -152,6 +170,10 @@ module bk_home_in
         .write_slot    (writer_write_slot[AGENTS+a]),
         .write_data    (writer_write_data[AGENTS+a]),
         .write_ready   (writer_write_ready[AGENTS+a]),
+        .free_valid    (writer_free_valid[AGENTS+a]),
+        .free_mask     (writer_free_mask[AGENTS+a]),
+        .free_slot     (writer_free_slot[AGENTS+a]),
+        .free_ready    (writer_free_grant[AGENTS+a]),
         .srsp_valid    (srsp_pending[a]),
         .srsp          (srsp_head[a]),
         .srsp_ready    (srsp_grant[a] && srsp_ready),
@@ -173,37 +195,22 @@ module bk_home_in
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (arrive_valid[a]),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .in_ready (),
-        /* verilator lint_on PINCONNECTEMPTY */
+        .in_ready (arrive_ready[a]),
         .in_data  (arrive[a]),
         .out_valid(new_valid[a]),
         .out_ready(new_ready[a]),
         .out_data (new_req[a])
     );
 
-    assign release_taken[a] = new_valid[a] && new_ready[a] && (new_req[a].op == BKH_REQ_RELEASE);
-
-    // request table, read for woken records
-    bk_ram_2p #(
-        .DEPTH(BKH_REQ_IDS),
-        .WIDTH($bits(bkh_req_t))
-    ) u_table (
-        .clk  (clk),
-        .re   (rec_read && (32'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]) == a)),
-        .raddr($clog2(BKH_REQ_IDS)'(rec_id[BKH_TXN_W-1:0])),
-        .rdata(table_data[a]),
-        .we   (arrive_valid[a]),
-        .waddr($clog2(BKH_REQ_IDS)'(arrive[a].txn)),
-        .wdata(arrive[a])
-    );
+    assign writer_alloc_release[a] = '0;
+    assign rec_agent_read[a] = rec_read && (32'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]) == a);
   end
 
   always_ff @(posedge clk) begin
     if (rec_read) rec_agent <= AGENT_IDX_W'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]);
   end
 
-  assign rec = table_data[rec_agent];
+  assign rec = agent_rec[rec_agent];
 
   // slot allocation, one writer a cycle
   bk_rr_arb #(
@@ -218,13 +225,39 @@ module bk_home_in
 
   always_comb begin
     alloc_mask = '0;
+    alloc_release = '0;
     for (int writer = 0; writer < WRITERS; writer++) begin
-      if (writer_alloc_grant[writer]) alloc_mask = writer_alloc_mask[writer];
+      if (writer_alloc_grant[writer]) begin
+        alloc_mask = writer_alloc_mask[writer];
+        alloc_release = writer_alloc_release[writer];
+      end
     end
   end
 
   assign alloc_valid = |writer_alloc_valid;
   assign writer_alloc_ready = alloc_ready ? writer_alloc_grant : '0;
+
+  // slots of messages cut short, one writer a cycle
+  bk_rr_arb #(
+      .N(WRITERS)
+  ) u_free_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (writer_free_valid),
+      .grant(writer_free_grant),
+      .take (1'b1)
+  );
+
+  always_comb begin
+    free_valid = '0;
+    for (int sector = 0; sector < BKH_SECTORS; sector++) free_slot[sector] = '0;
+    for (int writer = 0; writer < WRITERS; writer++) begin
+      if (writer_free_grant[writer]) begin
+        free_valid = writer_free_mask[writer];
+        free_slot  = writer_free_slot[writer];
+      end
+    end
+  end
 
   // data flits, one writer for each half a cycle
   for (genvar half = 0; half < 2; half++) begin : g_half

@@ -15,16 +15,21 @@ module bk_home_in_req
     input  req_flit_t agt_req,
     output logic      agt_req_ready,
 
-    // new requests, to the request table and the arrival queue
+    // new requests for the arrival queue
     output logic     arrive_valid,
     output bkh_req_t arrive,
+    input  logic     arrive_ready,
 
-    // ids close on their acknowledges, a release when it leaves the arrival queue
+    // acknowledges close the sectors of a record
     input logic                   ack_seen,
     input logic [  BKH_TXN_W-1:0] ack_seen_txn,
     input logic [BKH_SECTORS-1:0] ack_seen_mask,
-    input logic                   release_taken,
-    input logic [  BKH_TXN_W-1:0] release_txn,
+
+    // record read for a woken request, data the cycle after
+    input  logic                   rec_read,
+    input  logic [  BKH_TXN_W-1:0] rec_txn,
+    input  logic [BKH_SECTORS-1:0] rec_mask,
+    output bkh_req_t               rec,
 
     // write-back data
     output logic                                   alloc_valid,
@@ -36,6 +41,10 @@ module bk_home_in_req
     output logic [     BKH_SLOT_W-1:0]             write_slot,
     output logic [  BKH_FLIT_BITS-1:0]             write_data,
     input  logic                                   write_ready,
+    output logic                                   free_valid,
+    output logic [    BKH_SECTORS-1:0]             free_mask,
+    output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] free_slot,
+    input  logic                                   free_ready,
 
     output logic    wb_valid,
     output bkh_wb_t wb,
@@ -46,46 +55,77 @@ module bk_home_in_req
     output bkh_evt_t evt
 );
 
+  localparam int unsigned RECORD_ADDR_W = $clog2(BKH_REQ_IDS);
+  localparam logic [BKH_SECTORS-1:0] ALL_SECTORS = '1;
+
   typedef enum logic [1:0] {
     ST_HEAD,
     ST_DATA,
     ST_DROP
   } state_e;
 
+  // header fields that every flit of a message repeats
   typedef struct packed {
     logic [BKH_AGENT_W-1:0] agent;
     bkh_req_op_e            op;
     logic [BKH_TXN_W-1:0]   txn;
     logic [BKH_LINE_W-1:0]  line;
     logic [BKH_SECTORS-1:0] mask;
+    logic                   nodata;
   } header_t;
+
+  // a record: one line, and per sector the op and the error mark of its request
+  typedef struct packed {
+    logic [BKH_LINE_W-1:0]                 line;
+    logic [BKH_SECTORS-1:0]                bad;
+    logic [BKH_SECTORS-1:0][2:0]           op;
+    logic                                  nodata;
+  } record_t;
 
   state_e                   state;
   logic                     hold_valid;
   req_flit_t                hold;
   logic                     hold_done;
+  logic                     take;
 
+  logic                     op_reserved;
   logic                     is_request;
   logic                     is_writeback;
+  logic                     is_release;
+  logic                     is_flip;
   logic                     agent_bad;
   logic                     window_bad;
+  logic                     shape_bad;
+  logic                     drop_silent;
   logic                     id_bad;
-  logic                     single_bad;
-  logic                     head_bad;
+  logic                     record_open;
+  logic                     bad;
   bkh_err_e                 head_code;
+  logic                     head_error;
 
   logic [BKH_SECTORS-1:0]   open_mask [BKH_REQ_IDS];
+  logic                     shadow_read;
+  record_t                  shadow_data;
+  record_t                  old_record;
+  logic                     last_write;
+  logic [  BKH_TXN_W-1:0]   last_txn;
+  record_t                  last_record;
+  logic                     record_write;
+  record_t                  record_next;
+
+  record_t                  rec_data;
+  logic [  BKH_TXN_W-1:0]   rec_txn_q;
+  logic [BKH_SECTORS-1:0]   rec_mask_q;
+  logic [            1:0]   rec_sector;
 
   header_t                  first;
   header_t                  flit_header;
   bkh_wb_t                  current;
-  logic                     current_error;
   logic [BKH_SECTORS-1:0]   remaining;
   logic                     half;
   logic [            1:0]   sector;
   logic                     final_flit;
   logic                     data_bad;
-  logic                     data_error_new;
 
   logic                     wb_push;
   bkh_wb_t                  wb_next;
@@ -93,8 +133,9 @@ module bk_home_in_req
   logic                     err_new;
   bkh_err_e                 err_code;
 
-  // flit register
+  // flit register; the record of the flit's id is read as it comes in
   assign agt_req_ready = enable && (!hold_valid || hold_done);
+  assign take = agt_req_ready && agt_req_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,31 +146,54 @@ module bk_home_in_req
   end
 
   always_ff @(posedge clk) begin
-    if (agt_req_ready && agt_req_valid) hold <= agt_req;
+    if (take) hold <= agt_req;
   end
 
   // header checks
-  assign is_request = (hold.op == BKH_REQ_RD_SHARED) || (hold.op == BKH_REQ_RD_OWN)
-      || (hold.op == BKH_REQ_UPGRADE) || (hold.op == BKH_REQ_RELEASE);
+  assign op_reserved = 32'(hold.op) > 32'(BKH_REQ_RELEASE);
   assign is_writeback = hold.op == BKH_REQ_WRITEBACK;
+  assign is_release = hold.op == BKH_REQ_RELEASE;
+  assign is_request = !op_reserved && !is_writeback;
+  assign is_flip = is_release || (hold.op == BKH_REQ_UPGRADE && hold.nodata);
   assign agent_bad = hold.agent != BKH_AGENT_W'(AGENT);
   assign window_bad = !window_en || (hold.line[BKH_LINE_W-1:BKH_WLINE_W] != window_base);
-  assign id_bad = (32'(hold.txn) >= BKH_REQ_IDS) || (open_mask[hold.txn] != '0)
-      || (hold.mask == '0);
-  assign single_bad = !hold.last;
-  assign head_bad = agent_bad || window_bad || single_bad;
+  assign shape_bad = !hold.last || (hold.nodata && hold.op != BKH_REQ_UPGRADE)
+      || (is_flip && hold.mask != ALL_SECTORS) || (hold.mask == '0);
+  // a zero mask leaves nothing to answer, except for a release
+  assign drop_silent = op_reserved || (is_request && !is_release && hold.mask == '0);
+
+  // transaction ids: flips use 128 + line[3:0] on a closed record, other requests 0 to 127,
+  // and may join an open record of the same line on sectors that are not open
+  assign old_record = (last_write && last_txn == hold.txn) ? last_record : shadow_data;
+  assign record_open = (32'(hold.txn) < BKH_REQ_IDS) && (open_mask[RECORD_ADDR_W'(hold.txn)] != '0);
+  always_comb begin
+    if (32'(hold.txn) >= BKH_REQ_IDS) begin
+      id_bad = 1'b1;
+    end else if (is_flip) begin
+      id_bad = (hold.txn != BKH_TXN_W'(BKH_FLIP_TXN_BASE + 32'(hold.line[3:0]))) || record_open;
+    end else begin
+      id_bad = (32'(hold.txn) >= BKH_FLIP_TXN_BASE) || (record_open && ((old_record.line != hold.line)
+          || ((open_mask[RECORD_ADDR_W'(hold.txn)] & hold.mask) != '0)));
+    end
+  end
+
+  assign bad = agent_bad || window_bad || shape_bad;
 
   always_comb begin
     head_code = BKH_ERR_NONE;
-    if (agent_bad) head_code = BKH_ERR_AGENT;
+    if (drop_silent) head_code = BKH_ERR_FLIT;
+    else if (is_request && id_bad) head_code = BKH_ERR_REQ_ID;
+    else if (agent_bad) head_code = BKH_ERR_AGENT;
     else if (window_bad) head_code = BKH_ERR_WINDOW;
-    else if (single_bad) head_code = BKH_ERR_FLIT;
+    else if (shape_bad) head_code = BKH_ERR_FLIT;
   end
 
-  // a request with an id that is open or out of range has no record to go to and is dropped
-  assign arrive_valid = hold_valid && (state == ST_HEAD) && is_request && !id_bad;
+  assign head_error = head_code != BKH_ERR_NONE;
+
+  // requests without data
+  assign arrive_valid = hold_valid && (state == ST_HEAD) && is_request && !drop_silent && !id_bad;
   always_comb begin
-    arrive.bad = head_bad;
+    arrive.bad = bad;
     arrive.agent = BKH_AGENT_W'(AGENT);
     arrive.txn = hold.txn;
     arrive.op = hold.op;
@@ -138,20 +202,93 @@ module bk_home_in_req
     arrive.nodata = hold.nodata;
   end
 
-  // open ids
+  always_comb begin
+    record_next = record_open ? old_record : '0;
+    record_next.line = hold.line;
+    record_next.nodata = hold.nodata;
+    for (int index = 0; index < BKH_SECTORS; index++) begin
+      if (hold.mask[index]) begin
+        record_next.bad[index] = bad;
+        record_next.op[index]  = 3'(hold.op);
+      end
+    end
+  end
+
+  assign record_write = arrive_valid && arrive_ready;
+
+  // open sectors of every record; a release opens nothing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int id = 0; id < BKH_REQ_IDS; id++) open_mask[id] <= '0;
+      last_write <= 1'b0;
     end else begin
       for (int id = 0; id < BKH_REQ_IDS; id++) begin
         logic [BKH_SECTORS-1:0] next;
         next = open_mask[id];
         if (ack_seen && ack_seen_txn == BKH_TXN_W'(id)) next = next & ~ack_seen_mask;
-        if (release_taken && release_txn == BKH_TXN_W'(id)) next = '0;
-        if (arrive_valid && hold.txn == BKH_TXN_W'(id)) next = hold.mask;
+        if (record_write && !is_release && hold.txn == BKH_TXN_W'(id)) next = next | hold.mask;
         open_mask[id] <= next;
       end
+      last_write <= record_write;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_write) begin
+      last_txn <= hold.txn;
+      last_record <= record_next;
+    end
+  end
+
+  // two copies of the records: one checked at arrival, one read for woken requests
+  assign shadow_read = take && (32'(agt_req.txn) < BKH_REQ_IDS);
+
+  bk_ram_2p #(
+      .DEPTH(BKH_REQ_IDS),
+      .WIDTH($bits(record_t))
+  ) u_shadow (
+      .clk  (clk),
+      .re   (shadow_read),
+      .raddr(RECORD_ADDR_W'(agt_req.txn)),
+      .rdata(shadow_data),
+      .we   (record_write),
+      .waddr(RECORD_ADDR_W'(hold.txn)),
+      .wdata(record_next)
+  );
+
+  bk_ram_2p #(
+      .DEPTH(BKH_REQ_IDS),
+      .WIDTH($bits(record_t))
+  ) u_table (
+      .clk  (clk),
+      .re   (rec_read),
+      .raddr(RECORD_ADDR_W'(rec_txn)),
+      .rdata(rec_data),
+      .we   (record_write),
+      .waddr(RECORD_ADDR_W'(hold.txn)),
+      .wdata(record_next)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rec_read) begin
+      rec_txn_q  <= rec_txn;
+      rec_mask_q <= rec_mask;
+    end
+  end
+
+  // a woken request is the one that asked for the lowest woken sector
+  always_comb begin
+    rec_sector = 2'd0;
+    for (int index = BKH_SECTORS - 1; index >= 0; index--) begin
+      if (rec_mask_q[index]) rec_sector = 2'(index);
+    end
+    rec.bad = rec_data.bad[rec_sector];
+    rec.agent = BKH_AGENT_W'(AGENT);
+    rec.txn = rec_txn_q;
+    rec.op = bkh_req_op_e'(rec_data.op[rec_sector]);
+    rec.line = rec_data.line;
+    rec.mask = rec_mask_q;
+    rec.nodata = rec_data.nodata;
   end
 
   // write-back flits, two per sector in ascending order
@@ -168,16 +305,17 @@ module bk_home_in_req
           op: hold.op,
           txn: hold.txn,
           line: hold.line,
-          mask: hold.mask
+          mask: hold.mask,
+          nodata: hold.nodata
       };
   assign data_bad = (flit_header != first) || (hold.sector != sector) || (hold.half != half)
       || (hold.last != final_flit);
-  assign data_error_new = data_bad && !current_error;
 
-  assign alloc_valid = hold_valid && (state == ST_HEAD) && is_writeback && (hold.mask != '0);
+  // a write-back with a bad header takes no slots, its data flits are dropped
+  assign alloc_valid = hold_valid && (state == ST_HEAD) && is_writeback && !bad && !free_valid;
   assign alloc_mask = hold.mask;
 
-  assign write_valid = hold_valid && (state == ST_DATA) && (!(final_flit || hold.last) || wb_room);
+  assign write_valid = hold_valid && (state == ST_DATA) && !data_bad && (!final_flit || wb_room);
   assign write_half = half;
   assign write_slot = current.slot[sector];
   assign write_data = hold.data;
@@ -186,29 +324,35 @@ module bk_home_in_req
     hold_done = 1'b0;
     case (state)
       ST_HEAD: begin
-        if (is_writeback) hold_done = (hold.mask == '0) && wb_room;
+        if (arrive_valid) hold_done = arrive_ready;
+        else if (is_writeback && !bad) hold_done = 1'b0;
+        else if (is_writeback) hold_done = wb_room;
         else hold_done = 1'b1;
       end
-      ST_DATA: hold_done = write_ready;
+      ST_DATA: hold_done = data_bad ? wb_room : write_ready;
       default: hold_done = 1'b1;
     endcase
   end
 
-  // a write-back ends at its last counted flit, or early at a flit with last set
+  // write-back answers: a bad header at once, a good one after its final flit, and one
+  // with a bad data flit at that flit, its slots given back
   always_comb begin
     wb_push = 1'b0;
     wb_next = current;
     if (state == ST_HEAD) begin
-      wb_push = hold_valid && is_writeback && (hold.mask == '0) && wb_room;
+      wb_push = hold_valid && is_writeback && bad && wb_room;
       wb_next.bad = 1'b1;
       wb_next.agent = BKH_AGENT_W'(AGENT);
       wb_next.txn = hold.txn;
       wb_next.line = hold.line;
-      wb_next.mask = '0;
+      wb_next.mask = hold.mask;
       wb_next.slot = '0;
     end else if (state == ST_DATA) begin
-      wb_push = write_ready && (final_flit || hold.last);
-      wb_next.bad = current.bad || data_bad;
+      wb_push = hold_valid && (data_bad ? wb_room : (write_ready && final_flit));
+      if (data_bad) begin
+        wb_next.bad  = 1'b1;
+        wb_next.slot = '0;
+      end
     end
   end
 
@@ -222,8 +366,9 @@ module bk_home_in_req
           else if (hold_done && !hold.last) state <= ST_DROP;
         end
         ST_DATA: begin
-          if (write_ready && hold.last) state <= ST_HEAD;
-          else if (write_ready && final_flit) state <= ST_DROP;
+          if (hold_done && hold.last) state <= ST_HEAD;
+          else if (hold_done && data_bad) state <= ST_DROP;
+          else if (hold_done && final_flit) state <= ST_HEAD;
         end
         default: if (hold.last) state <= ST_HEAD;
       endcase
@@ -233,22 +378,35 @@ module bk_home_in_req
   always_ff @(posedge clk) begin
     if (alloc_valid && alloc_ready) begin
       first <= flit_header;
-      current.bad <= agent_bad || window_bad;
+      current.bad <= 1'b0;
       current.agent <= BKH_AGENT_W'(AGENT);
       current.txn <= hold.txn;
       current.line <= hold.line;
       current.mask <= hold.mask;
       current.slot <= alloc_slot;
-      current_error <= agent_bad || window_bad;
       remaining <= hold.mask;
       half <= 1'b0;
-    end else if (state == ST_DATA && write_ready) begin
-      if (data_bad) begin
-        current.bad <= 1'b1;
-        current_error <= 1'b1;
-      end
+    end else if (state == ST_DATA && write_valid && write_ready) begin
       if (half) remaining[sector] <= 1'b0;
       half <= !half;
+    end
+  end
+
+  // slots of a write-back cut short go back to the free list
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+    end else if (hold_valid && state == ST_DATA && data_bad && wb_room) begin
+      free_valid <= 1'b1;
+    end else if (free_ready) begin
+      free_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_valid && state == ST_DATA && data_bad && wb_room) begin
+      free_mask <= current.mask;
+      free_slot <= current.slot;
     end
   end
 
@@ -269,23 +427,14 @@ module bk_home_in_req
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // one error a message, at its header or its first bad data flit
+  // one error a message, at its header or at its first bad data flit
   always_comb begin
     err_new  = 1'b0;
-    err_code = BKH_ERR_NONE;
+    err_code = head_code;
     if (hold_valid && state == ST_HEAD) begin
-      if (is_request && id_bad) begin
-        err_new  = 1'b1;
-        err_code = BKH_ERR_REQ_ID;
-      end else if (is_request || (is_writeback && (hold.mask == '0 ? wb_room : alloc_ready))) begin
-        err_new  = head_bad || (is_writeback && hold.mask == '0);
-        err_code = head_bad ? head_code : BKH_ERR_FLIT;
-      end else if (!is_request && !is_writeback) begin
-        err_new  = 1'b1;
-        err_code = BKH_ERR_FLIT;
-      end
+      err_new = hold_done && head_error;
     end else if (hold_valid && state == ST_DATA) begin
-      err_new  = write_ready && data_error_new;
+      err_new  = data_bad && hold_done;
       err_code = BKH_ERR_FLIT;
     end
   end
@@ -306,13 +455,17 @@ module bk_home_in_req
     end
   end
 
-  // arrivals by kind
+  // messages taken, by kind
   always_comb begin
     evt = '0;
-    evt.rd_shared = 4'(arrive_valid && hold.op == BKH_REQ_RD_SHARED);
-    evt.rd_own = 4'(arrive_valid && hold.op == BKH_REQ_RD_OWN);
-    evt.upgrades = 4'(arrive_valid && hold.op == BKH_REQ_UPGRADE);
-    evt.writebacks = 4'(wb_push);
+    if (hold_valid && state == ST_HEAD && hold_done) begin
+      evt.rd_shared = 4'(hold.op == BKH_REQ_RD_SHARED);
+      evt.rd_own = 4'(hold.op == BKH_REQ_RD_OWN);
+      evt.upgrades = 4'(hold.op == BKH_REQ_UPGRADE);
+      evt.writebacks = 4'(is_writeback);
+    end else if (hold_valid && state == ST_HEAD && alloc_valid && alloc_ready) begin
+      evt.writebacks = 4'd1;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -327,6 +480,11 @@ module bk_home_in_req
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_DATA |-> remaining != '0);
   a_write_in_data :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> state == ST_DATA);
+  a_arrival_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) arrive_valid |-> arrive_ready);
+  a_free_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid && !free_ready |=> free_valid && $stable(free_slot) && $stable(free_mask));
 `endif
 
 endmodule

@@ -12,9 +12,10 @@ module bk_home_in_srsp
     input  srsp_flit_t agt_srsp,
     output logic       agt_srsp_ready,
 
-    // snoop data
+    // every snoop response gives back its snoop's reservation and takes its data slots
     output logic                                   alloc_valid,
     output logic [    BKH_SECTORS-1:0]             alloc_mask,
+    output logic [                2:0]             alloc_release,
     input  logic                                   alloc_ready,
     input  logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] alloc_slot,
     output logic                                   write_valid,
@@ -22,6 +23,10 @@ module bk_home_in_srsp
     output logic [     BKH_SLOT_W-1:0]             write_slot,
     output logic [  BKH_FLIT_BITS-1:0]             write_data,
     input  logic                                   write_ready,
+    output logic                                   free_valid,
+    output logic [    BKH_SECTORS-1:0]             free_mask,
+    output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] free_slot,
+    input  logic                                   free_ready,
 
     output logic      srsp_valid,
     output bkh_srsp_t srsp,
@@ -30,7 +35,7 @@ module bk_home_in_srsp
     output bkh_ack_t  ack,
     input  logic      ack_ready,
 
-    // acknowledges close their request ids
+    // acknowledges close their request records
     output logic                   ack_seen,
     output logic [  BKH_TXN_W-1:0] ack_seen_txn,
     output logic [BKH_SECTORS-1:0] ack_seen_mask,
@@ -62,8 +67,11 @@ module bk_home_in_srsp
   logic                   hold_done;
 
   logic                   is_snoop;
-  logic                   has_data;
   logic                   agent_bad;
+  logic                   fields_bad;
+  logic                   has_data;
+  logic                   head_error;
+  bkh_err_e               head_code;
   header_t                first;
   header_t                flit_header;
   logic                   message_error;
@@ -73,6 +81,7 @@ module bk_home_in_srsp
   logic                   final_flit;
   logic                   data_bad;
   bkh_srsp_t              current;
+  bkh_srsp_t              head_srsp;
 
   logic                   srsp_push;
   bkh_srsp_t              srsp_next;
@@ -98,9 +107,33 @@ module bk_home_in_srsp
     if (agt_srsp_ready && agt_srsp_valid) hold <= agt_srsp;
   end
 
+  // header checks; a response with inconsistent fields counts as I without data
   assign is_snoop = hold.op == BKH_SRSP_SNOOP;
-  assign has_data = is_snoop && (hold.datamask != '0);
   assign agent_bad = hold.agent != BKH_AGENT_W'(AGENT);
+  assign fields_bad = (((hold.kept_s | hold.datamask | hold.wbpend) & ~hold.mask) != '0)
+      || ((hold.datamask & hold.wbpend) != '0) || (hold.datamask == '0 && !hold.last);
+  assign has_data = is_snoop && !fields_bad && (hold.datamask != '0);
+
+  always_comb begin
+    head_code = BKH_ERR_NONE;
+    if (agent_bad) head_code = BKH_ERR_AGENT;
+    else if (is_snoop && fields_bad) head_code = BKH_ERR_FLIT;
+    else if (!is_snoop && !hold.last) head_code = BKH_ERR_FLIT;
+  end
+
+  assign head_error = head_code != BKH_ERR_NONE;
+
+  always_comb begin
+    head_srsp.agent = BKH_AGENT_W'(AGENT);
+    head_srsp.id = hold.id;
+    head_srsp.mask = hold.mask;
+    head_srsp.kept_s = fields_bad ? '0 : hold.kept_s;
+    head_srsp.datamask = fields_bad ? '0 : hold.datamask;
+    head_srsp.wbpend = fields_bad ? '0 : hold.wbpend;
+    head_srsp.error = hold.error;
+    head_srsp.slot = '0;
+  end
+
   assign flit_header = '{
           agent: hold.agent,
           op: hold.op,
@@ -124,30 +157,34 @@ module bk_home_in_srsp
   assign data_bad = (flit_header != first) || (hold.sector != sector) || (hold.half != half)
       || (hold.last != final_flit);
 
-  assign alloc_valid = hold_valid && (state == ST_HEAD) && has_data;
-  assign alloc_mask = hold.datamask;
+  // a response without data passes the allocation only to give back its reservation
+  assign alloc_valid = hold_valid && (state == ST_HEAD) && is_snoop && !free_valid
+      && (has_data || srsp_room);
+  assign alloc_mask = has_data ? hold.datamask : '0;
+  assign alloc_release = bkh_popcount4(hold.mask);
 
-  assign write_valid = hold_valid && (state == ST_DATA) && (!(final_flit || hold.last) || srsp_room);
+  assign write_valid = hold_valid && (state == ST_DATA) && !data_bad && (!final_flit || srsp_room);
   assign write_half = half;
   assign write_slot = current.slot[sector];
   assign write_data = hold.data;
 
+  // a data flit that breaks the message turns it into I without data
   always_comb begin
-    srsp_next.agent = BKH_AGENT_W'(AGENT);
-    srsp_next.id = hold.id;
-    srsp_next.mask = hold.mask;
-    srsp_next.kept_s = hold.kept_s;
-    srsp_next.datamask = hold.datamask;
-    srsp_next.wbpend = hold.wbpend;
-    srsp_next.error = hold.error;
-    srsp_next.slot = '0;
-    if (state == ST_DATA) srsp_next = current;
+    srsp_next = head_srsp;
+    if (state == ST_DATA) begin
+      srsp_next = current;
+      if (data_bad) begin
+        srsp_next.kept_s = '0;
+        srsp_next.datamask = '0;
+        srsp_next.wbpend = '0;
+        srsp_next.slot = '0;
+      end
+    end
     ack_next.agent = BKH_AGENT_W'(AGENT);
     ack_next.txn = BKH_TXN_W'(hold.id);
     ack_next.mask = hold.mask;
   end
 
-  // one-flit messages leave at once, data messages after their last flit is written
   always_comb begin
     hold_done = 1'b0;
     srsp_push = 1'b0;
@@ -157,14 +194,14 @@ module bk_home_in_srsp
         if (!is_snoop) begin
           ack_push  = hold_valid && ack_room;
           hold_done = ack_room;
-        end else if (!has_data) begin
-          srsp_push = hold_valid && srsp_room;
-          hold_done = srsp_room;
+        end else begin
+          srsp_push = alloc_valid && alloc_ready && !has_data;
+          hold_done = alloc_ready && !has_data;
         end
       end
       ST_DATA: begin
-        hold_done = write_ready;
-        srsp_push = write_ready && (final_flit || hold.last);
+        hold_done = data_bad ? srsp_room : write_ready;
+        srsp_push = hold_valid && (data_bad ? srsp_room : (write_ready && final_flit));
       end
       default: hold_done = 1'b1;
     endcase
@@ -180,12 +217,13 @@ module bk_home_in_srsp
     end else if (hold_valid) begin
       case (state)
         ST_HEAD: begin
-          if (alloc_valid && alloc_ready) state <= ST_DATA;
+          if (alloc_valid && alloc_ready && has_data) state <= ST_DATA;
           else if (hold_done && !hold.last) state <= ST_DROP;
         end
         ST_DATA: begin
-          if (write_ready && hold.last) state <= ST_HEAD;
-          else if (write_ready && final_flit) state <= ST_DROP;
+          if (hold_done && hold.last) state <= ST_HEAD;
+          else if (hold_done && data_bad) state <= ST_DROP;
+          else if (hold_done && final_flit) state <= ST_HEAD;
         end
         default: if (hold.last) state <= ST_HEAD;
       endcase
@@ -193,17 +231,34 @@ module bk_home_in_srsp
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_valid && alloc_ready) begin
+    if (alloc_valid && alloc_ready && has_data) begin
       first <= flit_header;
-      current <= srsp_next;
+      current <= head_srsp;
       current.slot <= alloc_slot;
       message_error <= agent_bad;
       remaining <= hold.datamask;
       half <= 1'b0;
-    end else if (state == ST_DATA && write_ready) begin
-      if (data_bad) message_error <= 1'b1;
+    end else if (state == ST_DATA && write_valid && write_ready) begin
       if (half) remaining[sector] <= 1'b0;
       half <= !half;
+    end
+  end
+
+  // slots of a response cut short go back to the free list
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+    end else if (hold_valid && state == ST_DATA && data_bad && srsp_room) begin
+      free_valid <= 1'b1;
+    end else if (free_ready) begin
+      free_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_valid && state == ST_DATA && data_bad && srsp_room) begin
+      free_mask <= current.datamask;
+      free_slot <= current.slot;
     end
   end
 
@@ -241,15 +296,14 @@ module bk_home_in_srsp
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // one error a message: the agent field at its header, else its first bad flit
+  // one error a message: at its header, else at its first bad data flit
   always_comb begin
     err_new  = 1'b0;
-    err_code = BKH_ERR_NONE;
-    if (hold_valid && state == ST_HEAD && (hold_done || (alloc_valid && alloc_ready))) begin
-      err_new  = agent_bad || (!has_data && !hold.last);
-      err_code = agent_bad ? BKH_ERR_AGENT : BKH_ERR_FLIT;
+    err_code = head_code;
+    if (hold_valid && state == ST_HEAD) begin
+      err_new = head_error && (hold_done || (alloc_valid && alloc_ready));
     end else if (hold_valid && state == ST_DATA) begin
-      err_new  = write_ready && data_bad && !message_error;
+      err_new  = hold_done && data_bad && !message_error;
       err_code = BKH_ERR_FLIT;
     end
   end
@@ -283,6 +337,9 @@ module bk_home_in_srsp
   assert property (@(posedge clk) disable iff (!rst_n) srsp_push |-> srsp_room);
   a_data_has_sectors :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_DATA |-> remaining != '0);
+  a_data_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srsp_push |-> (srsp_next.datamask & ~srsp_next.mask) == '0);
 `endif
 
 endmodule
