@@ -15,3 +15,16 @@ rtl/bk_home_dir_pick.sv
 rtl/bk_home_dir_fwd.sv
 rtl/bk_home_dir_decide.sv
 rtl/bk_home_dir.sv
+rtl/bk_home_db.sv
+rtl/bk_home_mem_ids.sv
+rtl/bk_home_mem_rd.sv
+rtl/bk_home_mem_wr.sv
+rtl/bk_home_mem.sv
+rtl/bk_home_in_queue.sv
+rtl/bk_home_in_req.sv
+rtl/bk_home_in_srsp.sv
+rtl/bk_home_in.sv
+rtl/bk_home_rsp_chan.sv
+rtl/bk_home_rsp.sv
+rtl/bk_home_regs.sv
+rtl/bk_home.sv
