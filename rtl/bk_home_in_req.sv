@@ -157,8 +157,10 @@ module bk_home_in_req
   assign is_flip = is_release || (hold.op == BKH_REQ_UPGRADE && hold.nodata);
   assign agent_bad = hold.agent != BKH_AGENT_W'(AGENT);
   assign window_bad = !window_en || (hold.line[BKH_LINE_W-1:BKH_WLINE_W] != window_base);
-  assign shape_bad = !hold.last || (hold.nodata && hold.op != BKH_REQ_UPGRADE)
-      || (is_flip && hold.mask != ALL_SECTORS) || (hold.mask == '0);
+  // a write-back's first flit is not its last, its data flits are checked one by one
+  assign shape_bad = is_writeback ? (hold.mask == '0)
+      : (!hold.last || (hold.nodata && hold.op != BKH_REQ_UPGRADE)
+         || (is_flip && hold.mask != ALL_SECTORS) || (hold.mask == '0));
   // a zero mask leaves nothing to answer, except for a release
   assign drop_silent = op_reserved || (is_request && !is_release && hold.mask == '0);
 

@@ -38,9 +38,9 @@ module bk_home_rsp_chan
   bkh_grant_t             short_head;
   logic                   short_pop;
 
-  // the data message whose sectors are being read and sent
-  logic                   current_valid;
-  bkh_grant_t             current;
+  // the data message at the head of its queue is read and sent from there
+  logic                   started;
+  logic [BKH_SECTORS-1:0] read_left;
   logic [BKH_SECTORS-1:0] to_read;
   logic [            1:0] read_sector;
   logic [            1:0] final_sector;
@@ -116,25 +116,26 @@ module bk_home_rsp_chan
       if (to_read[sector]) read_sector = 2'(sector);
     end
     for (int sector = 0; sector < BKH_SECTORS; sector++) begin
-      if (current.datamask[sector]) final_sector = 2'(sector);
+      if (data_head.datamask[sector]) final_sector = 2'(sector);
     end
   end
 
   // a read is issued only when the buffer is free by the time its data returns
-  assign read_valid = current_valid && (to_read != '0) && !pending
+  assign to_read = started ? read_left : data_head.datamask;
+  assign read_valid = data_waiting && (to_read != '0) && !pending
       && (!buffer_valid || (buffer_half && data_fire));
-  assign read_slot = current.slot[read_sector];
+  assign read_slot = data_head.slot[read_sector];
   assign read_fire = read_valid && read_ready;
-  assign data_pop = !current_valid && data_waiting;
+  assign data_pop = data_fire && flit_half && (flit_sector == final_sector);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      current_valid <= 1'b0;
+      started <= 1'b0;
       pending <= 1'b0;
       buffer_valid <= 1'b0;
     end else begin
-      if (data_pop) current_valid <= 1'b1;
-      else if (data_fire && flit_half && (flit_sector == final_sector)) current_valid <= 1'b0;
+      if (data_pop) started <= 1'b0;
+      else if (read_fire) started <= 1'b1;
       pending <= read_fire;
 
       // the returned sector goes out at once and the rest waits in the buffer
@@ -144,15 +145,10 @@ module bk_home_rsp_chan
   end
 
   always_ff @(posedge clk) begin
-    if (data_pop) begin
-      current <= data_head;
-      to_read <= data_head.datamask;
-    end else if (read_fire) begin
-      to_read[read_sector] <= 1'b0;
-    end
     if (read_fire) begin
+      read_left <= to_read & ~(BKH_SECTORS'(1) << read_sector);
       pending_sector <= read_sector;
-      pending_final  <= (to_read & ~(BKH_SECTORS'(1) << read_sector)) == '0;
+      pending_final <= (to_read & ~(BKH_SECTORS'(1) << read_sector)) == '0;
     end
     if (pending) begin
       buffer_data <= read_data;
@@ -206,13 +202,13 @@ module bk_home_rsp_chan
       rsp.status = short_head.status;
       rsp.last = 1'b1;
     end else begin
-      rsp.agent = current.agent;
-      rsp.op = current.op;
-      rsp.txn = current.txn;
-      rsp.granted = current.granted;
-      rsp.excl = current.excl;
-      rsp.datamask = current.datamask;
-      rsp.status = current.status;
+      rsp.agent = data_head.agent;
+      rsp.op = data_head.op;
+      rsp.txn = data_head.txn;
+      rsp.granted = data_head.granted;
+      rsp.excl = data_head.excl;
+      rsp.datamask = data_head.datamask;
+      rsp.status = data_head.status;
       rsp.sector = flit_sector;
       rsp.half = flit_half;
       rsp.last = flit_half && (flit_sector == final_sector);
@@ -225,8 +221,8 @@ module bk_home_rsp_chan
 
   // the slots of a grant may be freed once its last sector has been read
   assign grant_done_valid = pending && pending_final;
-  assign grant_done.entry = current.entry;
-  assign grant_done.datamask = current.datamask;
+  assign grant_done.entry = data_head.entry;
+  assign grant_done.datamask = data_head.datamask;
 
 `ifndef SYNTHESIS
   a_rsp_stable :
@@ -241,7 +237,9 @@ module bk_home_rsp_chan
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid |-> (grant.excl & ~grant.granted) == '0);
   a_read_in_message :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> current.datamask[read_sector]);
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> data_head.datamask[read_sector]);
+  a_flits_of_head :
+  assert property (@(posedge clk) disable iff (!rst_n) data_flit_valid |-> data_waiting);
 `endif
 
 endmodule
