@@ -125,7 +125,7 @@ module bk_home
 
   // snoops, held back until their data has room
   logic            [          AGENTS-1:0]    snoop_valid;
-  snp_t                                      snoop                [AGENTS];
+  bk_home_snp_t                              snoop                [AGENTS];
   logic            [          AGENTS-1:0]    snoop_ready;
   logic            [          AGENTS-1:0]    snoop_open;
   logic            [          AGENTS-1:0][BKH_SECTORS-1:0] snoop_mask;
@@ -149,8 +149,8 @@ module bk_home
   logic                                      grant_ready;
   logic                                      grant_done_valid;
   bkh_grant_done_t                           grant_done;
-  logic            [     BKH_SECTORS-1:0]    slot_free_valid;
-  logic            [     BKH_SECTORS-1:0][BKH_SLOT_W-1:0] slot_free;
+  logic                                      slot_free_valid;
+  logic            [      BKH_SLOT_W-1:0]    slot_free;
 
   // data buffer
   logic                                      mem_alloc_valid;
@@ -276,8 +276,7 @@ module bk_home
   );
 
   bk_home_tt #(
-      .CFG  (CFG),
-      .snp_t(snp_t)
+      .CFG(CFG)
   ) u_tt (
       .clk             (clk),
       .rst_n           (rst_sync_n),

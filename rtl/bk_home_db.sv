@@ -28,8 +28,8 @@ module bk_home_db
     output logic [AGENTS-1:0]                  snoop_open,
 
     // slots given back by the tables, and by ingress for data it dropped
-    input logic [BKH_SECTORS-1:0]                 slot_free_valid,
-    input logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] slot_free,
+    input logic                                   slot_free_valid,
+    input logic [ BKH_SLOT_W-1:0]                 slot_free,
     input logic [BKH_SECTORS-1:0]                 in_free_valid,
     input logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_free,
 
@@ -60,7 +60,7 @@ module bk_home_db
   localparam int unsigned RING = 2 ** SLOT_IDX_W;
   localparam int unsigned COUNT_W = $clog2(SLOTS + 1) + 1;
   localparam int unsigned POPS = 2 * BKH_SECTORS;
-  localparam int unsigned PUSHES = 2 * BKH_SECTORS;
+  localparam int unsigned PUSHES = BKH_SECTORS + 1;
   localparam int unsigned HALF_BITS = BKH_SECTOR_BITS / 2;
 
   logic [ BKH_SLOT_W-1:0] ring          [RING];
@@ -169,11 +169,11 @@ module bk_home_db
 
   // freed slots packed for the ring
   always_comb begin
+    push_valid[0] = slot_free_valid;
+    push_slot[0]  = slot_free;
     for (int sector = 0; sector < BKH_SECTORS; sector++) begin
-      push_valid[sector] = slot_free_valid[sector];
-      push_slot[sector] = slot_free[sector];
-      push_valid[BKH_SECTORS+sector] = in_free_valid[sector];
-      push_slot[BKH_SECTORS+sector] = in_free[sector];
+      push_valid[1+sector] = in_free_valid[sector];
+      push_slot[1+sector]  = in_free[sector];
     end
     pushed = '0;
     for (int k = 0; k < PUSHES; k++) push_list[k] = '0;
@@ -260,10 +260,10 @@ module bk_home_db
   always_comb begin
     slot_taken = '0;
     slot_given = '0;
+    if (slot_free_valid) slot_given[SLOT_IDX_W'(slot_free)] = 1'b1;
     for (int sector = 0; sector < BKH_SECTORS; sector++) begin
       if (mem_grant && mem_alloc_mask[sector]) slot_taken[SLOT_IDX_W'(mem_alloc_slot[sector])] = 1'b1;
       if (in_grant && in_alloc_mask[sector]) slot_taken[SLOT_IDX_W'(in_alloc_slot[sector])] = 1'b1;
-      if (slot_free_valid[sector]) slot_given[SLOT_IDX_W'(slot_free[sector])] = 1'b1;
       if (in_free_valid[sector]) slot_given[SLOT_IDX_W'(in_free[sector])] = 1'b1;
     end
   end

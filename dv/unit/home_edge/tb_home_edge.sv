@@ -94,8 +94,8 @@ module tb_home_edge;
   logic                                          grant_ready;
   logic                                          grant_done_valid;
   bkh_grant_done_t                               grant_done;
-  logic               [   BKH_SECTORS-1:0]       slot_free_valid;
-  logic               [   BKH_SECTORS-1:0][BKH_SLOT_W-1:0] slot_free;
+  logic                                          slot_free_valid;
+  logic               [    BKH_SLOT_W-1:0]       slot_free;
   logic                                          axi_ar_valid;
   bk_home_axi_ax_t                               axi_ar;
   logic                                          axi_ar_ready;
@@ -570,13 +570,18 @@ module tb_home_edge;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // the tables give back one slot a cycle
   task automatic free_slots(input logic [BKH_SECTORS-1:0] mask,
                             input logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] slot);
+    for (int sector = 0; sector < BKH_SECTORS; sector++) begin
+      if (mask[sector]) begin
+        @(negedge clk);
+        slot_free_valid = 1'b1;
+        slot_free = slot[sector];
+      end
+    end
     @(negedge clk);
-    slot_free_valid = mask;
-    slot_free = slot;
-    @(negedge clk);
-    slot_free_valid = '0;
+    slot_free_valid = 1'b0;
   endtask
 
   task automatic memory_read(input int entry, input logic [BKH_LINE_W-1:0] line,
@@ -655,7 +660,7 @@ module tb_home_edge;
     snoop_valid = '0;
     snoop_mask = '0;
     snoop_sent = '0;
-    slot_free_valid = '0;
+    slot_free_valid = 1'b0;
     slot_free = '0;
     idle(3);
     rst_n = 1'b1;
