@@ -155,16 +155,19 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_req_t`` at the head of the agent's arrival queue
    * - ``wb_valid/ready/wb`` per agent
      - ingress, pipe
-     - ``bkh_wb_t``, a whole write-back with its data slots
+     - ``bkh_wb_t``, a whole write-back with its data slots. One with ``bad`` set holds
+       no slots, because ingress never took them or has given them back.
    * - ``srsp_valid/ready/srsp``
      - ingress, tables
      - ``bkh_srsp_t``, one snoop response with its data slots
    * - ``ack_valid/ready/ack``
      - ingress, tables
      - ``bkh_ack_t``, one completion acknowledge
-   * - ``rec_read``, ``rec_id``, ``rec``
+   * - ``rec_read``, ``rec_id``, ``rec_mask``, ``rec``
      - tables, ingress
-     - request table read for a woken record, data one cycle later
+     - request table read for a woken record, data one cycle later. ``rec_mask`` is the
+       waiter's ``wake_mask`` and selects which request of the record is returned,
+       because requests under one id may differ in op per sector.
    * - ``wake_valid/ready/wake``
      - tables, pipe
      - ``bkh_op_t`` of a woken request (``woken`` set, ``wake_mask``)
@@ -190,7 +193,9 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_dir_cmd_t`` in D3, a pulse, always taken
    * - ``snoop_valid/ready/snoop`` per agent
      - tables, agent channel
-     - ``bk_home_snp_t`` with an id from the agent's pool of ``snoops``
+     - ``bk_home_snp_t`` with an id from the agent's pool of ``snoops``. The top offers a
+       snoop to its agent only once the data buffer has reserved a slot for each of its
+       sectors, so ``snoop_ready`` can stay low for that too.
    * - ``rd_valid/ready/rd``
      - tables, memory
      - ``bkh_mem_rd_t``
@@ -208,13 +213,18 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_grant_t``, a grant or a write-back acknowledge
    * - ``grant_done_valid``, ``grant_done``
      - responses, tables
-     - ``bkh_grant_done_t`` when the data flits of a grant have been read, a pulse
+     - ``bkh_grant_done_t`` when the last data sector of a grant with a nonzero
+       ``datamask`` has been read from the data buffer, a pulse
    * - ``slot_free_valid``, ``slot_free``
      - tables, data buffer
-     - slots given back once every reader has read them
+     - one slot a cycle, given back once every reader has read it. The tables free the
+       slots of R data, snoop data and good write-backs, and ingress those of messages it
+       drops.
    * - ``evt``, ``err_valid``, ``err``
      - every unit, registers
-     - ``bkh_evt_t`` counts and ``bkh_err_t`` records
+     - ``bkh_evt_t`` counts and ``bkh_err_t`` records. Snoops are counted at the agent
+       ports by the top and error grants by the response unit, so the tables leave
+       those two fields zero.
    * - ``window_base``, ``window_en``
      - registers, ingress and pipe
      - window base line bits and enable
