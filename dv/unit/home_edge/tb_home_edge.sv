@@ -324,13 +324,17 @@ module tb_home_edge;
   bit inject_read_error = 1'b0;
   bit stray_r = 1'b0;
   int r_handshake_cycle[$];
+  int ar_handshake_cycle[$];
+  int rd_handshake_cycle;
 
   assign axi_ar_ready = 1'b1;
   assign axi_aw_ready = 1'b1;
   assign axi_w_ready = 1'b1;
 
   always @(posedge clk) begin
+    if (rst_n && rd_valid && rd_ready) rd_handshake_cycle = cycle;
     if (rst_n && axi_ar_valid && axi_ar_ready) begin
+      ar_handshake_cycle.push_back(cycle);
       ar_queue.push_back(axi_ar);
       ar_time.push_back(cycle + MEM_LATENCY);
     end
@@ -644,6 +648,7 @@ module tb_home_edge;
     bk_home_rsp_flit_t f;
     logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] slots;
     int latency;
+    int ar_latency;
     int rbeat;
 
     rst_n = 1'b0;
@@ -717,8 +722,11 @@ module tb_home_edge;
     `WAIT_FOR("grant flits", flit_seen[2].size() >= 2)
     auto_grant = 1'b0;
     r = rdata_seen.pop_front();
-    void'(rdata_cycle.pop_front());
+    check(rdata_cycle.pop_front() - r_handshake_cycle[0] == 1, "R beat to read data report");
     rbeat = r_handshake_cycle[0];
+    ar_latency = ar_handshake_cycle[$] - rd_handshake_cycle;
+    check(ar_latency == 1, $sformatf("read request to AR %0d cycles", ar_latency));
+    check(r.status == BKH_OK && rdata_cycle.size() == 0, "one read data report");
     latency = flit_cycle[2][0] - rbeat;
     check(latency <= 4, $sformatf("R beat to first grant flit %0d cycles", latency));
     for (int half = 0; half < 2; half++) begin
@@ -835,6 +843,7 @@ module tb_home_edge;
     check(u_db.free_count == ($bits(u_db.free_count))'(CFG.db_slots), "every slot freed");
     check(u_db.reserved == '0, "no reservation left");
 
+    $display("FIGURE rd_to_ar %0d", ar_latency);
     $display("FIGURE r_beat_to_grant_flit %0d", latency);
     if (checks == 0) fail("no checks");
     if (errors != 0) $fatal(1, "%0d errors in %0d checks", errors, checks);
