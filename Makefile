@@ -9,6 +9,7 @@ include tools/tools.mk
 
 # design builds
 CACHE_LIST := rtl/bk_cache.f
+HOME_LIST := rtl/bk_home.f
 PRIMS_LIST := rtl/bk_prims.f
 MACRO_MODELS := $(wildcard rtl/asap7/*.sv)
 PRIM_BUILDS := bk_rst_sync bk_rr_arb,N=4 bk_fifo,DEPTH=3 bk_fifo,DEPTH=8 \
@@ -88,6 +89,8 @@ lint:
 	$(SLANG_LINT) -f $(CACHE_LIST) --top bk_cache
 	$(VERILATOR_LINT) -f $(CACHE_LIST) syn/bk_cache_reduced.sv --top-module bk_cache_reduced | { grep -v '^- ' || true; }
 	$(SLANG_LINT) -f $(CACHE_LIST) syn/bk_cache_reduced.sv --top bk_cache_reduced
+	$(VERILATOR_LINT) -f $(HOME_LIST) --top-module bk_home | { grep -v '^- ' || true; }
+	$(SLANG_LINT) -f $(HOME_LIST) --top bk_home
 
 test:
 	$(shell mkdir -p $(BUILD)/test/$(SIM))$(file >$(BUILD)/test/$(SIM)/manifest.tsv,$(MANIFEST))
@@ -121,6 +124,7 @@ elab:
 	$(foreach build,$(PRIM_BUILDS),$(call ELAB_CMD,$(call top_of,$(build)),$(PRIMS_LIST),$(call \
 	  params_of,$(build)))$(NEWLINE))
 	$(call ELAB_CMD,bk_cache,$(CACHE_LIST))
+	$(call ELAB_CMD,bk_home,$(HOME_LIST))
 
 # line and branch coverage of every unit and top-level test under Verilator: the unit benches build side
 # by side on one thread each, then the top-level bench on JOBS threads
