@@ -76,6 +76,8 @@ module bk_home_in
   logic     [            2:0] writer_alloc_release[WRITERS];
   logic     [    WRITERS-1:0] writer_alloc_ready;
   logic     [    WRITERS-1:0] writer_alloc_grant;
+  logic     [    WRITERS-1:0] writer_alloc_pick;
+  logic                       srsp_alloc_any;
   logic     [    WRITERS-1:0] writer_write_valid;
   logic     [    WRITERS-1:0] writer_write_half;
   logic     [ BKH_SLOT_W-1:0] writer_write_slot  [WRITERS];
@@ -212,22 +214,38 @@ module bk_home_in
 
   assign rec = agent_rec[rec_agent];
 
-  // slot allocation, one writer a cycle
+  // slot allocation, one writer a cycle; snoop responses go first, because they draw on
+  // reserved room and must not wait behind a write-back that finds none
+  assign srsp_alloc_any = |writer_alloc_valid[WRITERS-1:AGENTS];
+
   bk_rr_arb #(
-      .N(WRITERS)
-  ) u_alloc_arb (
+      .N(AGENTS)
+  ) u_alloc_wb_arb (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (writer_alloc_valid),
-      .grant(writer_alloc_grant),
-      .take (alloc_ready)
+      .req  (writer_alloc_valid[AGENTS-1:0]),
+      .grant(writer_alloc_grant[AGENTS-1:0]),
+      .take (alloc_ready && !srsp_alloc_any)
   );
+
+  bk_rr_arb #(
+      .N(AGENTS)
+  ) u_alloc_srsp_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (writer_alloc_valid[WRITERS-1:AGENTS]),
+      .grant(writer_alloc_grant[WRITERS-1:AGENTS]),
+      .take (alloc_ready && srsp_alloc_any)
+  );
+
+  assign writer_alloc_pick = srsp_alloc_any ? {writer_alloc_grant[WRITERS-1:AGENTS], AGENTS'(0)}
+                                            : writer_alloc_grant;
 
   always_comb begin
     alloc_mask = '0;
     alloc_release = '0;
     for (int writer = 0; writer < WRITERS; writer++) begin
-      if (writer_alloc_grant[writer]) begin
+      if (writer_alloc_pick[writer]) begin
         alloc_mask = writer_alloc_mask[writer];
         alloc_release = writer_alloc_release[writer];
       end
@@ -235,7 +253,7 @@ module bk_home_in
   end
 
   assign alloc_valid = |writer_alloc_valid;
-  assign writer_alloc_ready = alloc_ready ? writer_alloc_grant : '0;
+  assign writer_alloc_ready = alloc_ready ? writer_alloc_pick : '0;
 
   // slots of messages cut short, one writer a cycle
   bk_rr_arb #(
