@@ -230,7 +230,7 @@ burst. ``axi_r_ready`` is high from ``init_done`` on.
 ``bk_home_mem_wr`` takes a write request when a write id, a place in the AW queue and a
 place in the burst queue are free. The W side walks each burst from its lowest to its
 highest sector, reading a written sector from the data buffer or sending a zero strobe
-for a sector between them. Reads are issued only while the three-entry W queue has room
+for a sector between them. Reads are issued only while the four-entry W queue has room
 for their data. B is matched to its id's entry and reported on ``wdone`` a cycle later.
 An R or B whose id is not in flight is dropped with error 9, a read error is reported
 with status ERR and error 7, and a write error with error 8.

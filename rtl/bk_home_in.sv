@@ -212,7 +212,12 @@ module bk_home_in
     if (rec_read) rec_agent <= AGENT_IDX_W'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]);
   end
 
-  assign rec = agent_rec[rec_agent];
+  always_comb begin
+    rec = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (rec_agent == AGENT_IDX_W'(a)) rec = agent_rec[a];
+    end
+  end
 
   // slot allocation, one writer a cycle; snoop responses go first, because they draw on
   // reserved room and must not wait behind a write-back that finds none

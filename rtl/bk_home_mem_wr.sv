@@ -41,7 +41,7 @@ module bk_home_mem_wr
   localparam int unsigned IDS = CFG.axi_writes;
   localparam int unsigned ID_W = (IDS > 1) ? $clog2(IDS) : 1;
   localparam int unsigned BURSTS = 4;
-  localparam int unsigned W_DEPTH = 3;
+  localparam int unsigned W_DEPTH = 4;
   localparam int unsigned W_LEVEL_W = $clog2(W_DEPTH + 1);
 
   typedef struct packed {
