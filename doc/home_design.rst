@@ -197,8 +197,8 @@ Data buffer
 The data buffer holds ``db_slots`` sectors (192 at the default size) in two halves of
 256 bits, each a ``bk_ram_2p``. An R beat writes both halves of its slot. Data flits
 write one half, and one flit per half can be written in a cycle, so two agents can write
-at once. The memory unit raises a claim the cycle before an R beat is written, and flits
-wait during that cycle, because R is never held back. One whole sector is read per cycle,
+at once. The memory unit raises a claim from a register in the cycle that an R beat is
+written, and flits wait in that cycle, because R is never held back. One whole sector is read per cycle,
 the response unit and the AXI write path taking turns when both ask, and the data comes
 the cycle after the read.
 

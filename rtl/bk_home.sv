@@ -16,16 +16,16 @@ module bk_home
 
     // agent ports, the home side of the cache's host port
     input  logic       [CFG.agents-1:0] agt_req_valid,
-    input  req_flit_t                   agt_req        [CFG.agents],
+    input  req_flit_t                   agt_req       [CFG.agents],
     output logic       [CFG.agents-1:0] agt_req_ready,
     output logic       [CFG.agents-1:0] agt_rsp_valid,
-    output rsp_flit_t                   agt_rsp        [CFG.agents],
+    output rsp_flit_t                   agt_rsp       [CFG.agents],
     input  logic       [CFG.agents-1:0] agt_rsp_ready,
     output logic       [CFG.agents-1:0] agt_snp_valid,
-    output snp_t                        agt_snp        [CFG.agents],
+    output snp_t                        agt_snp       [CFG.agents],
     input  logic       [CFG.agents-1:0] agt_snp_ready,
     input  logic       [CFG.agents-1:0] agt_srsp_valid,
-    input  srsp_flit_t                  agt_srsp       [CFG.agents],
+    input  srsp_flit_t                  agt_srsp      [CFG.agents],
     output logic       [CFG.agents-1:0] agt_srsp_ready,
 
     // device memory
@@ -78,112 +78,112 @@ module bk_home
   localparam int unsigned EVT_SNP = 5;
   localparam int unsigned EVT_SOURCES = 6;
 
-  logic                                      rst_sync_n;
-  logic                                      init_done;
-  logic                                      pt_init;
-  logic            [      BKH_BASE_W-1:0]    window_base;
-  logic                                      window_en;
+  logic                                                     rst_sync_n;
+  logic                                                     init_done;
+  logic                                                     pt_init;
+  logic            [     BKH_BASE_W-1:0]                    window_base;
+  logic                                                     window_en;
 
   // ingress and pipe
-  logic            [          AGENTS-1:0]    new_valid;
-  bkh_req_t                                  new_req              [AGENTS];
-  logic            [          AGENTS-1:0]    new_ready;
-  logic            [          AGENTS-1:0]    wb_valid;
-  bkh_wb_t                                   wb                   [AGENTS];
-  logic            [          AGENTS-1:0]    wb_ready;
+  logic            [         AGENTS-1:0]                    new_valid;
+  bkh_req_t                                                 new_req          [     AGENTS];
+  logic            [         AGENTS-1:0]                    new_ready;
+  logic            [         AGENTS-1:0]                    wb_valid;
+  bkh_wb_t                                                  wb               [     AGENTS];
+  logic            [         AGENTS-1:0]                    wb_ready;
 
   // ingress and tables
-  logic                                      srsp_valid;
-  bkh_srsp_t                                 srsp;
-  logic                                      srsp_ready;
-  logic                                      ack_valid;
-  bkh_ack_t                                  ack;
-  logic                                      ack_ready;
-  logic                                      rec_read;
-  logic            [       BKH_REC_W-1:0]    rec_id;
-  logic            [     BKH_SECTORS-1:0]    rec_mask;
-  bkh_req_t                                  rec;
+  logic                                                     srsp_valid;
+  bkh_srsp_t                                                srsp;
+  logic                                                     srsp_ready;
+  logic                                                     ack_valid;
+  bkh_ack_t                                                 ack;
+  logic                                                     ack_ready;
+  logic                                                     rec_read;
+  logic            [      BKH_REC_W-1:0]                    rec_id;
+  logic            [    BKH_SECTORS-1:0]                    rec_mask;
+  bkh_req_t                                                 rec;
 
   // tables and pipe
-  logic                                      wake_valid;
-  bkh_op_t                                   wake;
-  logic                                      wake_ready;
-  logic                                      snpres_valid;
-  bkh_op_t                                   snpres;
-  logic                                      snpres_ready;
-  logic            [      BKH_LINE_W-1:0]    match_line;
-  bkh_match_t                                match;
-  logic            [     BKH_ENTRY_W-1:0]    free_txns;
-  logic            [     BKH_ENTRY_W-1:0]    free_evicts;
-  logic            [     BKH_ENTRY_W-1:0]    free_wbs;
-  logic            [     BKH_ENTRY_W-1:0]    free_txn_entry;
-  logic            [     BKH_ENTRY_W-1:0]    free_evict_entry;
-  logic            [     BKH_ENTRY_W-1:0]    free_wb_entry;
-  logic                                      entry_waiting;
-  logic                                      cmd_valid;
-  bkh_dir_cmd_t                              cmd;
+  logic                                                     wake_valid;
+  bkh_op_t                                                  wake;
+  logic                                                     wake_ready;
+  logic                                                     snpres_valid;
+  bkh_op_t                                                  snpres;
+  logic                                                     snpres_ready;
+  logic            [     BKH_LINE_W-1:0]                    match_line;
+  bkh_match_t                                               match;
+  logic            [    BKH_ENTRY_W-1:0]                    free_txns;
+  logic            [    BKH_ENTRY_W-1:0]                    free_evicts;
+  logic            [    BKH_ENTRY_W-1:0]                    free_wbs;
+  logic            [    BKH_ENTRY_W-1:0]                    free_txn_entry;
+  logic            [    BKH_ENTRY_W-1:0]                    free_evict_entry;
+  logic            [    BKH_ENTRY_W-1:0]                    free_wb_entry;
+  logic                                                     entry_waiting;
+  logic                                                     cmd_valid;
+  bkh_dir_cmd_t                                             cmd;
 
   // snoops, held back until their data has room
-  logic            [          AGENTS-1:0]    snoop_valid;
-  bk_home_snp_t                              snoop                [AGENTS];
-  logic            [          AGENTS-1:0]    snoop_ready;
-  logic            [          AGENTS-1:0]    snoop_open;
-  logic            [          AGENTS-1:0][BKH_SECTORS-1:0] snoop_mask;
-  logic            [          AGENTS-1:0]    snoop_sent;
+  logic            [         AGENTS-1:0]                    snoop_valid;
+  bk_home_snp_t                                             snoop            [     AGENTS];
+  logic            [         AGENTS-1:0]                    snoop_ready;
+  logic            [         AGENTS-1:0]                    snoop_open;
+  logic            [         AGENTS-1:0][  BKH_SECTORS-1:0] snoop_mask;
+  logic            [         AGENTS-1:0]                    snoop_sent;
 
   // tables and memory
-  logic                                      rd_valid;
-  bkh_mem_rd_t                               rd;
-  logic                                      rd_ready;
-  logic                                      rdata_valid;
-  bkh_mem_rdata_t                            rdata;
-  logic                                      wr_valid;
-  bkh_mem_wr_t                               wr;
-  logic                                      wr_ready;
-  logic                                      wdone_valid;
-  bkh_mem_wdone_t                            wdone;
+  logic                                                     rd_valid;
+  bkh_mem_rd_t                                              rd;
+  logic                                                     rd_ready;
+  logic                                                     rdata_valid;
+  bkh_mem_rdata_t                                           rdata;
+  logic                                                     wr_valid;
+  bkh_mem_wr_t                                              wr;
+  logic                                                     wr_ready;
+  logic                                                     wdone_valid;
+  bkh_mem_wdone_t                                           wdone;
 
   // tables and responses
-  logic                                      grant_valid;
-  bkh_grant_t                                grant;
-  logic                                      grant_ready;
-  logic                                      grant_done_valid;
-  bkh_grant_done_t                           grant_done;
-  logic                                      slot_free_valid;
-  logic            [      BKH_SLOT_W-1:0]    slot_free;
+  logic                                                     grant_valid;
+  bkh_grant_t                                               grant;
+  logic                                                     grant_ready;
+  logic                                                     grant_done_valid;
+  bkh_grant_done_t                                          grant_done;
+  logic                                                     slot_free_valid;
+  logic            [     BKH_SLOT_W-1:0]                    slot_free;
 
   // data buffer
-  logic                                      mem_alloc_valid;
-  logic            [     BKH_SECTORS-1:0]    mem_alloc_mask;
-  logic                                      mem_alloc_ready;
-  logic            [     BKH_SECTORS-1:0][BKH_SLOT_W-1:0] mem_alloc_slot;
-  logic                                      in_alloc_valid;
-  logic            [     BKH_SECTORS-1:0]    in_alloc_mask;
-  logic            [                 2:0]    in_alloc_release;
-  logic                                      in_alloc_ready;
-  logic            [     BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_alloc_slot;
-  logic            [     BKH_SECTORS-1:0]    in_free_valid;
-  logic            [     BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_free;
-  logic                                      mem_claim;
-  logic                                      mem_write;
-  logic            [      BKH_SLOT_W-1:0]    mem_write_slot;
-  logic            [ BKH_SECTOR_BITS-1:0]    mem_write_data;
-  logic            [                 1:0]    half_write_valid;
-  logic            [                 1:0]    half_write_ready;
-  logic            [                 1:0][BKH_SLOT_W-1:0] half_write_slot;
-  logic            [                 1:0][BKH_FLIT_BITS-1:0] half_write_data;
-  logic                                      rsp_read_valid;
-  logic                                      rsp_read_ready;
-  logic            [      BKH_SLOT_W-1:0]    rsp_read_slot;
-  logic                                      wr_read_valid;
-  logic                                      wr_read_ready;
-  logic            [      BKH_SLOT_W-1:0]    wr_read_slot;
-  logic            [ BKH_SECTOR_BITS-1:0]    read_data;
+  logic                                                     mem_alloc_valid;
+  logic            [    BKH_SECTORS-1:0]                    mem_alloc_mask;
+  logic                                                     mem_alloc_ready;
+  logic            [    BKH_SECTORS-1:0][   BKH_SLOT_W-1:0] mem_alloc_slot;
+  logic                                                     in_alloc_valid;
+  logic            [    BKH_SECTORS-1:0]                    in_alloc_mask;
+  logic            [                2:0]                    in_alloc_release;
+  logic                                                     in_alloc_ready;
+  logic            [    BKH_SECTORS-1:0][   BKH_SLOT_W-1:0] in_alloc_slot;
+  logic            [    BKH_SECTORS-1:0]                    in_free_valid;
+  logic            [    BKH_SECTORS-1:0][   BKH_SLOT_W-1:0] in_free;
+  logic                                                     mem_claim;
+  logic                                                     mem_write;
+  logic            [     BKH_SLOT_W-1:0]                    mem_write_slot;
+  logic            [BKH_SECTOR_BITS-1:0]                    mem_write_data;
+  logic            [                1:0]                    half_write_valid;
+  logic            [                1:0]                    half_write_ready;
+  logic            [                1:0][   BKH_SLOT_W-1:0] half_write_slot;
+  logic            [                1:0][BKH_FLIT_BITS-1:0] half_write_data;
+  logic                                                     rsp_read_valid;
+  logic                                                     rsp_read_ready;
+  logic            [     BKH_SLOT_W-1:0]                    rsp_read_slot;
+  logic                                                     wr_read_valid;
+  logic                                                     wr_read_ready;
+  logic            [     BKH_SLOT_W-1:0]                    wr_read_slot;
+  logic            [BKH_SECTOR_BITS-1:0]                    read_data;
 
   // events and errors
-  logic            [     ERR_SOURCES-1:0]    err_valid;
-  bkh_err_t                                  err                  [ERR_SOURCES];
-  bkh_evt_t                                  evt                  [EVT_SOURCES];
+  logic            [    ERR_SOURCES-1:0]                    err_valid;
+  bkh_err_t                                                 err              [ERR_SOURCES];
+  bkh_evt_t                                                 evt              [EVT_SOURCES];
 
   bk_rst_sync u_rst_sync (
       .clk      (clk),
@@ -494,7 +494,9 @@ module bk_home
   a_snoop_stable :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
       (agt_snp_valid & ~agt_snp_ready) != '0
-      |=> ($past(agt_snp_valid & ~agt_snp_ready) & ~agt_snp_valid) == '0);
+      |=> ($past(
+      agt_snp_valid & ~agt_snp_ready
+  ) & ~agt_snp_valid) == '0);
 `endif
 
 endmodule

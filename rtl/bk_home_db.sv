@@ -9,17 +9,17 @@ module bk_home_db
 
     // slot allocation for memory reads
     input  logic                                   mem_alloc_valid,
-    input  logic [    BKH_SECTORS-1:0]             mem_alloc_mask,
+    input  logic [BKH_SECTORS-1:0]                 mem_alloc_mask,
     output logic                                   mem_alloc_ready,
-    output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] mem_alloc_slot,
+    output logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] mem_alloc_slot,
 
-    // slot allocation for write-backs and snoop data; a snoop response gives back the
-    // reservation of its snoop, release slots, and takes its data slots from it
+    // slot allocation for write-backs and snoop data; a snoop response takes its data slots
+    // out of its snoop's reservation and gives back the rest, counted by release
     input  logic                                   in_alloc_valid,
-    input  logic [    BKH_SECTORS-1:0]             in_alloc_mask,
-    input  logic [                2:0]             in_alloc_release,
+    input  logic [BKH_SECTORS-1:0]                 in_alloc_mask,
+    input  logic [            2:0]                 in_alloc_release,
     output logic                                   in_alloc_ready,
-    output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_alloc_slot,
+    output logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_alloc_slot,
 
     // every snoop reserves a slot per sector before it is offered to its agent
     input  logic [AGENTS-1:0]                  snoop_valid,
@@ -33,7 +33,8 @@ module bk_home_db
     input logic [BKH_SECTORS-1:0]                 in_free_valid,
     input logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_free,
 
-    // whole sectors of R beats; claim is raised the cycle before and blocks the half writes
+    // whole sectors of R beats; claim comes from a register with every beat, wanted or not,
+    // and keeps the half writes off the RAMs in that cycle
     input logic                       mem_claim,
     input logic                       mem_write,
     input logic [     BKH_SLOT_W-1:0] mem_write_slot,
@@ -63,40 +64,40 @@ module bk_home_db
   localparam int unsigned PUSHES = BKH_SECTORS + 1;
   localparam int unsigned HALF_BITS = BKH_SECTOR_BITS / 2;
 
-  logic [ BKH_SLOT_W-1:0] ring          [RING];
-  logic [ SLOT_IDX_W-1:0] head;
-  logic [ SLOT_IDX_W-1:0] tail;
-  logic [    COUNT_W-1:0] free_count;
-  logic [    COUNT_W-1:0] reserved;
-  logic [    COUNT_W-1:0] spare;
-  logic                   in_first;
+  logic [BKH_SLOT_W-1:0] ring            [  RING];
+  logic [SLOT_IDX_W-1:0] head;
+  logic [SLOT_IDX_W-1:0] tail;
+  logic [   COUNT_W-1:0] free_count;
+  logic [   COUNT_W-1:0] reserved;
+  logic [   COUNT_W-1:0] spare;
+  logic                  in_first;
 
-  logic [ BKH_SLOT_W-1:0] pop_list      [POPS];
-  logic [    COUNT_W-1:0] mem_need;
-  logic [    COUNT_W-1:0] in_need;
-  logic [    COUNT_W-1:0] in_release;
-  logic [    COUNT_W-1:0] after_reserve;
-  logic                   mem_grant;
-  logic                   in_grant;
-  logic [            3:0] mem_base;
-  logic [            3:0] in_base;
-  logic [            3:0] popped;
+  logic [BKH_SLOT_W-1:0] pop_list        [  POPS];
+  logic [   COUNT_W-1:0] mem_need;
+  logic [   COUNT_W-1:0] in_need;
+  logic [   COUNT_W-1:0] in_release;
+  logic [   COUNT_W-1:0] after_reserve;
+  logic                  mem_grant;
+  logic                  in_grant;
+  logic [           3:0] mem_base;
+  logic [           3:0] in_base;
+  logic [           3:0] popped;
 
-  logic [     AGENTS-1:0] held;
-  logic [     AGENTS-1:0] reserve_request;
-  logic [     AGENTS-1:0] reserve_pick;
-  logic [    COUNT_W-1:0] reserve_need;
-  logic                   reserve_grant;
+  logic [    AGENTS-1:0] held;
+  logic [    AGENTS-1:0] reserve_request;
+  logic [    AGENTS-1:0] reserve_pick;
+  logic [   COUNT_W-1:0] reserve_need;
+  logic                  reserve_grant;
 
-  logic [            3:0] pushed;
-  logic [ BKH_SLOT_W-1:0] push_list     [PUSHES];
-  logic [     PUSHES-1:0] push_valid;
-  logic [ BKH_SLOT_W-1:0] push_slot     [PUSHES];
+  logic [           3:0] pushed;
+  logic [BKH_SLOT_W-1:0] push_list       [PUSHES];
+  logic [    PUSHES-1:0] push_valid;
+  logic [BKH_SLOT_W-1:0] push_slot       [PUSHES];
 
-  logic                   read_wr_turn;
-  logic                   read_fire;
-  logic [ SLOT_IDX_W-1:0] read_slot;
-  logic [          1:0]   half_fire;
+  logic                  read_wr_turn;
+  logic                  read_fire;
+  logic [SLOT_IDX_W-1:0] read_slot;
+  logic [           1:0] half_fire;
 
   // free list, read ahead eight deep
   always_comb begin
@@ -137,7 +138,7 @@ module bk_home_db
     mem_grant = 1'b0;
     in_grant  = 1'b0;
     if (in_first) begin
-      in_grant  = in_alloc_valid && (in_need <= after_reserve + in_release);
+      in_grant = in_alloc_valid && (in_need <= after_reserve + in_release);
       mem_grant = mem_alloc_valid
           && (mem_need <= (in_grant ? after_reserve + in_release - in_need : after_reserve));
     end else begin
@@ -161,9 +162,9 @@ module bk_home_db
     in_rank  = in_base;
     for (int sector = 0; sector < BKH_SECTORS; sector++) begin
       mem_alloc_slot[sector] = pop_list[3'(mem_rank)];
-      in_alloc_slot[sector]  = pop_list[3'(in_rank)];
+      in_alloc_slot[sector] = pop_list[3'(in_rank)];
       mem_rank = mem_rank + 4'(mem_alloc_mask[sector]);
-      in_rank  = in_rank + 4'(in_alloc_mask[sector]);
+      in_rank = in_rank + 4'(in_alloc_mask[sector]);
     end
   end
 
@@ -262,7 +263,8 @@ module bk_home_db
     slot_given = '0;
     if (slot_free_valid) slot_given[SLOT_IDX_W'(slot_free)] = 1'b1;
     for (int sector = 0; sector < BKH_SECTORS; sector++) begin
-      if (mem_grant && mem_alloc_mask[sector]) slot_taken[SLOT_IDX_W'(mem_alloc_slot[sector])] = 1'b1;
+      if (mem_grant && mem_alloc_mask[sector])
+        slot_taken[SLOT_IDX_W'(mem_alloc_slot[sector])] = 1'b1;
       if (in_grant && in_alloc_mask[sector]) slot_taken[SLOT_IDX_W'(in_alloc_slot[sector])] = 1'b1;
       if (in_free_valid[sector]) slot_given[SLOT_IDX_W'(in_free[sector])] = 1'b1;
     end
@@ -278,11 +280,9 @@ module bk_home_db
   a_free_out_slot :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_given & ~slot_out) == '0);
   a_alloc_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $countones(slot_taken) == 32'(popped));
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_taken) == 32'(popped));
   a_free_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $countones(slot_given) == 32'(pushed));
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_given) == 32'(pushed));
   a_reserve_covered :
   assert property (@(posedge clk) disable iff (!rst_n) reserved <= free_count);
   a_snoop_sent_reserved :
@@ -290,8 +290,9 @@ module bk_home_db
   a_snoop_sent_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (snoop_sent & ~snoop_valid) == '0);
   a_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(free_count) + $countones(slot_out) == SLOTS);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + $countones(
+      slot_out
+  ) == SLOTS);
   a_claim_before_write :
   assert property (@(posedge clk) disable iff (!rst_n) mem_write |-> mem_claim);
   a_read_slot_range :

@@ -15,10 +15,10 @@ module bk_home_in
 
     // agent channels
     input  logic       [AGENTS-1:0] agt_req_valid,
-    input  req_flit_t               agt_req        [AGENTS],
+    input  req_flit_t               agt_req       [AGENTS],
     output logic       [AGENTS-1:0] agt_req_ready,
     input  logic       [AGENTS-1:0] agt_srsp_valid,
-    input  srsp_flit_t              agt_srsp       [AGENTS],
+    input  srsp_flit_t              agt_srsp      [AGENTS],
     output logic       [AGENTS-1:0] agt_srsp_ready,
 
     // directory pipe
@@ -30,29 +30,29 @@ module bk_home_in
     input  logic     [AGENTS-1:0] wb_ready,
 
     // tables
-    output logic                 srsp_valid,
-    output bkh_srsp_t            srsp,
-    input  logic                 srsp_ready,
-    output logic                 ack_valid,
-    output bkh_ack_t             ack,
-    input  logic                 ack_ready,
-    input  logic                   rec_read,
-    input  logic [  BKH_REC_W-1:0] rec_id,
-    input  logic [BKH_SECTORS-1:0] rec_mask,
-    output bkh_req_t               rec,
+    output logic                        srsp_valid,
+    output bkh_srsp_t                   srsp,
+    input  logic                        srsp_ready,
+    output logic                        ack_valid,
+    output bkh_ack_t                    ack,
+    input  logic                        ack_ready,
+    input  logic                        rec_read,
+    input  logic      [  BKH_REC_W-1:0] rec_id,
+    input  logic      [BKH_SECTORS-1:0] rec_mask,
+    output bkh_req_t                    rec,
 
     // data buffer
-    output logic                                   alloc_valid,
-    output logic [    BKH_SECTORS-1:0]             alloc_mask,
-    output logic [                2:0]             alloc_release,
-    input  logic                                   alloc_ready,
-    input  logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] alloc_slot,
-    output logic [                1:0]             write_valid,
-    input  logic [                1:0]             write_ready,
-    output logic [                1:0][BKH_SLOT_W-1:0] write_slot,
-    output logic [                1:0][BKH_FLIT_BITS-1:0] write_data,
-    output logic [    BKH_SECTORS-1:0]             free_valid,
-    output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] free_slot,
+    output logic                                      alloc_valid,
+    output logic [BKH_SECTORS-1:0]                    alloc_mask,
+    output logic [            2:0]                    alloc_release,
+    input  logic                                      alloc_ready,
+    input  logic [BKH_SECTORS-1:0][   BKH_SLOT_W-1:0] alloc_slot,
+    output logic [            1:0]                    write_valid,
+    input  logic [            1:0]                    write_ready,
+    output logic [            1:0][   BKH_SLOT_W-1:0] write_slot,
+    output logic [            1:0][BKH_FLIT_BITS-1:0] write_data,
+    output logic [BKH_SECTORS-1:0]                    free_valid,
+    output logic [BKH_SECTORS-1:0][   BKH_SLOT_W-1:0] free_slot,
 
     // request channel errors of every agent, then snoop-response channel errors
     output logic     [2*AGENTS-1:0] err_valid,
@@ -64,49 +64,49 @@ module bk_home_in
   localparam int unsigned WRITERS = 2 * AGENTS;
   localparam int unsigned AGENT_IDX_W = (AGENTS > 1) ? $clog2(AGENTS) : 1;
 
-  logic     [     AGENTS-1:0] arrive_valid;
-  bkh_req_t                   arrive        [AGENTS];
-  logic     [     AGENTS-1:0] ack_seen;
-  logic     [  BKH_TXN_W-1:0] ack_seen_txn  [AGENTS];
-  logic     [BKH_SECTORS-1:0] ack_seen_mask [AGENTS];
-  logic     [     AGENTS-1:0] arrive_ready;
+  logic      [       AGENTS-1:0]                 arrive_valid;
+  bkh_req_t                                      arrive              [ AGENTS];
+  logic      [       AGENTS-1:0]                 ack_seen;
+  logic      [    BKH_TXN_W-1:0]                 ack_seen_txn        [ AGENTS];
+  logic      [  BKH_SECTORS-1:0]                 ack_seen_mask       [ AGENTS];
+  logic      [       AGENTS-1:0]                 arrive_ready;
 
-  logic     [    WRITERS-1:0] writer_alloc_valid;
-  logic     [BKH_SECTORS-1:0] writer_alloc_mask  [WRITERS];
-  logic     [            2:0] writer_alloc_release[WRITERS];
-  logic     [    WRITERS-1:0] writer_alloc_ready;
-  logic     [    WRITERS-1:0] writer_alloc_grant;
-  logic     [    WRITERS-1:0] writer_alloc_pick;
-  logic                       srsp_alloc_any;
-  logic     [    WRITERS-1:0] writer_write_valid;
-  logic     [    WRITERS-1:0] writer_write_half;
-  logic     [ BKH_SLOT_W-1:0] writer_write_slot  [WRITERS];
-  logic     [BKH_FLIT_BITS-1:0] writer_write_data[WRITERS];
-  logic     [    WRITERS-1:0] writer_write_ready;
-  logic     [    WRITERS-1:0] writer_free_valid;
-  logic     [BKH_SECTORS-1:0] writer_free_mask   [WRITERS];
-  logic     [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] writer_free_slot[WRITERS];
-  logic     [    WRITERS-1:0] writer_free_grant;
-  logic     [    WRITERS-1:0] half_request       [2];
-  logic     [    WRITERS-1:0] half_grant         [2];
+  logic      [      WRITERS-1:0]                 writer_alloc_valid;
+  logic      [  BKH_SECTORS-1:0]                 writer_alloc_mask   [WRITERS];
+  logic      [              2:0]                 writer_alloc_release[WRITERS];
+  logic      [      WRITERS-1:0]                 writer_alloc_ready;
+  logic      [      WRITERS-1:0]                 writer_alloc_grant;
+  logic      [      WRITERS-1:0]                 writer_alloc_pick;
+  logic                                          srsp_alloc_any;
+  logic      [      WRITERS-1:0]                 writer_write_valid;
+  logic      [      WRITERS-1:0]                 writer_write_half;
+  logic      [   BKH_SLOT_W-1:0]                 writer_write_slot   [WRITERS];
+  logic      [BKH_FLIT_BITS-1:0]                 writer_write_data   [WRITERS];
+  logic      [      WRITERS-1:0]                 writer_write_ready;
+  logic      [      WRITERS-1:0]                 writer_free_valid;
+  logic      [  BKH_SECTORS-1:0]                 writer_free_mask    [WRITERS];
+  logic      [  BKH_SECTORS-1:0][BKH_SLOT_W-1:0] writer_free_slot    [WRITERS];
+  logic      [      WRITERS-1:0]                 writer_free_grant;
+  logic      [      WRITERS-1:0]                 half_request        [      2];
+  logic      [      WRITERS-1:0]                 half_grant          [      2];
 
-  logic     [     AGENTS-1:0] srsp_pending;
-  bkh_srsp_t                  srsp_head     [AGENTS];
-  logic     [     AGENTS-1:0] srsp_pick;
-  logic     [     AGENTS-1:0] srsp_grant;
-  logic     [     AGENTS-1:0] srsp_kept;
-  logic                       srsp_locked;
-  logic     [     AGENTS-1:0] ack_pending;
-  bkh_ack_t                   ack_head      [AGENTS];
-  logic     [     AGENTS-1:0] ack_pick;
-  logic     [     AGENTS-1:0] ack_grant;
-  logic     [     AGENTS-1:0] ack_kept;
-  logic                       ack_locked;
+  logic      [       AGENTS-1:0]                 srsp_pending;
+  bkh_srsp_t                                     srsp_head           [ AGENTS];
+  logic      [       AGENTS-1:0]                 srsp_pick;
+  logic      [       AGENTS-1:0]                 srsp_grant;
+  logic      [       AGENTS-1:0]                 srsp_kept;
+  logic                                          srsp_locked;
+  logic      [       AGENTS-1:0]                 ack_pending;
+  bkh_ack_t                                      ack_head            [ AGENTS];
+  logic      [       AGENTS-1:0]                 ack_pick;
+  logic      [       AGENTS-1:0]                 ack_grant;
+  logic      [       AGENTS-1:0]                 ack_kept;
+  logic                                          ack_locked;
 
-  logic     [     AGENTS-1:0] rec_agent_read;
-  bkh_req_t                   agent_rec     [AGENTS];
-  logic     [AGENT_IDX_W-1:0] rec_agent;
-  bkh_evt_t                   agent_evt     [AGENTS];
+  logic      [       AGENTS-1:0]                 rec_agent_read;
+  bkh_req_t                                      agent_rec           [ AGENTS];
+  logic      [  AGENT_IDX_W-1:0]                 rec_agent;
+  bkh_evt_t                                      agent_evt           [ AGENTS];
 
   for (genvar a = 0; a < AGENTS; a++) begin : g_agent
     bk_home_in_req #(
@@ -383,17 +383,25 @@ module bk_home_in
 
     a_new_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        new_valid[a] && !new_ready[a] |=> new_valid[a] && $stable(new_seen));
+        new_valid[a] && !new_ready[a] |=> new_valid[a] && $stable(
+        new_seen
+    ));
     a_wb_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wb_valid[a] && !wb_ready[a] |=> wb_valid[a] && $stable(wb_seen));
+        wb_valid[a] && !wb_ready[a] |=> wb_valid[a] && $stable(
+        wb_seen
+    ));
   end
   a_srsp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      srsp_valid && !srsp_ready |=> srsp_valid && $stable(srsp));
+      srsp_valid && !srsp_ready |=> srsp_valid && $stable(
+      srsp
+  ));
   a_ack_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ack_valid && !ack_ready |=> ack_valid && $stable(ack));
+      ack_valid && !ack_ready |=> ack_valid && $stable(
+      ack
+  ));
   a_rec_agent_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_read |-> 32'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]) < AGENTS

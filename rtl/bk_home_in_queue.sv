@@ -93,7 +93,9 @@ module bk_home_in_queue #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ram_count) <= DEPTH);
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_data));
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
 `endif
 
 endmodule

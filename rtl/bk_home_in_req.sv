@@ -26,25 +26,25 @@ module bk_home_in_req
     input logic [BKH_SECTORS-1:0] ack_seen_mask,
 
     // record read for a woken request, data the cycle after
-    input  logic                   rec_read,
-    input  logic [  BKH_TXN_W-1:0] rec_txn,
-    input  logic [BKH_SECTORS-1:0] rec_mask,
-    output bkh_req_t               rec,
+    input  logic                       rec_read,
+    input  logic     [  BKH_TXN_W-1:0] rec_txn,
+    input  logic     [BKH_SECTORS-1:0] rec_mask,
+    output bkh_req_t                   rec,
 
     // write-back data
-    output logic                                   alloc_valid,
-    output logic [    BKH_SECTORS-1:0]             alloc_mask,
-    input  logic                                   alloc_ready,
-    input  logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] alloc_slot,
-    output logic                                   write_valid,
-    output logic                                   write_half,
-    output logic [     BKH_SLOT_W-1:0]             write_slot,
-    output logic [  BKH_FLIT_BITS-1:0]             write_data,
-    input  logic                                   write_ready,
-    output logic                                   free_valid,
-    output logic [    BKH_SECTORS-1:0]             free_mask,
-    output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] free_slot,
-    input  logic                                   free_ready,
+    output logic                                     alloc_valid,
+    output logic [  BKH_SECTORS-1:0]                 alloc_mask,
+    input  logic                                     alloc_ready,
+    input  logic [  BKH_SECTORS-1:0][BKH_SLOT_W-1:0] alloc_slot,
+    output logic                                     write_valid,
+    output logic                                     write_half,
+    output logic [   BKH_SLOT_W-1:0]                 write_slot,
+    output logic [BKH_FLIT_BITS-1:0]                 write_data,
+    input  logic                                     write_ready,
+    output logic                                     free_valid,
+    output logic [  BKH_SECTORS-1:0]                 free_mask,
+    output logic [  BKH_SECTORS-1:0][BKH_SLOT_W-1:0] free_slot,
+    input  logic                                     free_ready,
 
     output logic    wb_valid,
     output bkh_wb_t wb,
@@ -76,62 +76,62 @@ module bk_home_in_req
 
   // a record: one line, and per sector the op and the error mark of its request
   typedef struct packed {
-    logic [BKH_LINE_W-1:0]                 line;
-    logic [BKH_SECTORS-1:0]                bad;
-    logic [BKH_SECTORS-1:0][2:0]           op;
-    logic                                  nodata;
+    logic [BKH_LINE_W-1:0]       line;
+    logic [BKH_SECTORS-1:0]      bad;
+    logic [BKH_SECTORS-1:0][2:0] op;
+    logic                        nodata;
   } record_t;
 
-  state_e                   state;
-  logic                     hold_valid;
-  req_flit_t                hold;
-  logic                     hold_done;
-  logic                     take;
+  state_e                      state;
+  logic                        hold_valid;
+  req_flit_t                   hold;
+  logic                        hold_done;
+  logic                        take;
 
-  logic                     op_reserved;
-  logic                     is_request;
-  logic                     is_writeback;
-  logic                     is_release;
-  logic                     is_flip;
-  logic                     agent_bad;
-  logic                     window_bad;
-  logic                     shape_bad;
-  logic                     drop_silent;
-  logic                     id_bad;
-  logic                     record_open;
-  logic                     bad;
-  bkh_err_e                 head_code;
-  logic                     head_error;
+  logic                        op_reserved;
+  logic                        is_request;
+  logic                        is_writeback;
+  logic                        is_release;
+  logic                        is_flip;
+  logic                        agent_bad;
+  logic                        window_bad;
+  logic                        shape_bad;
+  logic                        drop_silent;
+  logic                        id_bad;
+  logic                        record_open;
+  logic                        bad;
+  bkh_err_e                    head_code;
+  logic                        head_error;
 
-  logic [BKH_SECTORS-1:0]   open_mask [BKH_REQ_IDS];
-  logic                     shadow_read;
-  record_t                  shadow_data;
-  record_t                  old_record;
-  logic                     last_write;
-  logic [  BKH_TXN_W-1:0]   last_txn;
-  record_t                  last_record;
-  logic                     record_write;
-  record_t                  record_next;
+  logic      [BKH_SECTORS-1:0] open_mask    [BKH_REQ_IDS];
+  logic                        shadow_read;
+  record_t                     shadow_data;
+  record_t                     old_record;
+  logic                        last_write;
+  logic      [  BKH_TXN_W-1:0] last_txn;
+  record_t                     last_record;
+  logic                        record_write;
+  record_t                     record_next;
 
-  record_t                  rec_data;
-  logic [  BKH_TXN_W-1:0]   rec_txn_q;
-  logic [BKH_SECTORS-1:0]   rec_mask_q;
-  logic [            1:0]   rec_sector;
+  record_t                     rec_data;
+  logic      [  BKH_TXN_W-1:0] rec_txn_q;
+  logic      [BKH_SECTORS-1:0] rec_mask_q;
+  logic      [            1:0] rec_sector;
 
-  header_t                  first;
-  header_t                  flit_header;
-  bkh_wb_t                  current;
-  logic [BKH_SECTORS-1:0]   remaining;
-  logic                     half;
-  logic [            1:0]   sector;
-  logic                     final_flit;
-  logic                     data_bad;
+  header_t                     first;
+  header_t                     flit_header;
+  bkh_wb_t                     current;
+  logic      [BKH_SECTORS-1:0] remaining;
+  logic                        half;
+  logic      [            1:0] sector;
+  logic                        final_flit;
+  logic                        data_bad;
 
-  logic                     wb_push;
-  bkh_wb_t                  wb_next;
-  logic                     wb_room;
-  logic                     err_new;
-  bkh_err_e                 err_code;
+  logic                        wb_push;
+  bkh_wb_t                     wb_next;
+  logic                        wb_room;
+  logic                        err_new;
+  bkh_err_e                    err_code;
 
   // flit register; the record of the flit's id is read as it comes in
   assign agt_req_ready = enable && (!hold_valid || hold_done);
@@ -190,7 +190,7 @@ module bk_home_in_req
     else if (shape_bad) head_code = BKH_ERR_FLIT;
   end
 
-  assign head_error = head_code != BKH_ERR_NONE;
+  assign head_error   = head_code != BKH_ERR_NONE;
 
   // requests without data
   assign arrive_valid = hold_valid && (state == ST_HEAD) && is_request && !drop_silent && !id_bad;
@@ -451,9 +451,9 @@ module bk_home_in_req
 
   always_ff @(posedge clk) begin
     if (err_new) begin
-      err.code <= err_code;
+      err.code  <= err_code;
       err.agent <= BKH_AGENT_W'(AGENT);
-      err.addr <= {hold.line, 8'd0};
+      err.addr  <= {hold.line, 8'd0};
     end
   end
 
@@ -475,7 +475,9 @@ module bk_home_in_req
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !agt_req_ready);
   a_wb_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wb_valid && !wb_ready |=> wb_valid && $stable(wb));
+      wb_valid && !wb_ready |=> wb_valid && $stable(
+      wb
+  ));
   a_wb_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) wb_push |-> wb_room);
   a_data_has_sectors :
@@ -486,7 +488,11 @@ module bk_home_in_req
   assert property (@(posedge clk) disable iff (!rst_n) arrive_valid |-> arrive_ready);
   a_free_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid && !free_ready |=> free_valid && $stable(free_slot) && $stable(free_mask));
+      free_valid && !free_ready |=> free_valid && $stable(
+      free_slot
+  ) && $stable(
+      free_mask
+  ));
 `endif
 
 endmodule

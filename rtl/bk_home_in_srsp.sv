@@ -13,20 +13,20 @@ module bk_home_in_srsp
     output logic       agt_srsp_ready,
 
     // every snoop response gives back its snoop's reservation and takes its data slots
-    output logic                                   alloc_valid,
-    output logic [    BKH_SECTORS-1:0]             alloc_mask,
-    output logic [                2:0]             alloc_release,
-    input  logic                                   alloc_ready,
-    input  logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] alloc_slot,
-    output logic                                   write_valid,
-    output logic                                   write_half,
-    output logic [     BKH_SLOT_W-1:0]             write_slot,
-    output logic [  BKH_FLIT_BITS-1:0]             write_data,
-    input  logic                                   write_ready,
-    output logic                                   free_valid,
-    output logic [    BKH_SECTORS-1:0]             free_mask,
-    output logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] free_slot,
-    input  logic                                   free_ready,
+    output logic                                     alloc_valid,
+    output logic [  BKH_SECTORS-1:0]                 alloc_mask,
+    output logic [              2:0]                 alloc_release,
+    input  logic                                     alloc_ready,
+    input  logic [  BKH_SECTORS-1:0][BKH_SLOT_W-1:0] alloc_slot,
+    output logic                                     write_valid,
+    output logic                                     write_half,
+    output logic [   BKH_SLOT_W-1:0]                 write_slot,
+    output logic [BKH_FLIT_BITS-1:0]                 write_data,
+    input  logic                                     write_ready,
+    output logic                                     free_valid,
+    output logic [  BKH_SECTORS-1:0]                 free_mask,
+    output logic [  BKH_SECTORS-1:0][BKH_SLOT_W-1:0] free_slot,
+    input  logic                                     free_ready,
 
     output logic      srsp_valid,
     output bkh_srsp_t srsp,
@@ -61,36 +61,36 @@ module bk_home_in_srsp
     logic                    error;
   } header_t;
 
-  state_e                 state;
-  logic                   hold_valid;
-  srsp_flit_t             hold;
-  logic                   hold_done;
+  state_e                       state;
+  logic                         hold_valid;
+  srsp_flit_t                   hold;
+  logic                         hold_done;
 
-  logic                   is_snoop;
-  logic                   agent_bad;
-  logic                   fields_bad;
-  logic                   has_data;
-  logic                   head_error;
-  bkh_err_e               head_code;
-  header_t                first;
-  header_t                flit_header;
-  logic                   message_error;
-  logic [BKH_SECTORS-1:0] remaining;
-  logic                   half;
-  logic [            1:0] sector;
-  logic                   final_flit;
-  logic                   data_bad;
-  bkh_srsp_t              current;
-  bkh_srsp_t              head_srsp;
+  logic                         is_snoop;
+  logic                         agent_bad;
+  logic                         fields_bad;
+  logic                         has_data;
+  logic                         head_error;
+  bkh_err_e                     head_code;
+  header_t                      first;
+  header_t                      flit_header;
+  logic                         message_error;
+  logic       [BKH_SECTORS-1:0] remaining;
+  logic                         half;
+  logic       [            1:0] sector;
+  logic                         final_flit;
+  logic                         data_bad;
+  bkh_srsp_t                    current;
+  bkh_srsp_t                    head_srsp;
 
-  logic                   srsp_push;
-  bkh_srsp_t              srsp_next;
-  logic                   srsp_room;
-  logic                   ack_push;
-  bkh_ack_t               ack_next;
-  logic                   ack_room;
-  logic                   err_new;
-  bkh_err_e               err_code;
+  logic                         srsp_push;
+  bkh_srsp_t                    srsp_next;
+  logic                         srsp_room;
+  logic                         ack_push;
+  bkh_ack_t                     ack_next;
+  logic                         ack_room;
+  logic                         err_new;
+  bkh_err_e                     err_code;
 
   // flit register
   assign agt_srsp_ready = enable && (!hold_valid || hold_done);
@@ -181,8 +181,8 @@ module bk_home_in_srsp
       end
     end
     ack_next.agent = BKH_AGENT_W'(AGENT);
-    ack_next.txn = BKH_TXN_W'(hold.id);
-    ack_next.mask = hold.mask;
+    ack_next.txn   = BKH_TXN_W'(hold.id);
+    ack_next.mask  = hold.mask;
   end
 
   always_comb begin
@@ -318,9 +318,9 @@ module bk_home_in_srsp
 
   always_ff @(posedge clk) begin
     if (err_new) begin
-      err.code <= err_code;
+      err.code  <= err_code;
       err.agent <= BKH_AGENT_W'(AGENT);
-      err.addr <= '0;
+      err.addr  <= '0;
     end
   end
 
@@ -329,10 +329,14 @@ module bk_home_in_srsp
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !agt_srsp_ready);
   a_srsp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      srsp_valid && !srsp_ready |=> srsp_valid && $stable(srsp));
+      srsp_valid && !srsp_ready |=> srsp_valid && $stable(
+      srsp
+  ));
   a_ack_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ack_valid && !ack_ready |=> ack_valid && $stable(ack));
+      ack_valid && !ack_ready |=> ack_valid && $stable(
+      ack
+  ));
   a_srsp_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) srsp_push |-> srsp_room);
   a_data_has_sectors :

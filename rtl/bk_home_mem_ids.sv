@@ -1,5 +1,5 @@
 module bk_home_mem_ids #(
-    parameter int unsigned IDS = 128,
+    parameter  int unsigned IDS  = 128,
     localparam int unsigned ID_W = (IDS > 1) ? $clog2(IDS) : 1
 ) (
     input logic clk,

@@ -15,9 +15,9 @@ module bk_home_mem_rd
 
     // slots for the requested sectors, taken with the request
     output logic                                   alloc_valid,
-    output logic [    BKH_SECTORS-1:0]             alloc_mask,
+    output logic [BKH_SECTORS-1:0]                 alloc_mask,
     input  logic                                   alloc_ready,
-    input  logic [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] alloc_slot,
+    input  logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] alloc_slot,
 
     output logic    axi_ar_valid,
     output axi_ax_t axi_ar,
@@ -50,34 +50,34 @@ module bk_home_mem_rd
     logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] slot;
   } burst_t;
 
-  logic              id_valid;
-  logic [  ID_W-1:0] id_next;
-  logic              id_take;
-  logic              id_give;
-  logic [  ID_W-1:0] id_give_index;
+  logic                          id_valid;
+  logic    [           ID_W-1:0] id_next;
+  logic                          id_take;
+  logic                          id_give;
+  logic    [           ID_W-1:0] id_give_index;
 
-  logic [       1:0] first_sector;
-  logic [       1:0] last_sector;
-  axi_ax_t           ar_next;
-  logic              ar_room;
-  burst_t            burst_next;
+  logic    [                1:0] first_sector;
+  logic    [                1:0] last_sector;
+  axi_ax_t                       ar_next;
+  logic                          ar_room;
+  burst_t                        burst_next;
 
-  logic [ IDS-1:0]   in_flight;
-  logic [       1:0] beat           [IDS];
-  logic              r_take;
-  logic [  ID_W-1:0] r_id;
-  logic              r_known;
+  logic    [            IDS-1:0] in_flight;
+  logic    [                1:0] beat          [IDS];
+  logic                          r_take;
+  logic    [           ID_W-1:0] r_id;
+  logic                          r_known;
 
-  logic              beat_valid;
-  logic [  ID_W-1:0] beat_id;
-  logic              beat_known;
-  logic [       1:0] beat_offset;
-  logic              beat_error;
-  logic              beat_last;
-  logic [BKH_SECTOR_BITS-1:0] beat_data;
-  burst_t            beat_burst;
-  logic [       1:0] beat_sector;
-  logic              beat_wanted;
+  logic                          beat_valid;
+  logic    [           ID_W-1:0] beat_id;
+  logic                          beat_known;
+  logic    [                1:0] beat_offset;
+  logic                          beat_error;
+  logic                          beat_last;
+  logic    [BKH_SECTOR_BITS-1:0] beat_data;
+  burst_t                        beat_burst;
+  logic    [                1:0] beat_sector;
+  logic                          beat_wanted;
 
   // ids freed by the last beat of their burst
   bk_home_mem_ids #(
@@ -120,10 +120,10 @@ module bk_home_mem_rd
 
   always_comb begin
     burst_next.entry = rd.entry;
-    burst_next.line = rd.line;
-    burst_next.mask = rd.mask;
+    burst_next.line  = rd.line;
+    burst_next.mask  = rd.mask;
     burst_next.first = first_sector;
-    burst_next.slot = alloc_slot;
+    burst_next.slot  = alloc_slot;
   end
 
   bk_fifo #(
@@ -202,9 +202,9 @@ module bk_home_mem_rd
 
   assign rdata_valid = beat_wanted;
   always_comb begin
-    rdata.entry = beat_burst.entry;
+    rdata.entry  = beat_burst.entry;
     rdata.sector = beat_sector;
-    rdata.slot = beat_burst.slot[beat_sector];
+    rdata.slot   = beat_burst.slot[beat_sector];
     rdata.status = beat_error ? BKH_ERR : BKH_OK;
   end
 
@@ -219,10 +219,14 @@ module bk_home_mem_rd
 `ifndef SYNTHESIS
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi_ar_valid && !axi_ar_ready |=> axi_ar_valid && $stable(axi_ar));
+      axi_ar_valid && !axi_ar_ready |=> axi_ar_valid && $stable(
+      axi_ar
+  ));
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && !rd_ready |=> rd_valid && $stable(rd));
+      rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd
+  ));
   a_rd_has_sectors :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd.mask != '0);
   a_burst_inside_line :

@@ -51,45 +51,45 @@ module bk_home_mem_wr
     logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] slot;
   } burst_t;
 
-  logic                   id_valid;
-  logic [       ID_W-1:0] id_next;
-  logic                   id_take;
-  logic                   id_give;
+  logic                      id_valid;
+  logic    [       ID_W-1:0] id_next;
+  logic                      id_take;
+  logic                      id_give;
 
-  logic [            1:0] first_sector;
-  logic [            1:0] last_sector;
-  axi_ax_t                aw_next;
-  logic                   aw_room;
-  burst_t                 burst_next;
-  logic                   burst_room;
+  logic    [            1:0] first_sector;
+  logic    [            1:0] last_sector;
+  axi_ax_t                   aw_next;
+  logic                      aw_room;
+  burst_t                    burst_next;
+  logic                      burst_room;
 
-  logic [ BKH_ENTRY_W-1:0] id_entry [IDS];
-  logic [ BKH_LINE_W-1:0]  id_line  [IDS];
-  logic [ BKH_SECTORS-1:0] id_mask  [IDS];
-  logic [        IDS-1:0]  in_flight;
+  logic    [BKH_ENTRY_W-1:0] id_entry      [IDS];
+  logic    [ BKH_LINE_W-1:0] id_line       [IDS];
+  logic    [BKH_SECTORS-1:0] id_mask       [IDS];
+  logic    [        IDS-1:0] in_flight;
 
-  logic                   burst_valid;
-  burst_t                 burst;
-  logic                   burst_pop;
-  logic [            1:0] offset;
-  logic [            1:0] sector;
-  logic                   sector_dirty;
-  logic                   beat_issue;
-  logic [W_LEVEL_W-1:0]   w_level;
-  logic                   w_room;
+  logic                      burst_valid;
+  burst_t                    burst;
+  logic                      burst_pop;
+  logic    [            1:0] offset;
+  logic    [            1:0] sector;
+  logic                      sector_dirty;
+  logic                      beat_issue;
+  logic    [  W_LEVEL_W-1:0] w_level;
+  logic                      w_room;
 
-  logic                   pending_valid;
-  logic                   pending_gap;
-  logic                   pending_last;
-  axi_w_t                 w_next;
+  logic                      pending_valid;
+  logic                      pending_gap;
+  logic                      pending_last;
+  axi_w_t                    w_next;
 
-  logic                   b_take;
-  logic [       ID_W-1:0] b_id;
-  logic                   b_known;
-  logic                   done_valid;
-  logic [       ID_W-1:0] done_id;
-  logic                   done_known;
-  logic                   done_error;
+  logic                      b_take;
+  logic    [       ID_W-1:0] b_id;
+  logic                      b_known;
+  logic                      done_valid;
+  logic    [       ID_W-1:0] done_id;
+  logic                      done_known;
+  logic                      done_error;
 
   bk_home_mem_ids #(
       .IDS(IDS)
@@ -128,7 +128,7 @@ module bk_home_mem_wr
     burst_next.slot = wr.slot;
   end
 
-  assign id_take = enable && wr_valid && id_valid && aw_room && burst_room;
+  assign id_take  = enable && wr_valid && id_valid && aw_room && burst_room;
   assign wr_ready = id_take;
 
   bk_fifo #(
@@ -222,8 +222,8 @@ module bk_home_mem_wr
   always_ff @(posedge clk) begin
     if (id_take) begin
       id_entry[id_next] <= wr.entry;
-      id_line[id_next] <= wr.line;
-      id_mask[id_next] <= wr.mask;
+      id_line[id_next]  <= wr.line;
+      id_mask[id_next]  <= wr.mask;
     end
   end
 
@@ -234,7 +234,7 @@ module bk_home_mem_wr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight <= '0;
+      in_flight  <= '0;
       done_valid <= 1'b0;
     end else begin
       if (id_give) in_flight[done_id] <= 1'b0;
@@ -254,8 +254,8 @@ module bk_home_mem_wr
   assign id_give = done_valid && done_known;
   assign wdone_valid = id_give;
   always_comb begin
-    wdone.entry = id_entry[done_id];
-    wdone.mask = id_mask[done_id];
+    wdone.entry  = id_entry[done_id];
+    wdone.mask   = id_mask[done_id];
     wdone.status = done_error ? BKH_ERR : BKH_OK;
   end
 
@@ -269,13 +269,19 @@ module bk_home_mem_wr
 `ifndef SYNTHESIS
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi_aw_valid && !axi_aw_ready |=> axi_aw_valid && $stable(axi_aw));
+      axi_aw_valid && !axi_aw_ready |=> axi_aw_valid && $stable(
+      axi_aw
+  ));
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi_w_valid && !axi_w_ready |=> axi_w_valid && $stable(axi_w));
+      axi_w_valid && !axi_w_ready |=> axi_w_valid && $stable(
+      axi_w
+  ));
   a_wr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && !wr_ready |=> wr_valid && $stable(wr));
+      wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr
+  ));
   a_wr_has_sectors :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr.mask != '0);
   a_w_no_overflow :

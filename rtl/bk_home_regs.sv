@@ -54,49 +54,53 @@ module bk_home_regs
   localparam int unsigned IRQ_CAUSES = 2;
 
   localparam logic [31:0] CONFIG_VALUE = {
-    6'(CFG.wbs), 6'(CFG.evicts), 8'(CFG.txns), 4'($clog2(CFG.sf_sets)), 3'($clog2(CFG.sf_ways)),
+    6'(CFG.wbs),
+    6'(CFG.evicts),
+    8'(CFG.txns),
+    4'($clog2(CFG.sf_sets)),
+    3'($clog2(CFG.sf_ways)),
     5'(CFG.agents)
   };
 
-  logic                    live;
-  logic [            11:0] address;
-  logic                    access;
-  logic                    write_access;
-  logic                    read_access;
-  logic                    status_read;
-  logic                    mapped;
-  logic [            31:0] read_value;
-  logic                    counter_hit;
-  logic [   COUNTER_W-1:0] counter_index;
+  logic                        live;
+  logic     [            11:0] address;
+  logic                        access;
+  logic                        write_access;
+  logic                        read_access;
+  logic                        status_read;
+  logic                        mapped;
+  logic     [            31:0] read_value;
+  logic                        counter_hit;
+  logic     [   COUNTER_W-1:0] counter_index;
 
-  logic [    INIT_W-1:0]   init_count;
-  logic                    init_after_reset;
-  logic                    pt_clear;
+  logic     [      INIT_W-1:0] init_count;
+  logic                        init_after_reset;
+  logic                        pt_clear;
 
-  logic [            31:0] window_lo;
-  logic [            15:0] window_hi;
-  logic [        CODES:1]  err_codes;
-  logic [        CODES:1]  err_codes_cleared;
-  bkh_err_e                err_first_code;
-  logic [ BKH_AGENT_W-1:0] err_first_agent;
-  logic [  BKH_ADDR_W-1:0] err_addr;
-  logic [            31:0] err_count;
-  logic [            32:0] err_count_sum;
-  logic [ IRQ_CAUSES-1:0]  irq_enable;
-  logic [ IRQ_CAUSES-1:0]  irq_status;
-  logic [ IRQ_CAUSES-1:0]  irq_set;
+  logic     [            31:0] window_lo;
+  logic     [            15:0] window_hi;
+  logic     [         CODES:1] err_codes;
+  logic     [         CODES:1] err_codes_cleared;
+  bkh_err_e                    err_first_code;
+  logic     [ BKH_AGENT_W-1:0] err_first_agent;
+  logic     [  BKH_ADDR_W-1:0] err_addr;
+  logic     [            31:0] err_count;
+  logic     [            32:0] err_count_sum;
+  logic     [  IRQ_CAUSES-1:0] irq_enable;
+  logic     [  IRQ_CAUSES-1:0] irq_status;
+  logic     [  IRQ_CAUSES-1:0] irq_set;
 
-  logic [            31:0] count_low    [BKH_COUNTERS];
-  logic [            31:0] count_high   [BKH_COUNTERS];
-  logic [BKH_COUNTERS-1:0] carry;
-  logic [            31:0] snapshot;
-  logic [       INC_W-1:0] increment    [BKH_COUNTERS];
-  logic [       INC_W-1:0] increment_q  [BKH_COUNTERS];
+  logic     [            31:0] count_low         [BKH_COUNTERS];
+  logic     [            31:0] count_high        [BKH_COUNTERS];
+  logic     [BKH_COUNTERS-1:0] carry;
+  logic     [            31:0] snapshot;
+  logic     [       INC_W-1:0] increment         [BKH_COUNTERS];
+  logic     [       INC_W-1:0] increment_q       [BKH_COUNTERS];
 
-  logic                    err_any;
-  bkh_err_t                err_pick;
-  logic [   ERR_NEW_W-1:0] err_new;
-  logic [   ERR_NEW_W-1:0] err_new_q;
+  logic                        err_any;
+  bkh_err_t                    err_pick;
+  logic     [   ERR_NEW_W-1:0] err_new;
+  logic     [   ERR_NEW_W-1:0] err_new_q;
 
   // the block answers nothing until reset has ended
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,8 +235,8 @@ module bk_home_regs
       end
 
       // errors are counted a cycle after they are recorded, to start the add from a register
-      err_new_q <= err_new;
-      err_count <= err_count_sum[32] ? '1 : err_count_sum[31:0];
+      err_new_q  <= err_new;
+      err_count  <= err_count_sum[32] ? '1 : err_count_sum[31:0];
 
       irq_status <= irq_status | irq_set;
       if (write_access && address == BKH_REG_IRQ_STATUS) begin
@@ -265,8 +269,8 @@ module bk_home_regs
       snapshot <= '0;
       for (int index = 0; index < BKH_COUNTERS; index++) begin
         increment_q[index] <= '0;
-        count_low[index] <= '0;
-        count_high[index] <= '0;
+        count_low[index]   <= '0;
+        count_high[index]  <= '0;
       end
     end else begin
       for (int index = 0; index < BKH_COUNTERS; index++) begin

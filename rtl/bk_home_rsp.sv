@@ -23,17 +23,17 @@ module bk_home_rsp
     input  logic [BKH_SECTOR_BITS-1:0] db_read_data,
 
     output logic      [AGENTS-1:0] agt_rsp_valid,
-    output rsp_flit_t              agt_rsp       [AGENTS],
+    output rsp_flit_t              agt_rsp      [AGENTS],
     input  logic      [AGENTS-1:0] agt_rsp_ready
 );
 
-  logic            [AGENTS-1:0] chan_grant_valid;
-  logic            [AGENTS-1:0] chan_grant_ready;
-  logic            [AGENTS-1:0] read_request;
-  logic            [BKH_SLOT_W-1:0] read_slot  [AGENTS];
-  logic            [AGENTS-1:0] read_pick;
-  logic            [AGENTS-1:0] done_valid;
-  bkh_grant_done_t              done         [AGENTS];
+  logic            [    AGENTS-1:0] chan_grant_valid;
+  logic            [    AGENTS-1:0] chan_grant_ready;
+  logic            [    AGENTS-1:0] read_request;
+  logic            [BKH_SLOT_W-1:0] read_slot        [AGENTS];
+  logic            [    AGENTS-1:0] read_pick;
+  logic            [    AGENTS-1:0] done_valid;
+  bkh_grant_done_t                  done             [AGENTS];
 
   for (genvar a = 0; a < AGENTS; a++) begin : g_agent
     assign chan_grant_valid[a] = grant_valid && (32'(grant.agent) == a);
@@ -99,7 +99,9 @@ module bk_home_rsp
 `ifndef SYNTHESIS
   a_grant_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && !grant_ready |=> grant_valid && $stable(grant));
+      grant_valid && !grant_ready |=> grant_valid && $stable(
+      grant
+  ));
   a_grant_agent_range :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> 32'(grant.agent) < AGENTS);
   a_one_done :

@@ -26,47 +26,47 @@ module bk_home_rsp_chan
 
   localparam int unsigned HALF_BITS = BKH_SECTOR_BITS / 2;
 
-  logic                   to_data;
-  logic                   data_push;
-  logic                   data_room;
-  logic                   data_waiting;
-  bkh_grant_t             data_head;
-  logic                   data_pop;
-  logic                   short_push;
-  logic                   short_room;
-  logic                   short_waiting;
-  bkh_grant_t             short_head;
-  logic                   short_pop;
+  logic                             to_data;
+  logic                             data_push;
+  logic                             data_room;
+  logic                             data_waiting;
+  bkh_grant_t                       data_head;
+  logic                             data_pop;
+  logic                             short_push;
+  logic                             short_room;
+  logic                             short_waiting;
+  bkh_grant_t                       short_head;
+  logic                             short_pop;
 
   // the data message at the head of its queue is read and sent from there
-  logic                   started;
-  logic [BKH_SECTORS-1:0] read_left;
-  logic [BKH_SECTORS-1:0] to_read;
-  logic [            1:0] read_sector;
-  logic [            1:0] final_sector;
-  logic                   read_fire;
-  logic                   pending;
-  logic [            1:0] pending_sector;
-  logic                   pending_final;
+  logic                             started;
+  logic       [    BKH_SECTORS-1:0] read_left;
+  logic       [    BKH_SECTORS-1:0] to_read;
+  logic       [                1:0] read_sector;
+  logic       [                1:0] final_sector;
+  logic                             read_fire;
+  logic                             pending;
+  logic       [                1:0] pending_sector;
+  logic                             pending_final;
 
   // sector held for its second flit, or for both while the channel waits
-  logic                   buffer_valid;
-  logic                   buffer_half;
-  logic [            1:0] buffer_sector;
-  logic [BKH_SECTOR_BITS-1:0] buffer_data;
+  logic                             buffer_valid;
+  logic                             buffer_half;
+  logic       [                1:0] buffer_sector;
+  logic       [BKH_SECTOR_BITS-1:0] buffer_data;
 
-  logic                   data_flit_valid;
-  logic [            1:0] flit_sector;
-  logic                   flit_half;
-  logic [  HALF_BITS-1:0] flit_data;
-  logic                   data_fire;
-  logic                   sending_data;
-  logic                   prefer_short;
-  logic                   pick_short;
-  logic                   locked;
-  logic                   locked_short;
-  logic                   unused_fields;
-  logic                   short_fire;
+  logic                             data_flit_valid;
+  logic       [                1:0] flit_sector;
+  logic                             flit_half;
+  logic       [      HALF_BITS-1:0] flit_data;
+  logic                             data_fire;
+  logic                             sending_data;
+  logic                             prefer_short;
+  logic                             pick_short;
+  logic                             locked;
+  logic                             locked_short;
+  logic                             unused_fields;
+  logic                             short_fire;
 
   // data grants and one-flit messages queue apart
   assign to_data = (grant.op == BKH_RSP_GRANT) && (grant.datamask != '0);
@@ -151,9 +151,9 @@ module bk_home_rsp_chan
       pending_final <= (to_read & ~(BKH_SECTORS'(1) << read_sector)) == '0;
     end
     if (pending) begin
-      buffer_data <= read_data;
+      buffer_data   <= read_data;
       buffer_sector <= pending_sector;
-      buffer_half <= data_fire;
+      buffer_half   <= data_fire;
     end else if (data_fire) begin
       buffer_half <= 1'b1;
     end
@@ -227,7 +227,9 @@ module bk_home_rsp_chan
 `ifndef SYNTHESIS
   a_rsp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp));
+      rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp
+  ));
   a_buffer_free_at_return :
   assert property (@(posedge clk) disable iff (!rst_n) pending |-> !buffer_valid);
   a_data_grant_ok :

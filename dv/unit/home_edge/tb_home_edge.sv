@@ -47,105 +47,105 @@ module tb_home_edge;
   endtask
 
   // ports of the units
-  logic                                          enable;
-  logic               [    BKH_BASE_W-1:0]       window_base;
-  logic                                          window_en;
-  logic               [        AGENTS-1:0]       agt_req_valid;
-  bk_home_req_flit_t                             agt_req          [AGENTS];
-  logic               [        AGENTS-1:0]       agt_req_ready;
-  logic               [        AGENTS-1:0]       agt_srsp_valid;
-  bk_home_srsp_flit_t                            agt_srsp         [AGENTS];
-  logic               [        AGENTS-1:0]       agt_srsp_ready;
-  logic               [        AGENTS-1:0]       agt_rsp_valid;
-  bk_home_rsp_flit_t                             agt_rsp          [AGENTS];
-  logic               [        AGENTS-1:0]       agt_rsp_ready;
-  logic               [        AGENTS-1:0]       new_valid;
-  bkh_req_t                                      new_req          [AGENTS];
-  logic               [        AGENTS-1:0]       new_ready;
-  logic               [        AGENTS-1:0]       wb_valid;
-  bkh_wb_t                                       wb               [AGENTS];
-  logic               [        AGENTS-1:0]       wb_ready;
-  logic                                          srsp_valid;
-  bkh_srsp_t                                     srsp;
-  logic                                          srsp_ready;
-  logic                                          ack_valid;
-  bkh_ack_t                                      ack;
-  logic                                          ack_ready;
-  logic                                          rec_read;
-  logic               [     BKH_REC_W-1:0]       rec_id;
-  logic               [   BKH_SECTORS-1:0]       rec_mask;
-  bkh_req_t                                      rec;
-  logic               [        AGENTS-1:0]       snoop_valid;
-  logic               [        AGENTS-1:0][BKH_SECTORS-1:0] snoop_mask;
-  logic               [        AGENTS-1:0]       snoop_sent;
-  logic               [        AGENTS-1:0]       snoop_open;
-  logic                                          rd_valid;
-  bkh_mem_rd_t                                   rd;
-  logic                                          rd_ready;
-  logic                                          rdata_valid;
-  bkh_mem_rdata_t                                rdata;
-  logic                                          wr_valid;
-  bkh_mem_wr_t                                   wr;
-  logic                                          wr_ready;
-  logic                                          wdone_valid;
-  bkh_mem_wdone_t                                wdone;
-  logic                                          grant_valid;
-  bkh_grant_t                                    grant;
-  logic                                          grant_ready;
-  logic                                          grant_done_valid;
-  bkh_grant_done_t                               grant_done;
-  logic                                          slot_free_valid;
-  logic               [    BKH_SLOT_W-1:0]       slot_free;
-  logic                                          axi_ar_valid;
-  bk_home_axi_ax_t                               axi_ar;
-  logic                                          axi_ar_ready;
-  logic                                          axi_r_valid;
-  bk_home_axi_r_t                                axi_r;
-  logic                                          axi_r_ready;
-  logic                                          axi_aw_valid;
-  bk_home_axi_ax_t                               axi_aw;
-  logic                                          axi_aw_ready;
-  logic                                          axi_w_valid;
-  bk_home_axi_w_t                                axi_w;
-  logic                                          axi_w_ready;
-  logic                                          axi_b_valid;
-  bk_home_axi_b_t                                axi_b;
-  logic                                          axi_b_ready;
-  logic               [    2*AGENTS-1:0]       in_err_valid;
-  bkh_err_t                                      in_err           [2*AGENTS];
-  logic               [             1:0]       mem_err_valid;
-  bkh_err_t                                      mem_err          [2];
-  bkh_evt_t                                      in_evt;
-  bkh_evt_t                                      mem_evt;
-  bkh_evt_t                                      rsp_evt;
+  logic                                                        enable;
+  logic               [     BKH_BASE_W-1:0]                    window_base;
+  logic                                                        window_en;
+  logic               [         AGENTS-1:0]                    agt_req_valid;
+  bk_home_req_flit_t                                           agt_req          [  AGENTS];
+  logic               [         AGENTS-1:0]                    agt_req_ready;
+  logic               [         AGENTS-1:0]                    agt_srsp_valid;
+  bk_home_srsp_flit_t                                          agt_srsp         [  AGENTS];
+  logic               [         AGENTS-1:0]                    agt_srsp_ready;
+  logic               [         AGENTS-1:0]                    agt_rsp_valid;
+  bk_home_rsp_flit_t                                           agt_rsp          [  AGENTS];
+  logic               [         AGENTS-1:0]                    agt_rsp_ready;
+  logic               [         AGENTS-1:0]                    new_valid;
+  bkh_req_t                                                    new_req          [  AGENTS];
+  logic               [         AGENTS-1:0]                    new_ready;
+  logic               [         AGENTS-1:0]                    wb_valid;
+  bkh_wb_t                                                     wb               [  AGENTS];
+  logic               [         AGENTS-1:0]                    wb_ready;
+  logic                                                        srsp_valid;
+  bkh_srsp_t                                                   srsp;
+  logic                                                        srsp_ready;
+  logic                                                        ack_valid;
+  bkh_ack_t                                                    ack;
+  logic                                                        ack_ready;
+  logic                                                        rec_read;
+  logic               [      BKH_REC_W-1:0]                    rec_id;
+  logic               [    BKH_SECTORS-1:0]                    rec_mask;
+  bkh_req_t                                                    rec;
+  logic               [         AGENTS-1:0]                    snoop_valid;
+  logic               [         AGENTS-1:0][  BKH_SECTORS-1:0] snoop_mask;
+  logic               [         AGENTS-1:0]                    snoop_sent;
+  logic               [         AGENTS-1:0]                    snoop_open;
+  logic                                                        rd_valid;
+  bkh_mem_rd_t                                                 rd;
+  logic                                                        rd_ready;
+  logic                                                        rdata_valid;
+  bkh_mem_rdata_t                                              rdata;
+  logic                                                        wr_valid;
+  bkh_mem_wr_t                                                 wr;
+  logic                                                        wr_ready;
+  logic                                                        wdone_valid;
+  bkh_mem_wdone_t                                              wdone;
+  logic                                                        grant_valid;
+  bkh_grant_t                                                  grant;
+  logic                                                        grant_ready;
+  logic                                                        grant_done_valid;
+  bkh_grant_done_t                                             grant_done;
+  logic                                                        slot_free_valid;
+  logic               [     BKH_SLOT_W-1:0]                    slot_free;
+  logic                                                        axi_ar_valid;
+  bk_home_axi_ax_t                                             axi_ar;
+  logic                                                        axi_ar_ready;
+  logic                                                        axi_r_valid;
+  bk_home_axi_r_t                                              axi_r;
+  logic                                                        axi_r_ready;
+  logic                                                        axi_aw_valid;
+  bk_home_axi_ax_t                                             axi_aw;
+  logic                                                        axi_aw_ready;
+  logic                                                        axi_w_valid;
+  bk_home_axi_w_t                                              axi_w;
+  logic                                                        axi_w_ready;
+  logic                                                        axi_b_valid;
+  bk_home_axi_b_t                                              axi_b;
+  logic                                                        axi_b_ready;
+  logic               [       2*AGENTS-1:0]                    in_err_valid;
+  bkh_err_t                                                    in_err           [2*AGENTS];
+  logic               [                1:0]                    mem_err_valid;
+  bkh_err_t                                                    mem_err          [       2];
+  bkh_evt_t                                                    in_evt;
+  bkh_evt_t                                                    mem_evt;
+  bkh_evt_t                                                    rsp_evt;
 
   // connections between the units
-  logic                                          mem_alloc_valid;
-  logic               [   BKH_SECTORS-1:0]       mem_alloc_mask;
-  logic                                          mem_alloc_ready;
-  logic               [   BKH_SECTORS-1:0][BKH_SLOT_W-1:0] mem_alloc_slot;
-  logic                                          in_alloc_valid;
-  logic               [   BKH_SECTORS-1:0]       in_alloc_mask;
-  logic               [             2:0]       in_alloc_release;
-  logic                                          in_alloc_ready;
-  logic               [   BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_alloc_slot;
-  logic               [   BKH_SECTORS-1:0]       in_free_valid;
-  logic               [   BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_free;
-  logic                                          mem_claim;
-  logic                                          mem_write;
-  logic               [    BKH_SLOT_W-1:0]       mem_write_slot;
-  logic               [BKH_SECTOR_BITS-1:0]       mem_write_data;
-  logic               [             1:0]       half_write_valid;
-  logic               [             1:0]       half_write_ready;
-  logic               [             1:0][BKH_SLOT_W-1:0] half_write_slot;
-  logic               [             1:0][BKH_FLIT_BITS-1:0] half_write_data;
-  logic                                          rsp_read_valid;
-  logic                                          rsp_read_ready;
-  logic               [    BKH_SLOT_W-1:0]       rsp_read_slot;
-  logic                                          wr_read_valid;
-  logic                                          wr_read_ready;
-  logic               [    BKH_SLOT_W-1:0]       wr_read_slot;
-  logic               [BKH_SECTOR_BITS-1:0]       read_data;
+  logic                                                        mem_alloc_valid;
+  logic               [    BKH_SECTORS-1:0]                    mem_alloc_mask;
+  logic                                                        mem_alloc_ready;
+  logic               [    BKH_SECTORS-1:0][   BKH_SLOT_W-1:0] mem_alloc_slot;
+  logic                                                        in_alloc_valid;
+  logic               [    BKH_SECTORS-1:0]                    in_alloc_mask;
+  logic               [                2:0]                    in_alloc_release;
+  logic                                                        in_alloc_ready;
+  logic               [    BKH_SECTORS-1:0][   BKH_SLOT_W-1:0] in_alloc_slot;
+  logic               [    BKH_SECTORS-1:0]                    in_free_valid;
+  logic               [    BKH_SECTORS-1:0][   BKH_SLOT_W-1:0] in_free;
+  logic                                                        mem_claim;
+  logic                                                        mem_write;
+  logic               [     BKH_SLOT_W-1:0]                    mem_write_slot;
+  logic               [BKH_SECTOR_BITS-1:0]                    mem_write_data;
+  logic               [                1:0]                    half_write_valid;
+  logic               [                1:0]                    half_write_ready;
+  logic               [                1:0][   BKH_SLOT_W-1:0] half_write_slot;
+  logic               [                1:0][BKH_FLIT_BITS-1:0] half_write_data;
+  logic                                                        rsp_read_valid;
+  logic                                                        rsp_read_ready;
+  logic               [     BKH_SLOT_W-1:0]                    rsp_read_slot;
+  logic                                                        wr_read_valid;
+  logic                                                        wr_read_ready;
+  logic               [     BKH_SLOT_W-1:0]                    wr_read_slot;
+  logic               [BKH_SECTOR_BITS-1:0]                    read_data;
 
   bk_home_in #(
       .CFG(CFG)
@@ -301,9 +301,8 @@ module tb_home_edge;
   );
 
   // data of a sector half, unique per line, sector, half and version
-  function automatic logic [BKH_FLIT_BITS-1:0] pattern(input logic [BKH_LINE_W-1:0] line,
-                                                       input int sector, input int half,
-                                                       input int version);
+  function automatic logic [BKH_FLIT_BITS-1:0] pattern(
+      input logic [BKH_LINE_W-1:0] line, input int sector, input int half, input int version);
     logic [31:0] word;
     word = {line[15:0], 4'(sector), 4'(half), 8'(version)};
     return {8{word ^ 32'h5a5a_0000}};
@@ -329,7 +328,7 @@ module tb_home_edge;
 
   assign axi_ar_ready = 1'b1;
   assign axi_aw_ready = 1'b1;
-  assign axi_w_ready = 1'b1;
+  assign axi_w_ready  = 1'b1;
 
   always @(posedge clk) begin
     if (rst_n && rd_valid && rd_ready) rd_handshake_cycle = cycle;
@@ -375,16 +374,17 @@ module tb_home_edge;
     // a write completes once its AW and every beat are in
     if (aw_queue.size() != 0 && w_queue.size() > int'(aw_queue[0].len)) begin
       bk_home_axi_ax_t burst;
-      bk_home_axi_b_t b;
+      bk_home_axi_b_t  b;
       burst = aw_queue.pop_front();
       for (int beat = 0; beat <= int'(burst.len); beat++) begin
         bk_home_axi_w_t w;
         w = w_queue.pop_front();
         check(w.last == (beat == int'(burst.len)), "W last on the final beat only");
         check(w.strb == '0 || w.strb == '1, "W strobe all ones or all zeros");
-        if (w.strb == '1) memory[{burst.addr[BKH_ADDR_W-1:8], 2'(burst.addr[7:6] + 2'(beat))}] = w.data;
+        if (w.strb == '1)
+          memory[{burst.addr[BKH_ADDR_W-1:8], 2'(burst.addr[7:6]+2'(beat))}] = w.data;
       end
-      b.id = burst.id;
+      b.id   = burst.id;
       b.resp = 2'b00;
       b_queue.push_back(b);
     end
@@ -467,7 +467,7 @@ module tb_home_edge;
   end
 
   // agent channel drivers
-  bk_home_req_flit_t req_queue[AGENTS][$];
+  bk_home_req_flit_t  req_queue [AGENTS][$];
   bk_home_srsp_flit_t srsp_queue[AGENTS][$];
 
   always @(posedge clk) begin
@@ -528,10 +528,9 @@ module tb_home_edge;
     end
   endtask
 
-  task automatic send_snoop_response(input int port, input int id,
-                                     input logic [BKH_SECTORS-1:0] mask,
-                                     input logic [BKH_SECTORS-1:0] datamask,
-                                     input logic [BKH_LINE_W-1:0] line, input int version);
+  task automatic send_snoop_response(
+      input int port, input int id, input logic [BKH_SECTORS-1:0] mask,
+      input logic [BKH_SECTORS-1:0] datamask, input logic [BKH_LINE_W-1:0] line, input int version);
     bk_home_srsp_flit_t flit;
     int left;
     left = 2 * $countones(datamask);
@@ -550,9 +549,9 @@ module tb_home_edge;
         if (datamask[sector]) begin
           left--;
           flit.sector = 2'(sector);
-          flit.half = half[0];
-          flit.last = left == 0;
-          flit.data = pattern(line, sector, half, version);
+          flit.half   = half[0];
+          flit.last   = left == 0;
+          flit.data   = pattern(line, sector, half, version);
           srsp_queue[port].push_back(flit);
         end
       end
@@ -593,8 +592,8 @@ module tb_home_edge;
     @(negedge clk);
     rd_valid = 1'b1;
     rd.entry = 9'(entry);
-    rd.line = line;
-    rd.mask = mask;
+    rd.line  = line;
+    rd.mask  = mask;
     do @(posedge clk); while (!rd_ready);
     @(negedge clk);
     rd_valid = 1'b0;
@@ -634,8 +633,8 @@ module tb_home_edge;
                 "grant masks");
           check(f.sector == 2'(sector) && f.half == half[0], "grant flit order");
           check(f.last == (n == flits), "grant last flit");
-          check(f.data == pattern(line, sector, half, version),
-                $sformatf("grant data of sector %0d half %0d", sector, half));
+          check(f.data == pattern(line, sector, half, version), $sformatf(
+                "grant data of sector %0d half %0d", sector, half));
         end
       end
     end
@@ -682,20 +681,22 @@ module tb_home_edge;
     @(negedge clk);
     wr_valid = 1'b1;
     wr.entry = 9'd20;
-    wr.line = w.line;
-    wr.mask = w.mask;
-    wr.slot = w.slot;
+    wr.line  = w.line;
+    wr.mask  = w.mask;
+    wr.slot  = w.slot;
     do @(posedge clk); while (!wr_ready);
     @(negedge clk);
     wr_valid = 1'b0;
     `WAIT_FOR("write done", wdone_seen.size() >= 1)
-    check(wdone_seen[0].entry == 9'd20 && wdone_seen[0].mask == 4'b0101
-          && wdone_seen[0].status == BKH_OK, "write done");
+    check(
+        wdone_seen[0].entry == 9'd20 && wdone_seen[0].mask == 4'b0101
+          && wdone_seen[0].status == BKH_OK,
+        "write done");
     void'(wdone_seen.pop_front());
-    check(memory[{window_line(3), 2'd0}] == {pattern(window_line(3), 0, 1, 1),
-                                             pattern(window_line(3), 0, 0, 1)}, "memory sector 0");
-    check(memory[{window_line(3), 2'd2}] == {pattern(window_line(3), 2, 1, 1),
-                                             pattern(window_line(3), 2, 0, 1)}, "memory sector 2");
+    check(memory[{window_line(3), 2'd0}] == {pattern(window_line(3), 0, 1, 1), pattern(
+          window_line(3), 0, 0, 1)}, "memory sector 0");
+    check(memory[{window_line(3), 2'd2}] == {pattern(window_line(3), 2, 1, 1), pattern(
+          window_line(3), 2, 0, 1)}, "memory sector 2");
     check(!memory.exists({window_line(3), 2'd1}), "sector 1 not written");
     free_slots(w.mask, w.slot);
 
@@ -732,8 +733,8 @@ module tb_home_edge;
     for (int half = 0; half < 2; half++) begin
       f = flit_seen[2].pop_front();
       void'(flit_cycle[2].pop_front());
-      check(f.data == pattern(window_line(3), 0, half, 1) && f.half == half[0]
-            && f.last == (half == 1), "granted read data");
+      check(f.data == pattern(window_line(3), 0, half, 1
+            ) && f.half == half[0] && f.last == (half == 1), "granted read data");
     end
     `WAIT_FOR("grant done", done_seen.size() >= 1)
     void'(done_seen.pop_front());
@@ -744,12 +745,12 @@ module tb_home_edge;
     // snoop with reserved room, its data forwarded to agent 0
     @(negedge clk);
     snoop_valid[2] = 1'b1;
-    snoop_mask[2] = 4'b0010;
+    snoop_mask[2]  = 4'b0010;
     while (!snoop_open[2]) @(negedge clk);
     snoop_sent[2] = 1'b1;
     @(negedge clk);
     snoop_valid[2] = 1'b0;
-    snoop_sent[2] = 1'b0;
+    snoop_sent[2]  = 1'b0;
     send_snoop_response(2, 3, 4'b0010, 4'b0010, window_line(7), 2);
     `WAIT_FOR("snoop response", srsp_seen.size() >= 1)
     s = srsp_seen.pop_front();
@@ -765,19 +766,21 @@ module tb_home_edge;
     `WAIT_FOR("requests", new_seen[1].size() >= 2)
     idle(4);
     check(new_seen[1].size() == 2, "open sector not taken again");
-    check(new_seen[1][0].op == BKH_REQ_RD_SHARED && new_seen[1][1].op == BKH_REQ_RD_OWN
-          && !new_seen[1][0].bad && !new_seen[1][1].bad, "requests in order");
+    check(
+        new_seen[1][0].op == BKH_REQ_RD_SHARED && new_seen[1][1].op == BKH_REQ_RD_OWN
+          && !new_seen[1][0].bad && !new_seen[1][1].bad,
+        "requests in order");
     check(err_seen.size() == 1 && err_seen[0].code == BKH_ERR_REQ_ID, "reused sector recorded");
     err_seen.delete();
     new_seen[1].delete();
     @(negedge clk);
     rec_read = 1'b1;
-    rec_id = {4'd1, 8'd3};
+    rec_id   = {4'd1, 8'd3};
     rec_mask = 4'b0010;
     @(negedge clk);
     rec_read = 1'b0;
-    check(rec.op == BKH_REQ_RD_OWN && rec.line == window_line(9) && rec.agent == 4'd1
-          && rec.txn == 8'd3, "woken record of sector 1");
+    check(rec.op == BKH_REQ_RD_OWN && rec.line == window_line(9
+          ) && rec.agent == 4'd1 && rec.txn == 8'd3, "woken record of sector 1");
     @(negedge clk);
     rec_read = 1'b1;
     rec_mask = 4'b0001;
@@ -801,8 +804,10 @@ module tb_home_edge;
     `WAIT_FOR("bad requests", new_seen[2].size() >= 2)
     check(new_seen[2][0].bad && new_seen[2][1].bad && new_seen[2][0].agent == 4'd2,
           "bad requests marked");
-    check(err_seen.size() == 2 && err_seen[0].code == BKH_ERR_AGENT
-          && err_seen[1].code == BKH_ERR_WINDOW, "bad requests recorded");
+    check(
+        err_seen.size() == 2 && err_seen[0].code == BKH_ERR_AGENT
+          && err_seen[1].code == BKH_ERR_WINDOW,
+        "bad requests recorded");
     err_seen.delete();
     new_seen[2].delete();
 
@@ -833,9 +838,10 @@ module tb_home_edge;
     inject_read_error = 1'b0;
     stray_r = 1'b1;
     idle(4);
-    check(err_seen.size() == 2 && err_seen[0].code == BKH_ERR_AXI_READ
-          && err_seen[0].addr == {window_line(5), 8'd0} && err_seen[1].code == BKH_ERR_AXI_ID,
-          "memory errors recorded");
+    check(
+        err_seen.size() == 2 && err_seen[0].code == BKH_ERR_AXI_READ
+          && err_seen[0].addr == {window_line(
+        5), 8'd0} && err_seen[1].code == BKH_ERR_AXI_ID, "memory errors recorded");
     err_seen.delete();
 
     // every slot is back in the free list

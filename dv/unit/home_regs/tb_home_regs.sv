@@ -20,22 +20,22 @@ module tb_home_regs;
     forever #5 clk = ~clk;
   end
 
-  logic                              psel;
-  logic                              penable;
-  logic                              pwrite;
-  logic     [                  11:0] paddr;
-  logic     [                  31:0] pwdata;
-  logic     [                  31:0] prdata;
-  logic                              pready;
-  logic                              pslverr;
-  logic                              pt_init;
-  logic                              init_done;
-  bkh_evt_t                          evt        [EVT_SOURCES];
-  logic     [       ERR_SOURCES-1:0] err_valid;
-  bkh_err_t                          err        [ERR_SOURCES];
-  logic     [        BKH_BASE_W-1:0] window_base;
-  logic                              window_en;
-  logic                              irq;
+  logic                       psel;
+  logic                       penable;
+  logic                       pwrite;
+  logic     [           11:0] paddr;
+  logic     [           31:0] pwdata;
+  logic     [           31:0] prdata;
+  logic                       pready;
+  logic                       pslverr;
+  logic                       pt_init;
+  logic                       init_done;
+  bkh_evt_t                   evt         [EVT_SOURCES];
+  logic     [ERR_SOURCES-1:0] err_valid;
+  bkh_err_t                   err         [ERR_SOURCES];
+  logic     [ BKH_BASE_W-1:0] window_base;
+  logic                       window_en;
+  logic                       irq;
 
   bk_home_regs #(
       .CFG        (CFG),
@@ -73,8 +73,8 @@ module tb_home_regs;
   endtask
 
   // one APB transfer; returns the read data and the error flag
-  task automatic access(input bit write, input logic [11:0] address, input logic [31:0] data,
-                        output logic [31:0] value, output logic error);
+  task automatic access (input bit write, input logic [11:0] address, input logic [31:0] data,
+                         output logic [31:0] value, output logic error);
     int waited;
     @(negedge clk);
     psel = 1'b1;
@@ -103,14 +103,14 @@ module tb_home_regs;
                             input string what);
     logic [31:0] value;
     logic error;
-    access(1'b0, address, '0, value, error);
+    access (1'b0, address, '0, value, error);
     check(!error && value === expected, $sformatf("%s: %h, %h expected", what, value, expected));
   endtask
 
   task automatic write_reg(input logic [11:0] address, input logic [31:0] data);
     logic [31:0] value;
     logic error;
-    access(1'b1, address, data, value, error);
+    access (1'b1, address, data, value, error);
     check(!error, $sformatf("write of %h completes without error", address));
   endtask
 
@@ -118,9 +118,9 @@ module tb_home_regs;
                               input logic [47:0] addr);
     @(negedge clk);
     err_valid[source] = 1'b1;
-    err[source].code = code;
+    err[source].code  = code;
     err[source].agent = 4'(agent);
-    err[source].addr = addr;
+    err[source].addr  = addr;
     @(negedge clk);
     err_valid[source] = 1'b0;
   endtask
@@ -143,8 +143,9 @@ module tb_home_regs;
     rst_n = 1'b1;
 
     // STATUS answers during initialization, which lasts init_cycles
-    access(1'b0, BKH_REG_STATUS, '0, value, error);
-    check(value == 32'h2 && !init_done && pt_init, $sformatf("STATUS during initialization %h", value));
+    access (1'b0, BKH_REG_STATUS, '0, value, error);
+    check(value == 32'h2 && !init_done && pt_init, $sformatf(
+          "STATUS during initialization %h", value));
     cycles = 0;
     while (!init_done && cycles < 100) begin
       @(negedge clk);
@@ -164,7 +165,7 @@ module tb_home_regs;
     check(window_en && window_base == 20'h12345, "window outputs");
 
     // unmapped address
-    access(1'b0, 12'h0f0, '0, value, error);
+    access (1'b0, 12'h0f0, '0, value, error);
     check(error && value == '0, "unmapped read");
 
     // page table clear with its interrupt
@@ -202,8 +203,8 @@ module tb_home_regs;
 
     // counters: two sources summed, high half through CNT_HI
     @(negedge clk);
-    evt[0].rd_shared = 4'd3;
-    evt[1].rd_shared = 4'd2;
+    evt[0].rd_shared  = 4'd3;
+    evt[1].rd_shared  = 4'd2;
     evt[1].mem_writes = 2'd1;
     repeat (10) @(negedge clk);
     evt[0] = '0;
