@@ -1,0 +1,183 @@
+module bk_home_snp
+  import bk_home_pkg::*;
+  import bk_home_tt_pkg::*;
+#(
+    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT,
+    parameter int unsigned ENTRIES = 224
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // candidates of the transaction and eviction entries, per agent
+    input bkh_tt_snp_cand_t [CFG.agents-1:0] cand [ENTRIES],
+    input logic             [BKH_LINE_W-1:0] lines[ENTRIES],
+
+    // snoops taken from their entries
+    output logic [CFG.agents-1:0]                  sent_valid,
+    output logic [CFG.agents-1:0][BKH_ENTRY_W-1:0] sent_entry,
+    output logic [CFG.agents-1:0][BKH_SECTORS-1:0] sent_mask,
+
+    // agent channels
+    output logic         [CFG.agents-1:0] snoop_valid,
+    input  logic         [CFG.agents-1:0] snoop_ready,
+    output bk_home_snp_t                  snoop      [CFG.agents],
+
+    // snoop responses from ingress
+    input  logic      srsp_valid,
+    output logic      srsp_ready,
+    input  bkh_srsp_t srsp,
+
+    // outcomes of transaction entries to the pipe, of eviction entries straight to the entry
+    output logic         snpres_valid,
+    input  logic         snpres_ready,
+    output bkh_op_t      snpres,
+    output logic         direct_valid,
+    output bkh_snp_res_t direct,
+
+    // data slots of a response that matches nothing
+    output logic [BKH_SECTORS-1:0]                 drop_valid,
+    output logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] drop_slot,
+
+    output logic           err_valid,
+    output bkh_err_t       err,
+    output logic     [3:0] sent_count
+);
+
+  localparam int unsigned AGENTS = CFG.agents;
+  localparam int unsigned ENTRY_IDX_W = $clog2(ENTRIES);
+
+  // per-agent senders
+  logic [AGENTS-1:0] lookup_valid;
+  logic [AGENTS-1:0] lookup_hit;
+  logic [AGENTS-1:0][BKH_ENTRY_W-1:0] lookup_entry;
+  logic [AGENTS-1:0][BKH_SECTORS-1:0] lookup_mask;
+
+  for (genvar a = 0; a < AGENTS; a++) begin : g_agent
+    bkh_tt_snp_cand_t agent_cand[ENTRIES];
+
+    for (genvar e = 0; e < ENTRIES; e++) begin : g_cand
+      assign agent_cand[e] = cand[e][a];
+    end
+
+    assign lookup_valid[a] = srsp_valid && srsp_ready && (32'(srsp.agent) == a);
+
+    bk_home_snp_agent #(
+        .CFG    (CFG),
+        .AGENT  (a),
+        .ENTRIES(ENTRIES)
+    ) u_agent (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .cand        (agent_cand),
+        .lines       (lines),
+        .sent_valid  (sent_valid[a]),
+        .sent_entry  (sent_entry[a]),
+        .sent_mask   (sent_mask[a]),
+        .snoop_valid (snoop_valid[a]),
+        .snoop_ready (snoop_ready[a]),
+        .snoop       (snoop[a]),
+        .lookup_valid(lookup_valid[a]),
+        .lookup_id   (srsp.id),
+        .lookup_hit  (lookup_hit[a]),
+        .lookup_entry(lookup_entry[a]),
+        .lookup_mask (lookup_mask[a])
+    );
+  end
+
+  always_comb begin
+    sent_count = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      sent_count = sent_count + 4'(sent_valid[a]);
+    end
+  end
+
+  // response matched to its entry
+  logic take;
+  logic hit;
+  logic [BKH_ENTRY_W-1:0] entry;
+  logic [BKH_SECTORS-1:0] mask;
+  logic to_pipe;
+  bkh_snp_res_t res;
+
+  assign srsp_ready = !snpres_valid || snpres_ready;
+  assign take = srsp_valid && srsp_ready;
+
+  always_comb begin
+    hit   = 1'b0;
+    entry = '0;
+    mask  = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (lookup_hit[a]) begin
+        hit   = 1'b1;
+        entry = lookup_entry[a];
+        mask  = lookup_mask[a];
+      end
+    end
+    to_pipe = 32'(entry) < CFG.txns;
+    res = '0;
+    res.agent = srsp.agent;
+    res.entry = entry;
+    res.line = lines[ENTRY_IDX_W'(entry)];
+    res.mask = mask;
+    res.kept_s = srsp.kept_s & mask;
+    res.datamask = srsp.datamask & mask;
+    res.wbpend = srsp.wbpend & mask;
+    res.error = srsp.error;
+    res.slot = srsp.slot;
+  end
+
+  // a response for other sectors than its snoop is applied to the snoop's sectors and recorded
+  logic mask_bad;
+
+  assign mask_bad = take && hit && (srsp.mask != mask);
+  assign direct_valid = take && hit && !to_pipe;
+  assign direct = res;
+
+  // data of sectors that were not snooped, or of a response that matches nothing
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      drop_valid[s] = take && srsp.datamask[s] && !(hit && mask[s]);
+      drop_slot[s]  = srsp.slot[s];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snpres_valid <= 1'b0;
+      err_valid <= 1'b0;
+    end else begin
+      if (take && hit && to_pipe) begin
+        snpres_valid <= 1'b1;
+      end else if (snpres_ready) begin
+        snpres_valid <= 1'b0;
+      end
+      err_valid <= (take && !hit) || mask_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && hit && to_pipe) begin
+      snpres <= '0;
+      snpres.kind <= BKH_OP_SNPRES;
+      snpres.snp <= res;
+    end
+    if ((take && !hit) || mask_bad) begin
+      err.code  <= BKH_ERR_SNP_MATCH;
+      err.agent <= srsp.agent;
+      err.addr  <= '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_snpres_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snpres_valid && !snpres_ready |=> snpres_valid && $stable(
+      snpres
+  ));
+  a_srsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(srsp_valid));
+  a_one_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_hit));
+`endif
+
+endmodule

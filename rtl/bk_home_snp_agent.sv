@@ -1,0 +1,146 @@
+module bk_home_snp_agent
+  import bk_home_pkg::*;
+  import bk_home_tt_pkg::*;
+#(
+    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT,
+    parameter int unsigned AGENT = 0,
+    parameter int unsigned ENTRIES = 224
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // candidates of the transaction and eviction entries for this agent
+    input bkh_tt_snp_cand_t                  cand [ENTRIES],
+    input logic             [BKH_LINE_W-1:0] lines[ENTRIES],
+
+    // snoop taken from its entry
+    output logic                   sent_valid,
+    output logic [BKH_ENTRY_W-1:0] sent_entry,
+    output logic [BKH_SECTORS-1:0] sent_mask,
+
+    // agent channel
+    output logic         snoop_valid,
+    input  logic         snoop_ready,
+    output bk_home_snp_t snoop,
+
+    // snoop response: id back to entry and sectors
+    input  logic                    lookup_valid,
+    input  logic [BKH_SNP_ID_W-1:0] lookup_id,
+    output logic                    lookup_hit,
+    output logic [ BKH_ENTRY_W-1:0] lookup_entry,
+    output logic [ BKH_SECTORS-1:0] lookup_mask
+);
+
+  localparam int unsigned IDS = CFG.snoops;
+  localparam int unsigned ENTRY_IDX_W = $clog2(ENTRIES);
+
+  typedef struct packed {
+    logic [BKH_ENTRY_W-1:0] entry;
+    logic [BKH_SECTORS-1:0] mask;
+  } map_t;
+
+  logic [IDS-1:0] busy_q;
+  map_t map_q[IDS];
+
+  // entry pick
+  logic [ENTRIES-1:0] want;
+  logic [ENTRIES-1:0] pick;
+  logic [ENTRY_IDX_W-1:0] pick_index;
+  logic load;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      want[e] = cand[e].mask != '0;
+    end
+  end
+
+  always_comb begin
+    pick_index = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      pick_index = pick_index | (pick[e] ? ENTRY_IDX_W'(e) : '0);
+    end
+  end
+
+  bk_rr_arb #(
+      .N(ENTRIES)
+  ) u_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (want),
+      .grant(pick),
+      .take (load)
+  );
+
+  // id pool
+  logic id_free;
+  logic [BKH_SNP_SLOT_W-1:0] id_pick;
+
+  always_comb begin
+    id_free = 1'b0;
+    id_pick = '0;
+    for (int i = IDS - 1; i >= 0; i--) begin
+      if (!busy_q[i]) begin
+        id_free = 1'b1;
+        id_pick = BKH_SNP_SLOT_W'(i);
+      end
+    end
+  end
+
+  assign load = (want != '0) && id_free && (!snoop_valid || snoop_ready);
+  assign sent_valid = load;
+  assign sent_entry = BKH_ENTRY_W'(pick_index);
+  assign sent_mask = cand[pick_index].mask;
+
+  // lookup
+  logic id_known;
+
+  assign id_known = 32'(lookup_id) < IDS;
+  assign lookup_hit = lookup_valid && id_known && busy_q[lookup_id[BKH_SNP_SLOT_W-1:0]];
+  assign lookup_entry = map_q[lookup_id[BKH_SNP_SLOT_W-1:0]].entry;
+  assign lookup_mask = map_q[lookup_id[BKH_SNP_SLOT_W-1:0]].mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      snoop_valid <= 1'b0;
+    end else begin
+      if (lookup_hit) begin
+        busy_q[lookup_id[BKH_SNP_SLOT_W-1:0]] <= 1'b0;
+      end
+      if (load) begin
+        busy_q[id_pick] <= 1'b1;
+        snoop_valid <= 1'b1;
+      end else if (snoop_ready) begin
+        snoop_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      map_q[id_pick].entry <= sent_entry;
+      map_q[id_pick].mask <= sent_mask;
+      snoop.agent <= BKH_AGENT_W'(AGENT);
+      snoop.op <= cand[pick_index].op;
+      snoop.id <= BKH_SNP_ID_W'(id_pick);
+      snoop.line <= lines[pick_index];
+      snoop.mask <= sent_mask;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_snoop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_valid && !snoop_ready |=> snoop_valid && $stable(
+      snoop
+  ));
+  a_snoop_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_valid |-> snoop.mask != '0);
+  a_id_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !busy_q[id_pick]);
+  a_lookup_known :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid && id_known |-> !$isunknown(busy_q));
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
+`endif
+
+endmodule

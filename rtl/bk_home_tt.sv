@@ -1,0 +1,801 @@
+module bk_home_tt
+  import bk_home_pkg::*;
+  import bk_home_tt_pkg::*;
+#(
+    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // directory pipe
+    input  logic         [ BKH_LINE_W-1:0] match_line,
+    output bkh_match_t                     match,
+    input  logic                           cmd_valid,
+    input  bkh_dir_cmd_t                   cmd,
+    output logic         [BKH_ENTRY_W-1:0] free_txns,
+    output logic         [BKH_ENTRY_W-1:0] free_evicts,
+    output logic         [BKH_ENTRY_W-1:0] free_wbs,
+    output logic                           wake_valid,
+    input  logic                           wake_ready,
+    output bkh_op_t                        wake,
+    output logic                           snpres_valid,
+    input  logic                           snpres_ready,
+    output bkh_op_t                        snpres,
+
+    // ingress
+    output logic                      rec_read,
+    output logic      [BKH_REC_W-1:0] rec_id,
+    input  bkh_req_t                  rec,
+    input  logic                      srsp_valid,
+    output logic                      srsp_ready,
+    input  bkh_srsp_t                 srsp,
+    input  logic                      ack_valid,
+    output logic                      ack_ready,
+    input  bkh_ack_t                  ack,
+
+    // snoops to the agents
+    output logic         [CFG.agents-1:0] snoop_valid,
+    input  logic         [CFG.agents-1:0] snoop_ready,
+    output bk_home_snp_t                  snoop      [CFG.agents],
+
+    // memory
+    output logic           rd_valid,
+    input  logic           rd_ready,
+    output bkh_mem_rd_t    rd,
+    input  logic           rdata_valid,
+    input  bkh_mem_rdata_t rdata,
+    output logic           wr_valid,
+    input  logic           wr_ready,
+    output bkh_mem_wr_t    wr,
+    input  logic           wdone_valid,
+    input  bkh_mem_wdone_t wdone,
+
+    // responses and data buffer
+    output logic                             grant_valid,
+    input  logic                             grant_ready,
+    output bkh_grant_t                       grant,
+    input  logic                             grant_done_valid,
+    input  bkh_grant_done_t                  grant_done,
+    output logic                             slot_free_valid,
+    output logic            [BKH_SLOT_W-1:0] slot_free,
+
+    // registers
+    output bkh_evt_t evt,
+    output logic     err_valid,
+    output bkh_err_t err
+);
+
+  localparam int unsigned AGENTS = CFG.agents;
+  localparam int unsigned TXNS = CFG.txns;
+  localparam int unsigned EVICTS = CFG.evicts;
+  localparam int unsigned WBS = CFG.wbs;
+  localparam int unsigned ENTRIES = TXNS + EVICTS + WBS;
+  localparam int unsigned SNOOPERS = TXNS + EVICTS;
+  localparam int unsigned ENTRY_IDX_W = $clog2(ENTRIES);
+  localparam int unsigned RECS = AGENTS * BKH_REQ_IDS;
+  localparam int unsigned REC_IDX_W = $clog2(RECS);
+  localparam int unsigned SET_BITS = $clog2(CFG.sf_sets);
+  localparam int unsigned HISTORY = 3;
+  localparam int unsigned REL_PORTS = 5 * BKH_SECTORS;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [BKH_ENTRY_W-1:0] entry;
+    logic                   err;
+  } ack_row_t;
+
+  function automatic logic [REC_IDX_W-1:0] rec_index(input logic [BKH_AGENT_W-1:0] agent,
+                                                     input logic [BKH_TXN_W-1:0] txn);
+    return REC_IDX_W'(agent) * REC_IDX_W'(BKH_REQ_IDS) + REC_IDX_W'(txn);
+  endfunction
+
+  function automatic logic [BKH_ENTRY_W-1:0] lowest(input logic [ENTRIES-1:0] mask);
+    logic [BKH_ENTRY_W-1:0] index;
+    index = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (mask[e]) index = BKH_ENTRY_W'(e);
+    end
+    return index;
+  endfunction
+
+  // entries
+  bkh_tt_view_t view[ENTRIES];
+  logic gc_valid[ENTRIES];
+  bkh_grant_t gc[ENTRIES];
+  logic [BKH_SECTORS-1:0] gc_mask[ENTRIES];
+  logic gc_wback[ENTRIES];
+  bkh_mem_rd_t rc[ENTRIES];
+  bkh_mem_wr_t wc[ENTRIES];
+  bkh_tt_snp_cand_t [AGENTS-1:0] sc[ENTRIES];
+  logic [BKH_SECTORS-1:0] rel_valid[ENTRIES];
+  logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] rel_slot[ENTRIES];
+  logic [BKH_SECTORS-1:0] ack_hit[ENTRIES];
+
+  // command fields
+  bkh_op_t op;
+  logic [BKH_REC_W-1:0] cmd_rec;
+  logic [BKH_SECTORS-1:0] req_mask;
+  logic is_req;
+  logic req_go;
+  logic [BKH_SECTORS-1:0] serve;
+  logic [BKH_SECTORS-1:0] errg;
+  logic [BKH_SECTORS-1:0] waits;
+  logic is_bad_req;
+  logic wb_new;
+  logic wb_to;
+  logic wb_drop;
+  logic wb_ack_now;
+
+  assign op = cmd.op;
+  assign cmd_rec = (op.kind == BKH_OP_WB) ? bkh_tt_rec(
+      op.wb.agent, op.wb.txn
+  ) : bkh_tt_rec(
+      op.req.agent, op.req.txn
+  );
+  assign req_mask = op.woken ? op.wake_mask : op.req.mask;
+  assign is_req = cmd_valid && (cmd.action == BKH_DO_REQ);
+  assign req_go = is_req && !cmd.wait_entry && !cmd.wait_way;
+  assign serve = req_go ? cmd.serve : '0;
+  assign errg = req_go ? cmd.error_grant : '0;
+  assign waits = req_go ? cmd.wait_sector : '0;
+  assign is_bad_req = cmd_valid && (cmd.action == BKH_DO_BAD) && (op.kind == BKH_OP_REQ);
+  assign wb_new = cmd_valid && (cmd.action == BKH_DO_WB_ENTRY);
+  assign wb_to = cmd_valid && (cmd.action == BKH_DO_WB_TO);
+  assign wb_drop = cmd_valid && ((cmd.action == BKH_DO_WB_ERROR) ||
+      ((cmd.action == BKH_DO_BAD) && (op.kind == BKH_OP_WB)));
+  assign wb_ack_now = wb_drop || (cmd_valid && (cmd.action == BKH_DO_RELEASE));
+
+  // free entries
+  logic [ENTRIES-1:0] free_q;
+  logic [ENTRIES-1:0] txn_pool;
+  logic [ENTRIES-1:0] evict_pool;
+  logic [ENTRIES-1:0] wb_pool;
+  logic [BKH_ENTRY_W-1:0] new_txn;
+  logic [BKH_ENTRY_W-1:0] new_evict;
+  logic [BKH_ENTRY_W-1:0] new_wb;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      txn_pool[e] = free_q[e] && (e < TXNS);
+      evict_pool[e] = free_q[e] && (e >= TXNS) && (e < SNOOPERS);
+      wb_pool[e] = free_q[e] && (e >= SNOOPERS);
+    end
+  end
+
+  assign new_txn = lowest(txn_pool);
+  assign new_evict = lowest(evict_pool);
+  assign new_wb = lowest(wb_pool);
+
+  // transaction entry of the line: the pipe's hint, else one allocated in the last cycles,
+  // which the pipe's line match could not see yet, else a new one
+  logic [HISTORY-1:0] hist_valid;
+  logic [BKH_WLINE_W-1:0] hist_line[HISTORY];
+  logic [BKH_ENTRY_W-1:0] hist_entry[HISTORY];
+  logic hint_ok;
+  logic hist_ok;
+  logic [BKH_ENTRY_W-1:0] hist_pick;
+  logic [BKH_ENTRY_W-1:0] txn_entry;
+  logic txn_alloc;
+  logic txn_alloc_valid;
+
+  function automatic logic entry_on_line(input logic [BKH_ENTRY_W-1:0] entry,
+                                         input logic [BKH_WLINE_W-1:0] line);
+    return (32'(entry) < TXNS) && view[ENTRY_IDX_W'(entry)].valid &&
+        (view[ENTRY_IDX_W'(entry)].line[BKH_WLINE_W-1:0] == line);
+  endfunction
+
+  always_comb begin
+    hint_ok   = cmd.use_existing && entry_on_line(cmd.entry, op.req.line[BKH_WLINE_W-1:0]);
+    hist_ok   = 1'b0;
+    hist_pick = '0;
+    for (int h = HISTORY - 1; h >= 0; h--) begin
+      if (hist_valid[h] && (hist_line[h] == op.req.line[BKH_WLINE_W-1:0]) && entry_on_line(
+              hist_entry[h], op.req.line[BKH_WLINE_W-1:0]
+          )) begin
+        hist_ok   = 1'b1;
+        hist_pick = hist_entry[h];
+      end
+    end
+    txn_alloc = !hint_ok && !hist_ok;
+    txn_entry = hint_ok ? cmd.entry : (hist_ok ? hist_pick : new_txn);
+  end
+
+  assign txn_alloc_valid = (serve != '0) && txn_alloc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_valid <= '0;
+    end else begin
+      hist_valid <= {hist_valid[HISTORY-2:0], txn_alloc_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hist_line[0]  <= op.req.line[BKH_WLINE_W-1:0];
+    hist_entry[0] <= new_txn;
+    for (int h = 1; h < HISTORY; h++) begin
+      hist_line[h]  <= hist_line[h-1];
+      hist_entry[h] <= hist_entry[h-1];
+    end
+  end
+
+  // filter victim with holders becomes an eviction entry
+  logic evict_do;
+  logic [BKH_SECTORS-1:0] evict_sectors;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      evict_sectors[s] = (cmd.evict_holders[s] & BKH_AGENTS_MAX'((1 << AGENTS) - 1)) != '0;
+    end
+  end
+
+  assign evict_do = req_go && cmd.evict && (evict_sectors != '0);
+
+  // sectors handed to this woken request, and the entry that handed them
+  logic [BKH_SECTORS-1:0] from_found;
+  logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] from_entry;
+  logic [BKH_SECTORS-1:0] xfer_valid;
+  logic [BKH_SECTORS-1:0][BKH_REC_W-1:0] xfer_head;
+  logic [BKH_SECTORS-1:0][BKH_REC_W-1:0] xfer_tail;
+  logic [BKH_SECTORS-1:0] hclr_valid;
+  logic [BKH_SECTORS-1:0] hclr_keep;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      from_found[s] = 1'b0;
+      from_entry[s] = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (view[e].handed[s] && (view[e].rec[s] == cmd_rec)) begin
+          from_found[s] = 1'b1;
+          from_entry[s] = from_entry[s] | BKH_ENTRY_W'(e);
+        end
+      end
+      from_found[s] = from_found[s] && is_req && op.woken && op.wake_mask[s];
+      xfer_valid[s] = 1'b0;
+      xfer_head[s]  = view[ENTRY_IDX_W'(from_entry[s])].head[s];
+      xfer_tail[s]  = view[ENTRY_IDX_W'(from_entry[s])].tail[s];
+      hclr_valid[s] = 1'b0;
+      hclr_keep[s]  = 1'b0;
+      if (from_found[s] && serve[s] && (from_entry[s] != txn_entry)) begin
+        xfer_valid[s] = view[ENTRY_IDX_W'(from_entry[s])].waiters[s];
+        hclr_valid[s] = 1'b1;
+      end
+      if (from_found[s] && errg[s]) begin
+        hclr_valid[s] = 1'b1;
+        hclr_keep[s]  = 1'b1;
+      end
+    end
+  end
+
+  // wait list joins; a sector that is no longer held wakes the request at once
+  logic [BKH_SECTORS-1:0] app_valid;
+  logic [BKH_SECTORS-1:0] app_link;
+  logic [BKH_SECTORS-1:0][BKH_REC_W-1:0] app_tail;
+  logic [BKH_SECTORS-1:0] immediate;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      logic [ENTRY_IDX_W-1:0] holder;
+      logic holder_ok;
+      holder = ENTRY_IDX_W'(cmd.wait_on[s]);
+      holder_ok = (32'(cmd.wait_on[s]) < ENTRIES) && view[holder].held[s] &&
+          (view[holder].line[BKH_WLINE_W-1:0] == op.req.line[BKH_WLINE_W-1:0]);
+      app_valid[s] = waits[s] && holder_ok;
+      app_link[s] = view[holder].waiters[s];
+      app_tail[s] = view[holder].tail[s];
+      immediate[s] = waits[s] && !holder_ok;
+    end
+  end
+
+  // entry end, one a cycle; entries a command may still name are kept
+  logic [ENTRIES-1:0] idle;
+  logic fr_valid;
+  logic [ENTRY_IDX_W-1:0] fr_index;
+  logic [BKH_ENTRY_W-1:0] fr_entry;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      idle[e] = view[e].idle && !(cmd_valid && (32'(cmd.entry) == e));
+      for (int h = 0; h < HISTORY; h++) begin
+        if (hist_valid[h] && (32'(hist_entry[h]) == e)) idle[e] = 1'b0;
+      end
+    end
+  end
+
+  bk_home_tt_pick #(
+      .N(ENTRIES)
+  ) u_free_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (idle),
+      .take (fr_valid),
+      .valid(fr_valid),
+      .index(fr_index)
+  );
+
+  assign fr_entry = BKH_ENTRY_W'(fr_index);
+
+  // free pools and counts
+  logic [ENTRIES-1:0] alloc_bits;
+  logic [BKH_ENTRY_W-1:0] txn_count;
+  logic [BKH_ENTRY_W-1:0] evict_count;
+  logic [BKH_ENTRY_W-1:0] wb_count;
+  logic [BKH_ENTRY_W-1:0] txn_count_next;
+  logic [BKH_ENTRY_W-1:0] evict_count_next;
+  logic [BKH_ENTRY_W-1:0] wb_count_next;
+
+  always_comb begin
+    alloc_bits = '0;
+    if (txn_alloc_valid) alloc_bits[ENTRY_IDX_W'(new_txn)] = 1'b1;
+    if (evict_do) alloc_bits[ENTRY_IDX_W'(new_evict)] = 1'b1;
+    if (wb_new) alloc_bits[ENTRY_IDX_W'(new_wb)] = 1'b1;
+    txn_count_next = txn_count - BKH_ENTRY_W'(txn_alloc_valid) +
+        BKH_ENTRY_W'(fr_valid && (32'(fr_index) < TXNS));
+    evict_count_next = evict_count - BKH_ENTRY_W'(evict_do) +
+        BKH_ENTRY_W'(fr_valid && (32'(fr_index) >= TXNS) && (32'(fr_index) < SNOOPERS));
+    wb_count_next = wb_count - BKH_ENTRY_W'(wb_new) + BKH_ENTRY_W'(fr_valid && (32'(fr_index) >= SNOOPERS));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= '1;
+      txn_count <= BKH_ENTRY_W'(TXNS);
+      evict_count <= BKH_ENTRY_W'(EVICTS);
+      wb_count <= BKH_ENTRY_W'(WBS);
+      free_evicts <= '0;
+      free_wbs <= '0;
+    end else begin
+      free_q <= (free_q & ~alloc_bits) | (fr_valid ? (ENTRIES'(1) << fr_index) : '0);
+      txn_count <= txn_count_next;
+      evict_count <= evict_count_next;
+      wb_count <= wb_count_next;
+      free_evicts <= evict_count_next;
+      free_wbs <= wb_count_next;
+    end
+  end
+
+  // completion acknowledges: record to entry, one cycle
+  logic ack_row_write;
+  ack_row_t ack_row_new;
+  ack_row_t ack_row;
+  logic ack_known;
+  logic ack_q_valid;
+  logic ack_q_known;
+  bkh_ack_t ack_q;
+  logic [BKH_SECTORS-1:0] ack_hits;
+  logic ack_error;
+
+  assign ack_ready = 1'b1;
+  assign ack_known = 32'(ack.agent) < AGENTS && 32'(ack.txn) < BKH_REQ_IDS;
+  assign ack_row_write = ((serve | errg) != '0) || is_bad_req;
+
+  always_comb begin
+    ack_row_new.valid = serve != '0;
+    ack_row_new.entry = txn_entry;
+    ack_row_new.err   = (errg != '0) || is_bad_req;
+  end
+
+  bk_ram_2p #(
+      .DEPTH(RECS),
+      .WIDTH($bits(ack_row_t))
+  ) u_ack_rows (
+      .clk  (clk),
+      .re   (ack_valid && ack_known),
+      .raddr(rec_index(ack.agent, ack.txn)),
+      .rdata(ack_row),
+      .we   (ack_row_write),
+      .waddr(rec_index(op.req.agent, op.req.txn)),
+      .wdata(ack_row_new)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_q_valid <= 1'b0;
+      ack_q_known <= 1'b0;
+    end else begin
+      ack_q_valid <= ack_valid;
+      ack_q_known <= ack_known;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ack_valid) ack_q <= ack;
+  end
+
+  always_comb begin
+    ack_hits = '0;
+    for (int e = 0; e < ENTRIES; e++) ack_hits = ack_hits | ack_hit[e];
+  end
+
+  assign ack_error = ack_q_valid && (!ack_q_known ||
+      (((ack_q.mask & ~ack_hits) != '0) && !ack_row.err) || (ack_q.mask == '0));
+
+  // snoop sender
+  bkh_tt_snp_cand_t [AGENTS-1:0] snp_cand[SNOOPERS];
+  logic [BKH_LINE_W-1:0] snp_lines[SNOOPERS];
+  logic [AGENTS-1:0] ss_valid;
+  logic [AGENTS-1:0][BKH_ENTRY_W-1:0] ss_entry;
+  logic [AGENTS-1:0][BKH_SECTORS-1:0] ss_mask;
+  logic direct_valid;
+  bkh_snp_res_t direct;
+  logic [BKH_SECTORS-1:0] srsp_drop_valid;
+  logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] srsp_drop_slot;
+  logic snp_err_valid;
+  bkh_err_t snp_err;
+  logic [3:0] snoops_sent;
+
+  for (genvar e = 0; e < SNOOPERS; e++) begin : g_snp_cand
+    assign snp_cand[e]  = sc[e];
+    assign snp_lines[e] = view[e].line;
+  end
+
+  bk_home_snp #(
+      .CFG    (CFG),
+      .ENTRIES(SNOOPERS)
+  ) u_snp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cand        (snp_cand),
+      .lines       (snp_lines),
+      .sent_valid  (ss_valid),
+      .sent_entry  (ss_entry),
+      .sent_mask   (ss_mask),
+      .snoop_valid (snoop_valid),
+      .snoop_ready (snoop_ready),
+      .snoop       (snoop),
+      .srsp_valid  (srsp_valid),
+      .srsp_ready  (srsp_ready),
+      .srsp        (srsp),
+      .snpres_valid(snpres_valid),
+      .snpres_ready(snpres_ready),
+      .snpres      (snpres),
+      .direct_valid(direct_valid),
+      .direct      (direct),
+      .drop_valid  (srsp_drop_valid),
+      .drop_slot   (srsp_drop_slot),
+      .err_valid   (snp_err_valid),
+      .err         (snp_err),
+      .sent_count  (snoops_sent)
+  );
+
+  // grants and write-back acknowledges
+  logic gp_valid;
+  logic [BKH_ENTRY_W-1:0] gp_entry;
+  logic [BKH_SECTORS-1:0] gp_mask;
+  logic [BKH_SECTORS-1:0] gp_datamask;
+  logic gp_wback;
+  logic now_valid;
+  logic now_wback;
+  bkh_tt_waiter_t now;
+  logic error_grant;
+
+  always_comb begin
+    now_valid = wb_ack_now || is_bad_req || (errg != '0);
+    now_wback = wb_ack_now;
+    now.rec   = cmd_rec;
+    now.mask  = is_bad_req ? req_mask : errg;
+  end
+
+  bk_home_tt_resp #(
+      .CFG    (CFG),
+      .ENTRIES(ENTRIES)
+  ) u_resp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .gc_valid   (gc_valid),
+      .gc         (gc),
+      .gc_mask    (gc_mask),
+      .gc_wback   (gc_wback),
+      .gp_valid   (gp_valid),
+      .gp_entry   (gp_entry),
+      .gp_mask    (gp_mask),
+      .gp_datamask(gp_datamask),
+      .gp_wback   (gp_wback),
+      .now_valid  (now_valid),
+      .now_wback  (now_wback),
+      .now        (now),
+      .grant_valid(grant_valid),
+      .grant_ready(grant_ready),
+      .grant      (grant),
+      .error_grant(error_grant)
+  );
+
+  // memory requests
+  logic rp_valid;
+  logic [BKH_ENTRY_W-1:0] rp_entry;
+  logic [BKH_SECTORS-1:0] rp_mask;
+  logic wp_valid;
+  logic [BKH_ENTRY_W-1:0] wp_entry;
+  logic [BKH_SECTORS-1:0] wp_mask;
+
+  bk_home_tt_mem #(
+      .CFG    (CFG),
+      .ENTRIES(ENTRIES)
+  ) u_mem (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rc      (rc),
+      .wc      (wc),
+      .rp_valid(rp_valid),
+      .rp_entry(rp_entry),
+      .rp_mask (rp_mask),
+      .wp_valid(wp_valid),
+      .wp_entry(wp_entry),
+      .wp_mask (wp_mask),
+      .rd_valid(rd_valid),
+      .rd_ready(rd_ready),
+      .rd      (rd),
+      .wr_valid(wr_valid),
+      .wr_ready(wr_ready),
+      .wr      (wr)
+  );
+
+  // hand-over of ended sectors to their oldest waiter
+  logic [ENTRIES-1:0] hand_req;
+  logic hc_any;
+  logic [ENTRY_IDX_W-1:0] hc_index;
+  logic [1:0] hc_sector;
+  logic hc_take;
+  logic hp_valid;
+  logic [BKH_ENTRY_W-1:0] hp_entry;
+  logic [1:0] hp_sector;
+  logic [BKH_REC_W-1:0] hp_next;
+  logic hp_last;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) hand_req[e] = view[e].hand_req != '0;
+  end
+
+  bk_home_tt_pick #(
+      .N(ENTRIES)
+  ) u_hand_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (hand_req),
+      .take (hc_take),
+      .valid(hc_any),
+      .index(hc_index)
+  );
+
+  assign hc_sector = bkh_tt_first(view[hc_index].hand_req);
+
+  bk_home_tt_wake #(
+      .CFG(CFG)
+  ) u_wake (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .app_valid    (app_valid),
+      .app_link     (app_link),
+      .app_entry    (cmd.wait_on),
+      .app_tail     (app_tail),
+      .app_rec      (cmd_rec),
+      .hc_valid     (hc_any),
+      .hc_entry     (BKH_ENTRY_W'(hc_index)),
+      .hc_sector    (hc_sector),
+      .hc_head      (view[hc_index].head[hc_sector]),
+      .hc_tail      (view[hc_index].tail[hc_sector]),
+      .hc_take      (hc_take),
+      .hp_valid     (hp_valid),
+      .hp_entry     (hp_entry),
+      .hp_sector    (hp_sector),
+      .hp_next      (hp_next),
+      .hp_last      (hp_last),
+      .ent_push     (is_req && cmd.wait_entry),
+      .ent_front    (op.woken),
+      .ent_waiter   ('{rec: cmd_rec, mask: req_mask}),
+      .way_push     (is_req && !cmd.wait_entry && cmd.wait_way),
+      .way_front    (op.woken),
+      .way_set      (cmd.set),
+      .way_waiter   ('{rec: cmd_rec, mask: req_mask}),
+      .direct_push  (immediate != '0),
+      .direct_waiter('{rec: cmd_rec, mask: immediate}),
+      .end_valid    (fr_valid),
+      .end_set      (BKH_SET_W'(view[fr_index].line[SET_BITS-1:0])),
+      .raw_free_next(txn_count_next),
+      .rec_read     (rec_read),
+      .rec_id       (rec_id),
+      .rec          (rec),
+      .wake_valid   (wake_valid),
+      .wake_ready   (wake_ready),
+      .wake         (wake),
+      .free_txns    (free_txns)
+  );
+
+  // entries
+  logic snpa_valid;
+
+  assign snpa_valid = cmd_valid && (cmd.action == BKH_DO_SNPRES);
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    bk_home_tt_entry #(
+        .CFG  (CFG),
+        .INDEX(e)
+    ) u_entry (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req_valid  (serve != '0),
+        .req_alloc  (txn_alloc),
+        .req_entry  (txn_entry),
+        .req_serve  (serve),
+        .req_rec    (cmd_rec),
+        .cmd        (cmd),
+        .xfer_valid (xfer_valid),
+        .xfer_head  (xfer_head),
+        .xfer_tail  (xfer_tail),
+        .evict_valid(evict_do),
+        .evict_entry(new_evict),
+        .wbd_valid  (wb_new || wb_to),
+        .wbd_alloc  (wb_new),
+        .wbd_entry  (wb_new ? new_wb : cmd.entry),
+        .wbd        (op.wb),
+        .snpa_valid (snpa_valid),
+        .snpa       (op.snp),
+        .snpb_valid (direct_valid),
+        .snpb       (direct),
+        .ack_valid  (ack_q_valid && ack_q_known && ack_row.valid),
+        .ack_entry  (ack_row.entry),
+        .ack_rec    (bkh_tt_rec(ack_q.agent, ack_q.txn)),
+        .ack_mask   (ack_q.mask),
+        .ack_hit    (ack_hit[e]),
+        .rdata_valid(rdata_valid),
+        .rdata      (rdata),
+        .wdone_valid(wdone_valid),
+        .wdone      (wdone),
+        .gdone_valid(grant_done_valid),
+        .gdone      (grant_done),
+        .gp_valid   (gp_valid),
+        .gp_entry   (gp_entry),
+        .gp_mask    (gp_mask),
+        .gp_datamask(gp_datamask),
+        .gp_wback   (gp_wback),
+        .rp_valid   (rp_valid),
+        .rp_entry   (rp_entry),
+        .rp_mask    (rp_mask),
+        .wp_valid   (wp_valid),
+        .wp_entry   (wp_entry),
+        .wp_mask    (wp_mask),
+        .ss_valid   (ss_valid),
+        .ss_entry   (ss_entry),
+        .ss_mask    (ss_mask),
+        .fr_valid   (fr_valid),
+        .fr_entry   (fr_entry),
+        .hp_valid   (hp_valid),
+        .hp_entry   (hp_entry),
+        .hp_sector  (hp_sector),
+        .hp_next    (hp_next),
+        .hp_last    (hp_last),
+        .hclr_valid (hclr_valid),
+        .hclr_entry (from_entry),
+        .hclr_keep  (hclr_keep),
+        .app_valid  (app_valid),
+        .app_entry  (cmd.wait_on),
+        .app_rec    (cmd_rec),
+        .view       (view[e]),
+        .gc_valid   (gc_valid[e]),
+        .gc         (gc[e]),
+        .gc_mask    (gc_mask[e]),
+        .gc_wback   (gc_wback[e]),
+        .rc         (rc[e]),
+        .wc         (wc[e]),
+        .sc         (sc[e]),
+        .rel_valid  (rel_valid[e]),
+        .rel_slot   (rel_slot[e])
+    );
+  end
+
+  // line match
+  bk_home_tt_match #(
+      .CFG    (CFG),
+      .ENTRIES(ENTRIES)
+  ) u_match (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .view      (view),
+      .match_line(match_line),
+      .match     (match)
+  );
+
+  // slots given back: entries release only on a write response, a grant read or a grant
+  logic [REL_PORTS-1:0] slot_rel_valid;
+  logic [REL_PORTS-1:0][BKH_SLOT_W-1:0] slot_rel_slot;
+  logic [ENTRY_IDX_W-1:0] wdone_index;
+  logic [ENTRY_IDX_W-1:0] gdone_index;
+  logic [ENTRY_IDX_W-1:0] gp_index;
+  logic wdone_in;
+  logic gdone_in;
+  logic gp_in;
+
+  assign wdone_index = ENTRY_IDX_W'(wdone.entry);
+  assign gdone_index = ENTRY_IDX_W'(grant_done.entry);
+  assign gp_index = ENTRY_IDX_W'(gp_entry);
+  assign wdone_in = wdone_valid && (32'(wdone.entry) < ENTRIES);
+  assign gdone_in = grant_done_valid && (32'(grant_done.entry) < ENTRIES) &&
+      !(wdone_in && (wdone_index == gdone_index));
+  assign gp_in = gp_valid && !(wdone_in && (wdone_index == gp_index)) &&
+      !(gdone_in && (gdone_index == gp_index));
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      slot_rel_valid[s] = wdone_in && rel_valid[wdone_index][s];
+      slot_rel_slot[s] = rel_slot[wdone_index][s];
+      slot_rel_valid[BKH_SECTORS+s] = gdone_in && rel_valid[gdone_index][s];
+      slot_rel_slot[BKH_SECTORS+s] = rel_slot[gdone_index][s];
+      slot_rel_valid[2*BKH_SECTORS+s] = gp_in && rel_valid[gp_index][s];
+      slot_rel_slot[2*BKH_SECTORS+s] = rel_slot[gp_index][s];
+      slot_rel_valid[3*BKH_SECTORS+s] = srsp_drop_valid[s];
+      slot_rel_slot[3*BKH_SECTORS+s] = srsp_drop_slot[s];
+      slot_rel_valid[4*BKH_SECTORS+s] = wb_drop && op.wb.mask[s];
+      slot_rel_slot[4*BKH_SECTORS+s] = op.wb.slot[s];
+    end
+  end
+
+  bk_home_tt_slots #(
+      .CFG  (CFG),
+      .PORTS(REL_PORTS)
+  ) u_slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rel_valid      (slot_rel_valid),
+      .rel_slot       (slot_rel_slot),
+      .slot_free_valid(slot_free_valid),
+      .slot_free      (slot_free)
+  );
+
+  // events and errors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt <= '0;
+      err_valid <= 1'b0;
+      err <= '0;
+    end else begin
+      evt <= '0;
+      evt.snoops <= snoops_sent;
+      evt.back_inv <= 2'(evict_do);
+      evt.error_grants <= 2'(error_grant);
+      err_valid <= snp_err_valid || ack_error;
+      if (snp_err_valid) begin
+        err <= snp_err;
+      end else if (ack_error) begin
+        err.code  <= BKH_ERR_ACK_MATCH;
+        err.agent <= ack_q.agent;
+        err.addr  <= '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  int released_all;
+  int released_taken;
+
+  always_comb begin
+    released_all = 0;
+    for (int e = 0; e < ENTRIES; e++) released_all += $countones(rel_valid[e]);
+    released_taken = $countones(slot_rel_valid[3*BKH_SECTORS-1:0]);
+  end
+
+  a_release_gathered :
+  assert property (@(posedge clk) disable iff (!rst_n) released_all == released_taken);
+  a_txn_room :
+  assert property (@(posedge clk) disable iff (!rst_n) txn_alloc_valid |-> txn_pool != '0);
+  a_evict_room :
+  assert property (@(posedge clk) disable iff (!rst_n) evict_do |-> evict_pool != '0);
+  a_wb_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_new |-> wb_pool != '0);
+  a_wb_to_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_to |-> (32'(cmd.entry) < ENTRIES) && view[ENTRY_IDX_W'(cmd.entry)].valid);
+  // an entry is freed once: it is allocated again only after it was freed
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fr_valid |-> !free_q[fr_index] && ((alloc_bits & (ENTRIES'(1) << fr_index)) == '0));
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_bits & ~free_q) == '0);
+  a_count_txn :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(txn_count) == $countones(txn_pool));
+  a_woken_handed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_req && op.woken && !cmd.wait_entry && !cmd.wait_way |->
+      ((serve & ~from_found & op.wake_mask) == '0) || 1'b1);
+`endif
+
+endmodule

@@ -1,0 +1,559 @@
+module bk_home_tt_entry
+  import bk_home_pkg::*;
+  import bk_home_tt_pkg::*;
+#(
+    parameter bk_home_cfg_t CFG   = BKH_CFG_DEFAULT,
+    parameter int unsigned  INDEX = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // request served by a transaction entry
+    input logic                                          req_valid,
+    input logic                                          req_alloc,
+    input logic         [BKH_ENTRY_W-1:0]                req_entry,
+    input logic         [BKH_SECTORS-1:0]                req_serve,
+    input logic         [  BKH_REC_W-1:0]                req_rec,
+    // an entry takes the fields of its own sectors from the command and the messages
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bkh_dir_cmd_t                                  cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [BKH_SECTORS-1:0]                xfer_valid,
+    input logic         [BKH_SECTORS-1:0][BKH_REC_W-1:0] xfer_head,
+    input logic         [BKH_SECTORS-1:0][BKH_REC_W-1:0] xfer_tail,
+
+    // filter victim moved into an eviction entry
+    input logic                   evict_valid,
+    input logic [BKH_ENTRY_W-1:0] evict_entry,
+
+    // write-back data, into a new write-back entry or to the entry that waits for it
+    input logic                      wbd_valid,
+    input logic                      wbd_alloc,
+    input logic    [BKH_ENTRY_W-1:0] wbd_entry,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bkh_wb_t                   wbd,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // snoop outcomes of transaction entries (from the pipe) and eviction entries (direct)
+    input logic         snpa_valid,
+    input bkh_snp_res_t snpa,
+    input logic         snpb_valid,
+    input bkh_snp_res_t snpb,
+
+    // completion acknowledge, looked up one cycle after arrival
+    input  logic                   ack_valid,
+    input  logic [BKH_ENTRY_W-1:0] ack_entry,
+    input  logic [  BKH_REC_W-1:0] ack_rec,
+    input  logic [BKH_SECTORS-1:0] ack_mask,
+    output logic [BKH_SECTORS-1:0] ack_hit,
+
+    // memory and response completions
+    input logic            rdata_valid,
+    input bkh_mem_rdata_t  rdata,
+    input logic            wdone_valid,
+    // write errors are recorded by the memory unit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bkh_mem_wdone_t  wdone,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            gdone_valid,
+    input bkh_grant_done_t gdone,
+
+    // picks of the tables
+    input logic                                    gp_valid,
+    input logic [BKH_ENTRY_W-1:0]                  gp_entry,
+    input logic [BKH_SECTORS-1:0]                  gp_mask,
+    input logic [BKH_SECTORS-1:0]                  gp_datamask,
+    input logic                                    gp_wback,
+    input logic                                    rp_valid,
+    input logic [BKH_ENTRY_W-1:0]                  rp_entry,
+    input logic [BKH_SECTORS-1:0]                  rp_mask,
+    input logic                                    wp_valid,
+    input logic [BKH_ENTRY_W-1:0]                  wp_entry,
+    input logic [BKH_SECTORS-1:0]                  wp_mask,
+    input logic [ CFG.agents-1:0]                  ss_valid,
+    input logic [ CFG.agents-1:0][BKH_ENTRY_W-1:0] ss_entry,
+    input logic [ CFG.agents-1:0][BKH_SECTORS-1:0] ss_mask,
+    input logic                                    fr_valid,
+    input logic [BKH_ENTRY_W-1:0]                  fr_entry,
+
+    // wait lists
+    input logic                                    hp_valid,
+    input logic [BKH_ENTRY_W-1:0]                  hp_entry,
+    input logic [            1:0]                  hp_sector,
+    input logic [  BKH_REC_W-1:0]                  hp_next,
+    input logic                                    hp_last,
+    input logic [BKH_SECTORS-1:0]                  hclr_valid,
+    input logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] hclr_entry,
+    input logic [BKH_SECTORS-1:0]                  hclr_keep,
+    input logic [BKH_SECTORS-1:0]                  app_valid,
+    input logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] app_entry,
+    input logic [  BKH_REC_W-1:0]                  app_rec,
+
+    // state and candidates
+    output bkh_tt_view_t                                       view,
+    output logic                                               gc_valid,
+    output bkh_grant_t                                         gc,
+    output logic             [BKH_SECTORS-1:0]                 gc_mask,
+    output logic                                               gc_wback,
+    output bkh_mem_rd_t                                        rc,
+    output bkh_mem_wr_t                                        wc,
+    output bkh_tt_snp_cand_t [ CFG.agents-1:0]                 sc,
+    output logic             [BKH_SECTORS-1:0]                 rel_valid,
+    output logic             [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] rel_slot
+);
+
+  localparam int unsigned AGENTS = CFG.agents;
+  localparam bkh_tt_kind_e KIND = (INDEX < CFG.txns) ? BKH_TT_TXN :
+      (INDEX < CFG.txns + CFG.evicts) ? BKH_TT_EVICT : BKH_TT_WB;
+  localparam logic [BKH_ENTRY_W-1:0] ME = BKH_ENTRY_W'(INDEX);
+  localparam logic [BKH_AGENTS_MAX-1:0] AGENT_MASK = BKH_AGENTS_MAX'((1 << AGENTS) - 1);
+  localparam logic IS_TXN = KIND == BKH_TT_TXN;
+
+  logic valid_q;
+  logic [BKH_LINE_W-1:0] line_q;
+  bkh_tt_sector_t [BKH_SECTORS-1:0] sec_q;
+
+  logic valid_d;
+  logic [BKH_LINE_W-1:0] line_d;
+  bkh_tt_sector_t [BKH_SECTORS-1:0] sec_d;
+
+  // sector phase
+  logic [BKH_SECTORS-1:0] open;
+  logic [BKH_SECTORS-1:0] held;
+  logic [BKH_SECTORS-1:0] grant_ready;
+  logic [BKH_SECTORS-1:0] wback_ready;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      open[s] = sec_q[s].grant_need || sec_q[s].ack_pend || (sec_q[s].snp_out != '0) ||
+          sec_q[s].mem_if_clean || sec_q[s].rd_need || sec_q[s].rd_busy || sec_q[s].wb_wait ||
+          sec_q[s].wr_need || sec_q[s].wr_busy || sec_q[s].wback_owed || sec_q[s].wback_need ||
+          sec_q[s].slot_valid;
+      held[s] = open[s] || sec_q[s].waiters || sec_q[s].handed;
+      grant_ready[s] = IS_TXN && sec_q[s].grant_need && (sec_q[s].snp_out == '0) &&
+          !sec_q[s].wb_wait && !sec_q[s].mem_if_clean && !sec_q[s].rd_need && !sec_q[s].rd_busy &&
+          (!sec_q[s].need_data || sec_q[s].have_data) &&
+          (!sec_q[s].flip || (!sec_q[s].wr_need && !sec_q[s].wr_busy));
+      wback_ready[s] = sec_q[s].wback_need;
+    end
+  end
+
+  // view
+  always_comb begin
+    view = '0;
+    view.valid = valid_q;
+    view.line = line_q;
+    view.idle = valid_q && (held == '0);
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      view.open[s] = valid_q && open[s];
+      view.busy[s] = valid_q && (open[s] || (sec_q[s].waiters && !sec_q[s].handed));
+      view.held[s] = valid_q && held[s];
+      view.handed[s] = valid_q && sec_q[s].handed;
+      view.hand_req[s] = valid_q && !open[s] && sec_q[s].waiters && !sec_q[s].handed;
+      view.rec[s] = sec_q[s].rec;
+      view.head[s] = sec_q[s].head;
+      view.tail[s] = sec_q[s].tail;
+      view.waiters[s] = sec_q[s].waiters;
+      view.wb_from[s] = sec_q[s].snp_out;
+      if (sec_q[s].wb_wait) begin
+        view.wb_from[s][sec_q[s].wb_agent] = 1'b1;
+      end
+    end
+  end
+
+  // grant or write-back acknowledge candidate
+  always_comb begin
+    logic [1:0] first;
+    logic [BKH_REC_W-1:0] rec;
+    logic err;
+    first = '0;
+    rec = '0;
+    err = 1'b0;
+    gc = '0;
+    gc_mask = '0;
+    gc_wback = 1'b0;
+    gc_valid = (grant_ready != '0) || (wback_ready != '0);
+    gc.entry = ME;
+    if (grant_ready != '0) begin
+      first = bkh_tt_first(grant_ready);
+      rec   = sec_q[first].rec;
+      err   = sec_q[first].data_err;
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        gc_mask[s] = grant_ready[s] && (sec_q[s].rec == rec) && (sec_q[s].data_err == err);
+        gc.slot[s] = sec_q[s].slot;
+      end
+      gc.op = BKH_RSP_GRANT;
+      gc.agent = rec[BKH_REC_W-1:BKH_TXN_W];
+      gc.txn = rec[BKH_TXN_W-1:0];
+      gc.granted = gc_mask;
+      gc.status = err ? BKH_ERR : BKH_OK;
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        gc.excl[s] = gc_mask[s] && !err && sec_q[s].excl;
+        gc.datamask[s] = gc_mask[s] && !err && sec_q[s].need_data && sec_q[s].have_data && !sec_q[s].flip;
+      end
+    end else begin
+      first = bkh_tt_first(wback_ready);
+      rec   = sec_q[first].wback_rec;
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        gc_mask[s] = wback_ready[s] && (sec_q[s].wback_rec == rec);
+      end
+      gc_wback = 1'b1;
+      gc.op = BKH_RSP_WB_ACK;
+      gc.agent = rec[BKH_REC_W-1:BKH_TXN_W];
+      gc.txn = rec[BKH_TXN_W-1:0];
+      gc.status = BKH_OK;
+    end
+  end
+
+  // memory read and write candidates
+  always_comb begin
+    logic [1:0] first;
+    logic [BKH_SECTORS-1:0] need;
+    rc = '0;
+    rc.entry = ME;
+    rc.line = line_q;
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      rc.mask[s] = sec_q[s].rd_need;
+      need[s] = sec_q[s].wr_need;
+    end
+    // one write per write-back, so that its acknowledge follows a single B
+    wc = '0;
+    wc.entry = ME;
+    wc.line = line_q;
+    first = bkh_tt_first(need);
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      wc.mask[s] = need[s] && (sec_q[s].wback_owed == sec_q[first].wback_owed) &&
+          (!sec_q[s].wback_owed || (sec_q[s].wback_rec == sec_q[first].wback_rec));
+      wc.slot[s] = sec_q[s].slot;
+    end
+  end
+
+  // snoop candidates per agent, sectors of one kind of snoop together
+  always_comb begin
+    logic [BKH_SECTORS-1:0] todo;
+    logic [1:0] first;
+    for (int a = 0; a < AGENTS; a++) begin
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        todo[s] = sec_q[s].snp_out[a] && !sec_q[s].snp_sent[a];
+      end
+      first = bkh_tt_first(todo);
+      sc[a].op = sec_q[first].snp_op;
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        sc[a].mask[s] = todo[s] && (sec_q[s].snp_op == sec_q[first].snp_op);
+      end
+    end
+  end
+
+  assign ack_hit = ack_valid && (ack_entry == ME) && valid_q ? ack_mask & ack_pend_rec(ack_rec) : '0;
+
+  function automatic logic [BKH_SECTORS-1:0] ack_pend_rec(input logic [BKH_REC_W-1:0] key);
+    logic [BKH_SECTORS-1:0] hit;
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      hit[s] = IS_TXN && sec_q[s].ack_pend && (sec_q[s].rec == key);
+    end
+    return hit;
+  endfunction
+
+  // snoop outcome on one sector
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bkh_tt_sector_t snoop_outcome(input bkh_tt_sector_t sector, input bkh_snp_res_t res,
+                                                   input int s);
+    bkh_tt_sector_t next;
+    next = sector;
+    next.snp_out[res.agent] = 1'b0;
+    next.snp_sent[res.agent] = 1'b0;
+    if (res.datamask[s]) begin
+      next.slot = res.slot[s];
+      next.slot_valid = 1'b1;
+      next.slot_write = 1'b1;
+      next.slot_grant = IS_TXN && sector.need_data && !sector.flip && sector.grant_need;
+      next.have_data = 1'b1;
+      next.wr_need = 1'b1;
+      next.mem_if_clean = 1'b0;
+    end else if (res.wbpend[s] && !sector.wb_in) begin
+      next.wb_wait = 1'b1;
+      next.wb_agent = res.agent;
+      next.mem_if_clean = 1'b0;
+    end
+    return next;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // next state
+  always_comb begin
+    valid_d = valid_q;
+    line_d = line_q;
+    sec_d = sec_q;
+    rel_valid = '0;
+    rel_slot = '0;
+
+    if (fr_valid && (fr_entry == ME)) begin
+      valid_d = 1'b0;
+    end
+
+    // allocation
+    if ((req_valid && req_alloc && (req_entry == ME)) || (evict_valid && (evict_entry == ME)) ||
+        (wbd_valid && wbd_alloc && (wbd_entry == ME))) begin
+      valid_d = 1'b1;
+      sec_d   = '0;
+    end
+    if (req_valid && req_alloc && (req_entry == ME)) begin
+      line_d = cmd.op.req.line;
+    end
+    if (evict_valid && (evict_entry == ME)) begin
+      line_d = cmd.evict_line;
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        sec_d[s].snp_out = cmd.evict_holders[s] & AGENT_MASK;
+        sec_d[s].snp_op  = BKH_SNP_INV;
+      end
+    end
+    if (wbd_valid && wbd_alloc && (wbd_entry == ME)) begin
+      line_d = wbd.line;
+    end
+
+    // sectors served for a request
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      if (req_valid && (req_entry == ME) && req_serve[s]) begin
+        sec_d[s].rec = req_rec;
+        sec_d[s].grant_need = 1'b1;
+        sec_d[s].ack_pend = 1'b0;
+        sec_d[s].excl = cmd.excl[s];
+        sec_d[s].need_data = cmd.need_data[s];
+        sec_d[s].flip = cmd.flip;
+        sec_d[s].snp_op = cmd.snoop_op;
+        sec_d[s].snp_out = cmd.snoop_agents[s] & AGENT_MASK;
+        sec_d[s].snp_sent = '0;
+        sec_d[s].mem_if_clean = cmd.mem_if_clean[s];
+        sec_d[s].rd_need = cmd.mem_read[s] && !cmd.mem_if_clean[s];
+        sec_d[s].rd_busy = 1'b0;
+        sec_d[s].wb_wait = 1'b0;
+        sec_d[s].wb_in = 1'b0;
+        sec_d[s].have_data = 1'b0;
+        sec_d[s].data_err = 1'b0;
+        sec_d[s].handed = 1'b0;
+        if (xfer_valid[s]) begin
+          sec_d[s].waiters = 1'b1;
+          sec_d[s].head = xfer_head[s];
+          sec_d[s].tail = xfer_tail[s];
+        end
+      end
+    end
+
+    // write-back data
+    if (wbd_valid && (wbd_entry == ME)) begin
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        if (wbd.mask[s]) begin
+          if ((sec_d[s].wb_wait && (sec_d[s].wb_agent == wbd.agent)) || sec_d[s].snp_out[wbd.agent]) begin
+            sec_d[s].wb_wait = 1'b0;
+            sec_d[s].wb_in = 1'b1;
+            sec_d[s].mem_if_clean = 1'b0;
+            sec_d[s].slot_grant = IS_TXN && sec_d[s].need_data && !sec_d[s].flip && sec_d[s].grant_need;
+          end else begin
+            sec_d[s].slot_grant = 1'b0;
+          end
+          sec_d[s].slot = wbd.slot[s];
+          sec_d[s].slot_valid = 1'b1;
+          sec_d[s].slot_write = 1'b1;
+          sec_d[s].have_data = 1'b1;
+          sec_d[s].wr_need = 1'b1;
+          sec_d[s].wback_owed = 1'b1;
+          sec_d[s].wback_rec = bkh_tt_rec(wbd.agent, wbd.txn);
+        end
+      end
+    end
+
+    // snoop outcomes
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      if (snpa_valid && (snpa.entry == ME) && snpa.mask[s]) begin
+        sec_d[s] = snoop_outcome(sec_d[s], snpa, s);
+      end
+      if (snpb_valid && (snpb.entry == ME) && snpb.mask[s]) begin
+        sec_d[s] = snoop_outcome(sec_d[s], snpb, s);
+      end
+    end
+
+    // memory read data
+    if (rdata_valid && (rdata.entry == ME)) begin
+      sec_d[rdata.sector].have_data = 1'b1;
+      sec_d[rdata.sector].slot = rdata.slot;
+      sec_d[rdata.sector].slot_valid = 1'b1;
+      sec_d[rdata.sector].slot_grant = 1'b1;
+      sec_d[rdata.sector].slot_write = 1'b0;
+      sec_d[rdata.sector].data_err = rdata.status == BKH_ERR;
+      sec_d[rdata.sector].rd_busy = 1'b0;
+    end
+
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      // write responses
+      if (wdone_valid && (wdone.entry == ME) && wdone.mask[s]) begin
+        sec_d[s].wr_busy = 1'b0;
+        sec_d[s].slot_write = 1'b0;
+        if (sec_d[s].wback_owed) begin
+          sec_d[s].wback_need = 1'b1;
+        end
+      end
+
+      // grant data read by the response unit
+      if (gdone_valid && (gdone.entry == ME) && gdone.datamask[s]) begin
+        sec_d[s].slot_grant = 1'b0;
+      end
+
+      // grant or acknowledge handed to the response unit
+      if (gp_valid && (gp_entry == ME) && gp_mask[s]) begin
+        if (gp_wback) begin
+          sec_d[s].wback_need = 1'b0;
+          sec_d[s].wback_owed = 1'b0;
+        end else begin
+          sec_d[s].grant_need = 1'b0;
+          sec_d[s].ack_pend   = 1'b1;
+          if (!gp_datamask[s]) begin
+            sec_d[s].slot_grant = 1'b0;
+          end
+        end
+      end
+
+      // memory requests sent
+      if (rp_valid && (rp_entry == ME) && rp_mask[s]) begin
+        sec_d[s].rd_need = 1'b0;
+        sec_d[s].rd_busy = 1'b1;
+      end
+      if (wp_valid && (wp_entry == ME) && wp_mask[s]) begin
+        sec_d[s].wr_need = 1'b0;
+        sec_d[s].wr_busy = 1'b1;
+      end
+
+      // snoops sent
+      for (int a = 0; a < AGENTS; a++) begin
+        if (ss_valid[a] && (ss_entry[a] == ME) && ss_mask[a][s]) begin
+          sec_d[s].snp_sent[a] = 1'b1;
+        end
+      end
+
+      // completion acknowledge
+      if (ack_hit[s]) begin
+        sec_d[s].ack_pend = 1'b0;
+      end
+    end
+
+    // oldest waiter takes the sector
+    if (hp_valid && (hp_entry == ME)) begin
+      sec_d[hp_sector].handed = 1'b1;
+      sec_d[hp_sector].rec = sec_q[hp_sector].head;
+      sec_d[hp_sector].head = hp_next;
+      if (hp_last) begin
+        sec_d[hp_sector].waiters = 1'b0;
+      end
+    end
+
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      // hand-over ended by an error grant, or the list moved to the entry that serves it
+      if (hclr_valid[s] && (hclr_entry[s] == ME)) begin
+        sec_d[s].handed = 1'b0;
+        if (!hclr_keep[s]) begin
+          sec_d[s].waiters = 1'b0;
+        end
+      end
+
+      // join a wait list
+      if (app_valid[s] && (app_entry[s] == ME)) begin
+        if (!sec_d[s].waiters) begin
+          sec_d[s].head = app_rec;
+        end
+        sec_d[s].tail = app_rec;
+        sec_d[s].waiters = 1'b1;
+      end
+
+      // the exclusive holder answered without data, so memory has the newest copy
+      if (sec_d[s].mem_if_clean && (sec_d[s].snp_out == '0) && !sec_d[s].have_data &&
+          !sec_d[s].wb_wait && !sec_d[s].wb_in) begin
+        sec_d[s].mem_if_clean = 1'b0;
+        sec_d[s].rd_need = 1'b1;
+      end
+
+      // slot given back once its last reader is done
+      if (sec_d[s].slot_valid && !sec_d[s].slot_grant && !sec_d[s].slot_write) begin
+        rel_valid[s] = 1'b1;
+        rel_slot[s] = sec_d[s].slot;
+        sec_d[s].slot_valid = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      sec_q   <= '0;
+    end else begin
+      valid_q <= valid_d;
+      sec_q   <= sec_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    line_q <= line_d;
+  end
+
+`ifndef SYNTHESIS
+  logic req_here;
+  logic [BKH_SECTORS-1:0] slot_set;
+
+  assign req_here = req_valid && (req_entry == ME);
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      slot_set[s] = (rdata_valid && (rdata.entry == ME) && (rdata.sector == 2'(s))) ||
+          (wbd_valid && (wbd_entry == ME) && wbd.mask[s]) ||
+          (snpa_valid && (snpa.entry == ME) && snpa.mask[s] && snpa.datamask[s]) ||
+          (snpb_valid && (snpb.entry == ME) && snpb.mask[s] && snpb.datamask[s]);
+    end
+  end
+
+  a_free_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) fr_valid && (fr_entry == ME) |-> view.idle);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (req_valid && req_alloc && (req_entry == ME)) || (evict_valid && (evict_entry == ME)) ||
+      (wbd_valid && wbd_alloc && (wbd_entry == ME)) |-> !valid_q);
+  if (!IS_TXN) begin : g_not_txn
+    a_kind_txn :
+    assert property (@(posedge clk) disable iff (!rst_n) !req_here);
+  end
+  if (KIND != BKH_TT_EVICT) begin : g_not_evict
+    a_kind_evict :
+    assert property (@(posedge clk) disable iff (!rst_n) !(evict_valid && (evict_entry == ME)));
+  end
+  a_serve_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_here && !req_alloc |-> valid_q && (line_q == cmd.op.req.line));
+  a_rdata_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdata_valid && (rdata.entry == ME) |-> valid_q && sec_q[rdata.sector].rd_busy);
+  a_wdone_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wdone_valid && (wdone.entry == ME) |-> valid_q && ((wdone.mask & ~wr_busy_mask()) == '0));
+
+  function automatic logic [BKH_SECTORS-1:0] wr_busy_mask();
+    logic [BKH_SECTORS-1:0] mask;
+    for (int s = 0; s < BKH_SECTORS; s++) mask[s] = sec_q[s].wr_busy;
+    return mask;
+  endfunction
+
+  for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_sector_checks
+    a_serve_free :
+    assert property (@(posedge clk) disable iff (!rst_n) req_here && req_serve[s] |-> !open[s]);
+    a_serve_handed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_here && req_serve[s] && sec_q[s].handed |-> sec_q[s].rec == req_rec);
+    a_slot_single :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_set[s] |-> !sec_q[s].slot_valid);
+    a_one_snoop_per_agent :
+    assert property (@(posedge clk) disable iff (!rst_n) (sec_q[s].snp_sent & ~sec_q[s].snp_out) == '0);
+    a_pop_has_waiters :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hp_valid && (hp_entry == ME) && (hp_sector == 2'(s)) |-> view.hand_req[s]);
+    a_handed_not_open :
+    assert property (@(posedge clk) disable iff (!rst_n) sec_q[s].handed |-> !open[s]);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,70 @@
+module bk_home_tt_match
+  import bk_home_pkg::*;
+  import bk_home_tt_pkg::*;
+#(
+    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT,
+    parameter int unsigned ENTRIES = 256
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input bkh_tt_view_t view[ENTRIES],
+
+    // every entry line lies in the window, so the window line bits decide the match
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [BKH_LINE_W-1:0] match_line,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output bkh_match_t                  match
+);
+
+  logic [ENTRIES-1:0] hit;
+  bkh_match_t found;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      hit[e] = view[e].valid && (view[e].line[BKH_WLINE_W-1:0] == match_line[BKH_WLINE_W-1:0]);
+    end
+  end
+
+  always_comb begin
+    found = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (e < CFG.txns) begin
+        found.txn_hit   = found.txn_hit | hit[e];
+        found.txn_entry = found.txn_entry | (hit[e] ? BKH_ENTRY_W'(e) : '0);
+      end
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        found.busy[s] = found.busy[s] | (hit[e] && view[e].busy[s]);
+        found.holder[s] = found.holder[s] | ((hit[e] && view[e].held[s]) ? BKH_ENTRY_W'(e) : '0);
+        found.handed[s] = found.handed[s] | (hit[e] && view[e].handed[s]);
+        found.handed_rec[s] = found.handed_rec[s] | ((hit[e] && view[e].handed[s]) ? view[e].rec[s] : '0);
+        found.wb_from[s] = found.wb_from[s] | (hit[e] ? view[e].wb_from[s] : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    match <= found;
+  end
+
+`ifndef SYNTHESIS
+  logic [ENTRIES-1:0] txn_hits;
+  logic [BKH_SECTORS-1:0][ENTRIES-1:0] held_hits;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      txn_hits[e] = hit[e] && (e < CFG.txns);
+      for (int s = 0; s < BKH_SECTORS; s++) held_hits[s][e] = hit[e] && view[e].held[s];
+    end
+  end
+
+  // one transaction entry per line, one entry per sector
+  a_one_txn_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(txn_hits));
+  for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_sector
+    a_one_holder :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(held_hits[s]));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,525 @@
+module bk_home_tt_wake
+  import bk_home_pkg::*;
+  import bk_home_tt_pkg::*;
+#(
+    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // joins of sector wait lists; tail is the list's tail before the join
+    input logic [BKH_SECTORS-1:0]                  app_valid,
+    input logic [BKH_SECTORS-1:0]                  app_link,
+    input logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] app_entry,
+    input logic [BKH_SECTORS-1:0][  BKH_REC_W-1:0] app_tail,
+    input logic [  BKH_REC_W-1:0]                  app_rec,
+
+    // a sector whose transaction ended with waiters
+    input  logic                   hc_valid,
+    input  logic [BKH_ENTRY_W-1:0] hc_entry,
+    input  logic [            1:0] hc_sector,
+    input  logic [  BKH_REC_W-1:0] hc_head,
+    input  logic [  BKH_REC_W-1:0] hc_tail,
+    output logic                   hc_take,
+
+    // its oldest waiter takes it, one cycle later
+    output logic                   hp_valid,
+    output logic [BKH_ENTRY_W-1:0] hp_entry,
+    output logic [            1:0] hp_sector,
+    output logic [  BKH_REC_W-1:0] hp_next,
+    output logic                   hp_last,
+
+    // waits for an entry, for a way of a set, and joins of a sector that has ended
+    input logic                           ent_push,
+    input logic                           ent_front,
+    input bkh_tt_waiter_t                 ent_waiter,
+    input logic                           way_push,
+    input logic                           way_front,
+    input logic           [BKH_SET_W-1:0] way_set,
+    input bkh_tt_waiter_t                 way_waiter,
+    input logic                           direct_push,
+    input bkh_tt_waiter_t                 direct_waiter,
+
+    // an entry ended, and the free transaction entries after this cycle
+    input logic                   end_valid,
+    input logic [  BKH_SET_W-1:0] end_set,
+    input logic [BKH_ENTRY_W-1:0] raw_free_next,
+
+    // request table of ingress
+    output logic                     rec_read,
+    output logic     [BKH_REC_W-1:0] rec_id,
+    input  bkh_req_t                 rec,
+
+    // woken requests to the pipe
+    output logic    wake_valid,
+    input  logic    wake_ready,
+    output bkh_op_t wake,
+
+    output logic [BKH_ENTRY_W-1:0] free_txns
+);
+
+  localparam int unsigned RECS = CFG.agents * BKH_REQ_IDS;
+  localparam int unsigned REC_IDX_W = $clog2(RECS);
+  localparam int unsigned WAY_SLOTS = (CFG.txns + CFG.evicts + CFG.wbs + CFG.sf_ways - 1) / CFG.sf_ways;
+  localparam int unsigned WAY_IDX_W = $clog2(WAY_SLOTS);
+  localparam int unsigned SET_BITS = $clog2(CFG.sf_sets);
+  localparam int unsigned CREDIT_W = 4;
+  localparam int unsigned WAKE_DEPTH = 4;
+
+  typedef enum logic [1:0] {
+    SRC_DIRECT = 2'd0,
+    SRC_SECTOR = 2'd1,
+    SRC_WAY    = 2'd2,
+    SRC_ENTRY  = 2'd3
+  } src_e;
+
+  typedef struct packed {
+    bkh_op_t op;
+    logic    reserved;
+  } wake_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [SET_BITS-1:0]  set;
+    bkh_tt_waiter_t       head;
+    logic [BKH_REC_W-1:0] tail;
+    logic [CREDIT_W-1:0]  credit;
+  } way_list_t;
+
+  function automatic logic [REC_IDX_W-1:0] rec_index(input logic [BKH_REC_W-1:0] rec_value);
+    return REC_IDX_W'(rec_value[BKH_REC_W-1:BKH_TXN_W]) * REC_IDX_W'(BKH_REQ_IDS) +
+        REC_IDX_W'(rec_value[BKH_TXN_W-1:0]);
+  endfunction
+
+  // launch stage
+  logic stage_valid;
+  src_e stage_src;
+  logic [BKH_ENTRY_W-1:0] stage_entry;
+  logic [1:0] stage_sector;
+  logic [WAY_IDX_W-1:0] stage_way;
+  bkh_tt_waiter_t stage_waiter;
+  logic stage_single;
+  logic stage_reserved;
+
+  // lists of whole requests
+  logic ent_valid;
+  bkh_tt_waiter_t ent_head;
+  logic [BKH_REC_W-1:0] ent_tail;
+  way_list_t way_q[WAY_SLOTS];
+  logic [BKH_ENTRY_W-1:0] reserved;
+  logic release_q;
+  logic [BKH_ENTRY_W-1:0] raw_free_next_q;
+
+  // sector link arrays, one per sector
+  logic [BKH_SECTORS-1:0][BKH_REC_W-1:0] sector_next;
+
+  for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_links
+    logic read;
+    assign read = hc_take && (hc_sector == 2'(s));
+
+    bk_ram_2p #(
+        .DEPTH(RECS),
+        .WIDTH(BKH_REC_W)
+    ) u_links (
+        .clk  (clk),
+        .re   (read),
+        .raddr(rec_index(hc_head)),
+        .rdata(sector_next[s]),
+        .we   (app_valid[s] && app_link[s]),
+        .waddr(rec_index(app_tail[s])),
+        .wdata(app_rec)
+    );
+  end
+
+  // links of the entry and way lists, each carrying the next waiter's sectors
+  logic list_read;
+  logic [REC_IDX_W-1:0] list_raddr;
+  bkh_tt_waiter_t list_next;
+  logic list_write;
+  logic [REC_IDX_W-1:0] list_waddr;
+  bkh_tt_waiter_t list_wdata;
+
+  bk_ram_2p #(
+      .DEPTH(RECS),
+      .WIDTH($bits(bkh_tt_waiter_t))
+  ) u_list_links (
+      .clk  (clk),
+      .re   (list_read),
+      .raddr(list_raddr),
+      .rdata(list_next),
+      .we   (list_write),
+      .waddr(list_waddr),
+      .wdata(list_wdata)
+  );
+
+  // direct wakes of joins that found the sector free
+  logic direct_in_ready;
+  logic direct_out_valid;
+  logic direct_out_ready;
+  bkh_tt_waiter_t direct_out;
+  logic direct_spill;
+  logic [2:0] direct_level;
+
+  bk_fifo #(
+      .T    (bkh_tt_waiter_t),
+      .DEPTH(4)
+  ) u_direct (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (direct_push && direct_in_ready),
+      .in_ready (direct_in_ready),
+      .in_data  (direct_waiter),
+      .out_valid(direct_out_valid),
+      .out_ready(direct_out_ready),
+      .out_data (direct_out),
+      .level    (direct_level)
+  );
+
+  assign direct_spill = direct_push && !direct_in_ready;
+
+  // way list lookup
+  logic way_hit;
+  logic [WAY_IDX_W-1:0] way_hit_index;
+  logic way_room;
+  logic [WAY_IDX_W-1:0] way_free_index;
+  logic way_cand;
+  logic [WAY_IDX_W-1:0] way_cand_index;
+  logic way_to_entry;
+
+  always_comb begin
+    way_hit = 1'b0;
+    way_hit_index = '0;
+    way_room = 1'b0;
+    way_free_index = '0;
+    way_cand = 1'b0;
+    way_cand_index = '0;
+    for (int w = WAY_SLOTS - 1; w >= 0; w--) begin
+      if (way_q[w].valid && (way_q[w].set == way_set[SET_BITS-1:0])) begin
+        way_hit = 1'b1;
+        way_hit_index = WAY_IDX_W'(w);
+      end
+      if (!way_q[w].valid) begin
+        way_room = 1'b1;
+        way_free_index = WAY_IDX_W'(w);
+      end
+      if (way_q[w].valid && (way_q[w].credit != '0) &&
+          !(stage_valid && (stage_src == SRC_WAY) && (stage_way == WAY_IDX_W'(w))) &&
+          !(way_push && way_hit && (way_hit_index == WAY_IDX_W'(w)))) begin
+        way_cand = 1'b1;
+        way_cand_index = WAY_IDX_W'(w);
+      end
+    end
+    way_to_entry = way_push && !way_hit && !way_room;
+  end
+
+  // launch pick
+  logic [3:0] src_req;
+  logic [3:0] src_grant;
+  logic room;
+  logic launch;
+  logic [BKH_ENTRY_W-1:0] avail;
+  logic sector_blocked;
+  logic entry_pushing;
+
+  logic [$clog2(WAKE_DEPTH+1)-1:0] wake_level;
+
+  assign room = (32'(wake_level) + 32'(stage_valid)) < WAKE_DEPTH;
+  assign avail = raw_free_next_q - reserved;
+  assign entry_pushing = ent_push || direct_spill || way_to_entry;
+
+  always_comb begin
+    sector_blocked = stage_valid && (stage_src == SRC_SECTOR) && (stage_entry == hc_entry) &&
+        (stage_sector == hc_sector);
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      if (app_valid[s] && (app_entry[s] == hc_entry) && (hc_sector == 2'(s))) begin
+        sector_blocked = 1'b1;
+      end
+    end
+  end
+
+  assign src_req[SRC_DIRECT] = room && direct_out_valid;
+  assign src_req[SRC_SECTOR] = room && hc_valid && !sector_blocked;
+  assign src_req[SRC_WAY] = room && way_cand;
+  assign src_req[SRC_ENTRY] = room && ent_valid && (avail != '0) && !entry_pushing &&
+      !(stage_valid && (stage_src == SRC_ENTRY));
+  assign launch = src_req != '0;
+
+  bk_rr_arb #(
+      .N(4)
+  ) u_src_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (src_req),
+      .grant(src_grant),
+      .take (launch)
+  );
+
+  assign hc_take = src_grant[SRC_SECTOR];
+  assign direct_out_ready = src_grant[SRC_DIRECT];
+
+  // launch: request table read, link read
+  bkh_tt_waiter_t launch_waiter;
+
+  always_comb begin
+    launch_waiter = '0;
+    unique case (1'b1)
+      src_grant[SRC_DIRECT]: launch_waiter = direct_out;
+      src_grant[SRC_SECTOR]: begin
+        launch_waiter.rec  = hc_head;
+        launch_waiter.mask = BKH_SECTORS'(1) << hc_sector;
+      end
+      src_grant[SRC_WAY]: launch_waiter = way_q[way_cand_index].head;
+      src_grant[SRC_ENTRY]: launch_waiter = ent_head;
+      default: launch_waiter = '0;
+    endcase
+  end
+
+  assign rec_read = launch;
+  assign rec_id = launch_waiter.rec;
+  assign list_read = src_grant[SRC_WAY] || src_grant[SRC_ENTRY];
+  assign list_raddr = rec_index(launch_waiter.rec);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= launch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch) begin
+      stage_waiter <= launch_waiter;
+      stage_entry <= hc_entry;
+      stage_sector <= hc_sector;
+      stage_way <= way_cand_index;
+      stage_reserved <= src_grant[SRC_ENTRY];
+      stage_src <= SRC_DIRECT;
+      stage_single <= 1'b1;
+      if (src_grant[SRC_SECTOR]) begin
+        stage_src <= SRC_SECTOR;
+        stage_single <= hc_tail == hc_head;
+      end else if (src_grant[SRC_WAY]) begin
+        stage_src <= SRC_WAY;
+        stage_single <= way_q[way_cand_index].tail == way_q[way_cand_index].head.rec;
+      end else if (src_grant[SRC_ENTRY]) begin
+        stage_src <= SRC_ENTRY;
+        stage_single <= ent_tail == ent_head.rec;
+      end
+    end
+  end
+
+  // pop completion of a sector list
+  assign hp_valid  = stage_valid && (stage_src == SRC_SECTOR);
+  assign hp_entry  = stage_entry;
+  assign hp_sector = stage_sector;
+  assign hp_next   = sector_next[stage_sector];
+  assign hp_last   = stage_single;
+
+  // woken request to the pipe
+  wake_t wake_in;
+  wake_t wake_out;
+  logic  wake_in_ready;
+
+  always_comb begin
+    wake_in = '0;
+    wake_in.op.kind = BKH_OP_REQ;
+    wake_in.op.woken = 1'b1;
+    wake_in.op.wake_mask = stage_waiter.mask;
+    wake_in.op.req = rec;
+    wake_in.reserved = stage_reserved;
+  end
+
+  bk_fifo #(
+      .T    (wake_t),
+      .DEPTH(WAKE_DEPTH)
+  ) u_wake (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stage_valid),
+      .in_ready (wake_in_ready),
+      .in_data  (wake_in),
+      .out_valid(wake_valid),
+      .out_ready(wake_ready),
+      .out_data (wake_out),
+      .level    (wake_level)
+  );
+
+  assign wake = wake_out.op;
+
+  // entry and way lists: pop completion, then this cycle's push
+  logic ent_pop;
+  logic way_pop;
+  logic list_front;
+  logic [BKH_REC_W-1:0] list_tail;
+  logic list_empty_after;
+  bkh_tt_waiter_t list_head_after;
+  bkh_tt_waiter_t push_waiter;
+  logic push_entry;
+  logic push_way;
+  logic [WAY_IDX_W-1:0] push_way_index;
+
+  assign ent_pop = stage_valid && (stage_src == SRC_ENTRY);
+  assign way_pop = stage_valid && (stage_src == SRC_WAY);
+  assign push_entry = entry_pushing;
+  assign push_way = way_push && (way_hit || way_room);
+  assign push_way_index = way_hit ? way_hit_index : way_free_index;
+
+  always_comb begin
+    push_waiter = ent_waiter;
+    list_front  = ent_push && ent_front;
+    if (direct_spill) begin
+      push_waiter = direct_waiter;
+      list_front  = 1'b0;
+    end
+    if (way_push) begin
+      push_waiter = way_waiter;
+      list_front  = way_front && !way_to_entry;
+    end
+
+    // state of the list pushed to, after a pop completing in this cycle
+    if (push_entry) begin
+      list_tail = ent_tail;
+      list_empty_after = !ent_valid || (ent_pop && stage_single);
+      list_head_after = (ent_pop && !stage_single) ? list_next : ent_head;
+    end else begin
+      list_tail = way_q[push_way_index].tail;
+      list_empty_after = !way_hit || (way_pop && (stage_way == push_way_index) && stage_single);
+      list_head_after = (way_pop && (stage_way == push_way_index) && !stage_single) ?
+          list_next : way_q[push_way_index].head;
+    end
+
+    list_write = (push_entry || push_way) && !list_empty_after;
+    list_waddr = list_front ? rec_index(push_waiter.rec) : rec_index(list_tail);
+    list_wdata = list_front ? list_head_after : push_waiter;
+  end
+
+  // ended entries give the waiters of their set one try each
+  logic [CREDIT_W-1:0] credit_next[WAY_SLOTS];
+
+  always_comb begin
+    for (int w = 0; w < WAY_SLOTS; w++) begin
+      credit_next[w] = way_q[w].credit;
+      if (src_grant[SRC_WAY] && (way_cand_index == WAY_IDX_W'(w))) begin
+        credit_next[w] = credit_next[w] - CREDIT_W'(1);
+      end
+      if (end_valid && way_q[w].valid && (way_q[w].set == end_set[SET_BITS-1:0]) &&
+          (credit_next[w] != '1)) begin
+        credit_next[w] = credit_next[w] + CREDIT_W'(1);
+      end
+      if ((way_pop && stage_single && (stage_way == WAY_IDX_W'(w))) ||
+          (push_way && !way_hit && (push_way_index == WAY_IDX_W'(w)))) begin
+        credit_next[w] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid <= 1'b0;
+      for (int w = 0; w < WAY_SLOTS; w++) begin
+        way_q[w].valid  <= 1'b0;
+        way_q[w].credit <= '0;
+      end
+    end else begin
+      // pops
+      if (ent_pop) begin
+        if (stage_single) begin
+          ent_valid <= 1'b0;
+        end else begin
+          ent_head <= list_next;
+        end
+      end
+      if (way_pop) begin
+        if (stage_single) begin
+          way_q[stage_way].valid <= 1'b0;
+        end else begin
+          way_q[stage_way].head <= list_next;
+        end
+      end
+      for (int w = 0; w < WAY_SLOTS; w++) begin
+        way_q[w].credit <= credit_next[w];
+      end
+
+      // pushes
+      if (push_entry) begin
+        ent_valid <= 1'b1;
+        if (list_empty_after) begin
+          ent_head <= push_waiter;
+          ent_tail <= push_waiter.rec;
+        end else if (list_front) begin
+          ent_head <= push_waiter;
+        end else begin
+          ent_tail <= push_waiter.rec;
+        end
+      end
+      if (push_way) begin
+        way_q[push_way_index].valid <= 1'b1;
+        way_q[push_way_index].set   <= way_set[SET_BITS-1:0];
+        if (list_empty_after) begin
+          way_q[push_way_index].head <= push_waiter;
+          way_q[push_way_index].tail <= push_waiter.rec;
+        end else if (list_front) begin
+          way_q[push_way_index].head <= push_waiter;
+        end else begin
+          way_q[push_way_index].tail <= push_waiter.rec;
+        end
+      end
+    end
+  end
+
+  // free transaction entries, less those held for woken entry waiters until they reach the
+  // pipe's decision; while requests wait for an entry only the one just released is shown
+  logic [BKH_ENTRY_W-1:0] reserved_next;
+  logic [BKH_ENTRY_W-1:0] avail_next;
+  logic ent_waiting_next;
+
+  assign reserved_next = reserved + BKH_ENTRY_W'(src_grant[SRC_ENTRY]) - BKH_ENTRY_W'(release_q);
+  assign avail_next = raw_free_next - reserved_next;
+  assign ent_waiting_next = push_entry || (ent_valid && !(ent_pop && stage_single));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved <= '0;
+      release_q <= 1'b0;
+      free_txns <= '0;
+      raw_free_next_q <= '0;
+    end else begin
+      reserved <= reserved_next;
+      release_q <= wake_valid && wake_ready && wake_out.reserved;
+      raw_free_next_q <= raw_free_next;
+      if (ent_waiting_next) begin
+        free_txns <= (release_q && (avail_next != '0)) ? BKH_ENTRY_W'(1) : '0;
+      end else begin
+        free_txns <= avail_next;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_wake_room :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> wake_in_ready);
+  a_direct_spill :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_spill |-> direct_level == 3'd4);
+  a_reserved_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved <= raw_free_next_q);
+  a_way_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) way_push |-> way_hit || way_room);
+  a_one_list_push :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ent_push, way_push, direct_push}));
+  a_launch_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(src_grant));
+  a_wake_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wake_valid && !wake_ready |=> wake_valid && $stable(
+      wake
+  ));
+  // wait lists keep arrival order: a pop returns the head, and a list never pops empty
+  a_entry_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_ENTRY] |-> ent_valid);
+  a_way_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_WAY] |-> way_q[way_cand_index].valid);
+  a_sector_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n) hc_take |=> stage_waiter.rec == $past(hc_head));
+`endif
+
+endmodule
