@@ -27,4 +27,16 @@ rtl/bk_home_in.sv
 rtl/bk_home_rsp_chan.sv
 rtl/bk_home_rsp.sv
 rtl/bk_home_regs.sv
+rtl/bk_home_tt_pkg.sv
+rtl/bk_home_tt_pick.sv
+rtl/bk_home_tt_entry.sv
+rtl/bk_home_tt_match.sv
+rtl/bk_home_tt_mem.sv
+rtl/bk_home_tt_respq.sv
+rtl/bk_home_tt_resp.sv
+rtl/bk_home_tt_slots.sv
+rtl/bk_home_tt_wake.sv
+rtl/bk_home_snp_agent.sv
+rtl/bk_home_snp.sv
+rtl/bk_home_tt.sv
 rtl/bk_home.sv
