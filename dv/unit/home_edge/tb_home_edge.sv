@@ -408,11 +408,16 @@ module tb_home_edge;
   int flit_cycle[AGENTS][$];
   bkh_grant_t grant_queue[$];
 
-  assign new_ready = '1;
-  assign wb_ready = '1;
+  assign new_ready  = '1;
+  assign wb_ready   = '1;
   assign srsp_ready = 1'b1;
-  assign ack_ready = 1'b1;
-  assign agt_rsp_ready = '1;
+  assign ack_ready  = 1'b1;
+  // random backpressure on the response channels in the random phase
+  bit rsp_stall = 1'b0;
+
+  always @(negedge clk) begin
+    for (int a = 0; a < AGENTS; a++) agt_rsp_ready[a] = !rsp_stall || ($urandom_range(3) != 0);
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -640,6 +645,164 @@ module tb_home_edge;
     end
   endtask
 
+  // random phase: the tables write every write-back to memory, read it back and grant it,
+  // and forward snoop data, giving back every slot one a cycle
+  typedef struct {
+    int agent;
+    int txn;
+    logic [BKH_SECTORS-1:0] datamask;
+    logic [BKH_LINE_W-1:0] line;
+    int version;
+    logic [BKH_SECTORS-1:0] written;
+  } expect_t;
+
+  bit random_phase = 1'b0;
+  bkh_mem_wr_t write_queue[$];
+  bkh_mem_rd_t read_queue[$];
+  logic [BKH_SLOT_W-1:0] free_queue[$];
+  logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] write_slots[int];
+  logic [BKH_SLOT_W-1:0] read_slot[int][BKH_SECTORS];
+  int line_version[logic [BKH_LINE_W-1:0]];
+  logic [BKH_SECTORS-1:0] line_written[logic [BKH_LINE_W-1:0]];
+  expect_t expect_queue[AGENTS][$];
+  int writes_done = 0;
+  int random_flits = 0;
+  int srsp_grants = 0;
+
+  task automatic push_grant(
+      input int agent, input int txn, input int entry, input logic [BKH_SECTORS-1:0] datamask,
+      input logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] slot, input logic [BKH_LINE_W-1:0] line,
+      input int version, input logic [BKH_SECTORS-1:0] written);
+    bkh_grant_t g;
+    expect_t e;
+    g = '0;
+    g.agent = 4'(agent);
+    g.op = BKH_RSP_GRANT;
+    g.txn = 8'(txn);
+    g.granted = datamask;
+    g.excl = datamask;
+    g.datamask = datamask;
+    g.slot = slot;
+    g.entry = 9'(entry);
+    grant_queue.push_back(g);
+    e.agent = agent;
+    e.txn = txn;
+    e.datamask = datamask;
+    e.line = line;
+    e.version = version;
+    e.written = written;
+    expect_queue[agent].push_back(e);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && random_phase) begin
+      for (int a = 0; a < AGENTS; a++) begin
+        if (wb_valid[a] && wb_ready[a]) begin
+          bkh_mem_wr_t item;
+          item.entry = 9'(wb[a].txn);
+          item.line  = wb[a].line;
+          item.mask  = wb[a].mask;
+          item.slot  = wb[a].slot;
+          write_queue.push_back(item);
+          write_slots[int'(wb[a].txn)] = wb[a].slot;
+        end
+      end
+      if (wr_valid && wr_ready) void'(write_queue.pop_front());
+      if (rd_valid && rd_ready) void'(read_queue.pop_front());
+      if (wdone_valid) begin
+        for (int sector = 0; sector < BKH_SECTORS; sector++) begin
+          if (wdone.mask[sector]) free_queue.push_back(write_slots[int'(wdone.entry)][sector]);
+        end
+        writes_done++;
+      end
+      if (rdata_valid) begin
+        logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] slot;
+        logic [BKH_LINE_W-1:0] line;
+        line = window_line(200 + int'(rdata.entry));
+        slot = '0;
+        slot[rdata.sector] = rdata.slot;
+        read_slot[int'(rdata.entry)][rdata.sector] = rdata.slot;
+        push_grant(int'(rdata.entry) % AGENTS, int'(rdata.entry), int'(rdata.entry),
+                   BKH_SECTORS'(1) << rdata.sector, slot, line, line_version[line],
+                   line_written[line]);
+      end
+      if (grant_done_valid && grant_done.entry < 9'(256)) begin
+        for (int sector = 0; sector < BKH_SECTORS; sector++) begin
+          if (grant_done.datamask[sector]) begin
+            free_queue.push_back(read_slot[int'(grant_done.entry)][sector]);
+          end
+        end
+      end
+      if (srsp_valid && srsp_ready) begin
+        int target;
+        target = (int'(srsp.agent) + 1) % AGENTS;
+        push_grant(target, 100 + int'(srsp.id), 256 + int'(srsp.id), srsp.datamask, srsp.slot,
+                   window_line(400 + int'(srsp.id)), 50 + int'(srsp.id), srsp.datamask);
+        read_slot[256+int'(srsp.id)] = '{srsp.slot[0], srsp.slot[1], srsp.slot[2], srsp.slot[3]};
+      end
+      if (grant_done_valid && grant_done.entry >= 9'(256)) begin
+        for (int sector = 0; sector < BKH_SECTORS; sector++) begin
+          if (grant_done.datamask[sector]) begin
+            free_queue.push_back(read_slot[int'(grant_done.entry)][sector]);
+          end
+        end
+        srsp_grants++;
+      end
+      // flits of every agent against the grants offered to it, in order
+      for (int a = 0; a < AGENTS; a++) begin
+        if (agt_rsp_valid[a] && agt_rsp_ready[a]) begin
+          bk_home_rsp_flit_t f;
+          int flits;
+          f = agt_rsp[a];
+          if (expect_queue[a].size() == 0) begin
+            fail($sformatf("agent %0d: flit with no grant", a));
+          end else begin
+            expect_t e;
+            e = expect_queue[a][0];
+            flits = 2 * $countones(e.datamask);
+            check(f.txn == 8'(e.txn) && f.datamask == e.datamask, "random grant header");
+            // sectors that no write-back wrote read as zero
+            check(f.data == (e.written[f.sector] ? pattern(
+                  e.line, int'(f.sector), int'(f.half), e.version) : '0), $sformatf(
+                  "random grant data, agent %0d txn %0d sector %0d half %0d",
+                  a,
+                  e.txn,
+                  f.sector,
+                  f.half
+                  ));
+            random_flits++;
+            if (f.last) void'(expect_queue[a].pop_front());
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (random_phase) begin
+      wr_valid = write_queue.size() != 0;
+      wr = write_queue.size() != 0 ? write_queue[0] : '0;
+      rd_valid = read_queue.size() != 0;
+      rd = read_queue.size() != 0 ? read_queue[0] : '0;
+      slot_free_valid = free_queue.size() != 0;
+      slot_free = free_queue.size() != 0 ? free_queue.pop_front() : '0;
+    end
+  end
+
+  // a snoop of agent `port`: reserve room, send it, then answer it with data
+  task automatic snoop_and_answer(input int port, input int id,
+                                  input logic [BKH_SECTORS-1:0] datamask);
+    @(negedge clk);
+    snoop_valid[port] = 1'b1;
+    snoop_mask[port]  = datamask;
+    while (!snoop_open[port]) @(negedge clk);
+    snoop_sent[port] = 1'b1;
+    @(negedge clk);
+    snoop_valid[port] = 1'b0;
+    snoop_sent[port]  = 1'b0;
+    send_snoop_response(port, id, datamask, datamask, window_line(400 + id), 50 + id);
+  endtask
+
   initial begin
     bkh_wb_t w;
     bkh_srsp_t s;
@@ -844,6 +1007,56 @@ module tb_home_edge;
         5), 8'd0} && err_seen[1].code == BKH_ERR_AXI_ID, "memory errors recorded");
     err_seen.delete();
 
+    // random phase: write-backs of every agent and snoop data at once, read back and granted
+    random_phase = 1'b1;
+    rsp_stall = 1'b1;
+    err_seen.delete();
+    for (int index = 0; index < 48; index++) begin
+      logic [BKH_SECTORS-1:0] mask;
+      mask = 4'($urandom_range(15, 1));
+      line_version[window_line(200+index)] = 10 + index;
+      line_written[window_line(200+index)] = mask;
+      send_writeback(index % AGENTS, index, window_line(200 + index), mask, 10 + index);
+    end
+    fork
+      for (int id = 0; id < 12; id++) begin
+        snoop_and_answer(id % AGENTS, id, 4'($urandom_range(15, 1)));
+      end
+    join_none
+    `WAIT_FOR("random write-backs", writes_done >= 48)
+    for (int index = 0; index < 48; index++) begin
+      bkh_mem_rd_t item;
+      item.entry = 9'(index);
+      item.line  = window_line(200 + index);
+      item.mask  = 4'b1111;
+      read_queue.push_back(item);
+    end
+    begin
+      int waited;
+      waited = 0;
+      while ((read_queue.size() != 0 || grant_queue.size() != 0 || srsp_grants < 12
+              || expect_queue[0].size() + expect_queue[1].size() + expect_queue[2].size() != 0
+              || free_queue.size() != 0) && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(waited < 5000, "random phase drains");
+    end
+    check(random_flits > 48 * 8, $sformatf("random phase flits %0d", random_flits));
+    check(err_seen.size() == 0, "no errors in the random phase");
+    for (int index = 0; index < 48; index++) begin
+      for (int sector = 0; sector < BKH_SECTORS; sector++) begin
+        logic [BKH_LINE_W+1:0] key;
+        key = {window_line(200 + index), 2'(sector)};
+        if (memory.exists(key)) begin
+          check(memory[key] == {pattern(window_line(200 + index), sector, 1, 10 + index), pattern(
+                window_line(200 + index), sector, 0, 10 + index)}, "random write-back in memory");
+        end
+      end
+    end
+    random_phase = 1'b0;
+    rsp_stall = 1'b0;
+
     // every slot is back in the free list
     idle(4);
     check(u_db.free_count == ($bits(u_db.free_count))'(CFG.db_slots), "every slot freed");
@@ -859,7 +1072,7 @@ module tb_home_edge;
   end
 
   initial begin
-    #200000;
+    #2000000;
     $fatal(1, "timeout");
   end
 
