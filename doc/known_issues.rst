@@ -161,3 +161,15 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - reduced configuration
      - With ``BK_CFG_SMALL`` the pages of the window alias in the bias table, and a flip
        parks only requests to the exact page it flips.
+   * - bk_home channel flow control
+     - The specification lets ``agt_req_ready`` fall only in reset, initialization and while
+       a write-back has no data-buffer room, and ``agt_srsp_ready`` only in reset and
+       initialization. In the RTL both can also fall for a few cycles while a flit waits for
+       the slot allocation port, which serves one message a cycle over every agent, for a
+       data-buffer write port, which R beats take first, or for room in the two-entry queues
+       toward the directory pipe and the tables. None of these waits depends on a message of
+       an agent.
+   * - bk_home memory error agent
+     - Errors 7 and 8 are recorded with agent 0, not with the agent whose request or
+       write-back the access served, because the memory requests from the tables
+       (``bkh_mem_rd_t``, ``bkh_mem_wr_t``) carry no agent.
