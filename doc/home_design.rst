@@ -165,8 +165,11 @@ the same agent's snoop-response channel.
      - Handling
    * - reserved op, or a zero ``mask`` on other than a release
      - dropped with error 6, no answer
-   * - ``txn`` out of range, not fitting the op, or clashing with the open record
+   * - ``txn`` out of range or not fitting the op
      - dropped with error 10, no answer
+   * - ``txn`` of an open record of another line, or with one of the sectors open
+     - waits up to 255 cycles for acknowledges to close the record, then is taken, or
+       dropped with error 10
    * - wrong ``agent``, outside the window, or a malformed flit
      - queued with ``bad`` set (errors 1, 2 or 6), answered by the pipe
    * - anything else
@@ -187,6 +190,10 @@ out of it. A response whose ``kept_s``, ``datamask`` or ``wbpend`` lies outside 
 (error 6). Acknowledges go to a queue of their own. Snoop responses and acknowledges of
 all agents are merged round-robin onto ``srsp`` and ``ack``, and a choice that waits is
 kept until it is taken.
+
+A clashing request waits because an agent may reuse an id as soon as it has sent the
+acknowledge that closes it, and that acknowledge travels on the other channel, behind
+snoop responses, so it can arrive after the request.
 
 Every channel unit records at most one error per message, at its header or at its first
 bad data flit, one cycle after the flit was handled.

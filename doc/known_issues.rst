@@ -173,3 +173,9 @@ These items are open in release 1.0. Figures name the make target that measured 
      - Errors 7 and 8 are recorded with agent 0, not with the agent whose request or
        write-back the access served, because the memory requests from the tables
        (``bkh_mem_rd_t``, ``bkh_mem_wr_t``) carry no agent.
+   * - bk_home reuse of an id
+     - The specification drops a request whose ``txn`` names an open record of another line
+       or with one of its sectors open (error 10). Ingress holds such a request for up to
+       255 cycles first and takes it if acknowledges close the record meanwhile, because
+       the agent's acknowledge can arrive after its next request on the other channel.
+       The specification does not yet describe this wait.

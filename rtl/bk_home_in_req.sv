@@ -57,6 +57,8 @@ module bk_home_in_req
 
   localparam int unsigned RECORD_ADDR_W = $clog2(BKH_REQ_IDS);
   localparam logic [BKH_SECTORS-1:0] ALL_SECTORS = '1;
+  localparam int unsigned CLASH_WAIT = 255;
+  localparam int unsigned CLASH_COUNT_W = 8;
 
   typedef enum logic [1:0] {
     ST_HEAD,
@@ -82,56 +84,60 @@ module bk_home_in_req
     logic                        nodata;
   } record_t;
 
-  state_e                      state;
-  logic                        hold_valid;
-  req_flit_t                   hold;
-  logic                        hold_done;
-  logic                        take;
+  state_e                        state;
+  logic                          hold_valid;
+  req_flit_t                     hold;
+  logic                          hold_done;
+  logic                          take;
 
-  logic                        op_reserved;
-  logic                        is_request;
-  logic                        is_writeback;
-  logic                        is_release;
-  logic                        is_flip;
-  logic                        agent_bad;
-  logic                        window_bad;
-  logic                        shape_bad;
-  logic                        drop_silent;
-  logic                        id_bad;
-  logic                        record_open;
-  logic                        bad;
-  bkh_err_e                    head_code;
-  logic                        head_error;
+  logic                          op_reserved;
+  logic                          is_request;
+  logic                          is_writeback;
+  logic                          is_release;
+  logic                          is_flip;
+  logic                          agent_bad;
+  logic                          window_bad;
+  logic                          shape_bad;
+  logic                          drop_silent;
+  logic                          id_bad;
+  logic                          id_misfit;
+  logic                          id_clash;
+  logic                          clash_wait;
+  logic      [CLASH_COUNT_W-1:0] clash_count;
+  logic                          record_open;
+  logic                          bad;
+  bkh_err_e                      head_code;
+  logic                          head_error;
 
-  logic      [BKH_SECTORS-1:0] open_mask    [BKH_REQ_IDS];
-  logic                        shadow_read;
-  record_t                     shadow_data;
-  record_t                     old_record;
-  logic                        last_write;
-  logic      [  BKH_TXN_W-1:0] last_txn;
-  record_t                     last_record;
-  logic                        record_write;
-  record_t                     record_next;
+  logic      [  BKH_SECTORS-1:0] open_mask    [BKH_REQ_IDS];
+  logic                          shadow_read;
+  record_t                       shadow_data;
+  record_t                       old_record;
+  logic                          last_write;
+  logic      [    BKH_TXN_W-1:0] last_txn;
+  record_t                       last_record;
+  logic                          record_write;
+  record_t                       record_next;
 
-  record_t                     rec_data;
-  logic      [  BKH_TXN_W-1:0] rec_txn_q;
-  logic      [BKH_SECTORS-1:0] rec_mask_q;
-  logic      [            1:0] rec_sector;
+  record_t                       rec_data;
+  logic      [    BKH_TXN_W-1:0] rec_txn_q;
+  logic      [  BKH_SECTORS-1:0] rec_mask_q;
+  logic      [              1:0] rec_sector;
 
-  header_t                     first;
-  header_t                     flit_header;
-  bkh_wb_t                     current;
-  logic      [BKH_SECTORS-1:0] remaining;
-  logic                        half;
-  logic      [            1:0] sector;
-  logic                        final_flit;
-  logic                        data_bad;
+  header_t                       first;
+  header_t                       flit_header;
+  bkh_wb_t                       current;
+  logic      [  BKH_SECTORS-1:0] remaining;
+  logic                          half;
+  logic      [              1:0] sector;
+  logic                          final_flit;
+  logic                          data_bad;
 
-  logic                        wb_push;
-  bkh_wb_t                     wb_next;
-  logic                        wb_room;
-  logic                        err_new;
-  bkh_err_e                    err_code;
+  logic                          wb_push;
+  bkh_wb_t                       wb_next;
+  logic                          wb_room;
+  logic                          err_new;
+  bkh_err_e                      err_code;
 
   // flit register; the record of the flit's id is read as it comes in
   assign agt_req_ready = enable && (!hold_valid || hold_done);
@@ -170,12 +176,32 @@ module bk_home_in_req
   assign record_open = (32'(hold.txn) < BKH_REQ_IDS) && (open_mask[RECORD_ADDR_W'(hold.txn)] != '0);
   always_comb begin
     if (32'(hold.txn) >= BKH_REQ_IDS) begin
-      id_bad = 1'b1;
+      id_misfit = 1'b1;
+      id_clash  = 1'b0;
     end else if (is_flip) begin
-      id_bad = (hold.txn != BKH_TXN_W'(BKH_FLIP_TXN_BASE + 32'(hold.line[3:0]))) || record_open;
+      id_misfit = hold.txn != BKH_TXN_W'(BKH_FLIP_TXN_BASE + 32'(hold.line[3:0]));
+      id_clash  = record_open;
     end else begin
-      id_bad = (32'(hold.txn) >= BKH_FLIP_TXN_BASE) || (record_open && ((old_record.line != hold.line)
-          || ((open_mask[RECORD_ADDR_W'(hold.txn)] & hold.mask) != '0)));
+      id_misfit = 32'(hold.txn) >= BKH_FLIP_TXN_BASE;
+      id_clash = record_open && ((old_record.line != hold.line)
+          || ((open_mask[RECORD_ADDR_W'(hold.txn)] & hold.mask) != '0));
+    end
+  end
+
+  // An agent may reuse an id as soon as it has sent the acknowledge that closes it, and that
+  // acknowledge can arrive after the request on the other channel. A clashing request
+  // therefore waits up to CLASH_WAIT cycles for its record to close before it is refused.
+  assign clash_wait = is_request && !drop_silent && !id_misfit && id_clash
+      && (clash_count != CLASH_COUNT_W'(CLASH_WAIT));
+  assign id_bad = id_misfit || (id_clash && !clash_wait);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clash_count <= '0;
+    end else if (hold_valid && state == ST_HEAD && clash_wait) begin
+      clash_count <= clash_count + CLASH_COUNT_W'(1);
+    end else begin
+      clash_count <= '0;
     end
   end
 
@@ -190,10 +216,11 @@ module bk_home_in_req
     else if (shape_bad) head_code = BKH_ERR_FLIT;
   end
 
-  assign head_error   = head_code != BKH_ERR_NONE;
+  assign head_error = head_code != BKH_ERR_NONE;
 
   // requests without data
-  assign arrive_valid = hold_valid && (state == ST_HEAD) && is_request && !drop_silent && !id_bad;
+  assign arrive_valid = hold_valid && (state == ST_HEAD) && is_request && !drop_silent && !id_bad
+      && !clash_wait;
   always_comb begin
     arrive.bad = bad;
     arrive.agent = BKH_AGENT_W'(AGENT);
@@ -327,6 +354,7 @@ module bk_home_in_req
     case (state)
       ST_HEAD: begin
         if (arrive_valid) hold_done = arrive_ready;
+        else if (clash_wait) hold_done = 1'b0;
         else if (is_writeback && !bad) hold_done = 1'b0;
         else if (is_writeback) hold_done = wb_room;
         else hold_done = 1'b1;

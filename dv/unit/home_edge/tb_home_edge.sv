@@ -922,19 +922,14 @@ module tb_home_edge;
     void'(done_seen.pop_front());
     free_slots(4'b0010, s.slot);
 
-    // requests: one id joined on another sector of its line, and a reused open sector refused
+    // requests: one id joined on another sector of its line
     send_request(1, 1, BKH_REQ_RD_SHARED, 3, window_line(9), 4'b0001, 1'b0);
     send_request(1, 1, BKH_REQ_RD_OWN, 3, window_line(9), 4'b0010, 1'b0);
-    send_request(1, 1, BKH_REQ_UPGRADE, 3, window_line(9), 4'b0001, 1'b0);
     `WAIT_FOR("requests", new_seen[1].size() >= 2)
-    idle(4);
-    check(new_seen[1].size() == 2, "open sector not taken again");
     check(
         new_seen[1][0].op == BKH_REQ_RD_SHARED && new_seen[1][1].op == BKH_REQ_RD_OWN
           && !new_seen[1][0].bad && !new_seen[1][1].bad,
         "requests in order");
-    check(err_seen.size() == 1 && err_seen[0].code == BKH_ERR_REQ_ID, "reused sector recorded");
-    err_seen.delete();
     new_seen[1].delete();
     @(negedge clk);
     rec_read = 1'b1;
@@ -942,8 +937,8 @@ module tb_home_edge;
     rec_mask = 4'b0010;
     @(negedge clk);
     rec_read = 1'b0;
-    check(rec.op == BKH_REQ_RD_OWN && rec.line == window_line(9
-          ) && rec.agent == 4'd1 && rec.txn == 8'd3, "woken record of sector 1");
+    check(rec.op == BKH_REQ_RD_OWN && rec.line == window_line(9) && rec.agent == 4'd1
+          && rec.txn == 8'd3, "woken record of sector 1");
     @(negedge clk);
     rec_read = 1'b1;
     rec_mask = 4'b0001;
@@ -951,11 +946,31 @@ module tb_home_edge;
     rec_read = 1'b0;
     check(rec.op == BKH_REQ_RD_SHARED, "woken record of sector 0");
 
-    // the acknowledge closes the record, which then takes another line
+    // an open sector asked again waits for its acknowledge, which closes the record
+    send_request(1, 1, BKH_REQ_UPGRADE, 3, window_line(9), 4'b0001, 1'b0);
+    idle(20);
+    check(new_seen[1].size() == 0 && err_seen.size() == 0, "clashing request waits");
     send_ack(1, 3, 4'b0011);
     `WAIT_FOR("acknowledge", ack_seen.size() >= 1)
     check(ack_seen[0].txn == 8'd3 && ack_seen[0].mask == 4'b0011 && ack_seen[0].agent == 4'd1,
           "acknowledge");
+    ack_seen.delete();
+    `WAIT_FOR("request after the acknowledge", new_seen[1].size() >= 1)
+    check(new_seen[1][0].op == BKH_REQ_UPGRADE && err_seen.size() == 0,
+          "request taken once its record closed");
+    new_seen[1].delete();
+
+    // a clash that no acknowledge resolves is refused after its wait
+    send_request(1, 1, BKH_REQ_RD_SHARED, 3, window_line(12), 4'b0001, 1'b0);
+    `WAIT_FOR("refused request", err_seen.size() >= 1)
+    idle(300);
+    check(err_seen.size() == 1 && err_seen[0].code == BKH_ERR_REQ_ID && new_seen[1].size() == 0,
+          "unresolved clash refused");
+    err_seen.delete();
+
+    // the acknowledge closes the record, which then takes another line
+    send_ack(1, 3, 4'b0001);
+    `WAIT_FOR("acknowledge", ack_seen.size() >= 1)
     ack_seen.delete();
     send_request(1, 1, BKH_REQ_RD_SHARED, 3, window_line(10), 4'b1000, 1'b0);
     `WAIT_FOR("request on a closed record", new_seen[1].size() >= 1)
