@@ -78,12 +78,6 @@ module bk_home_tt
   localparam int unsigned HISTORY = 3;
   localparam int unsigned REL_PORTS = 5 * BKH_SECTORS;
 
-  typedef struct packed {
-    logic                   valid;
-    logic [BKH_ENTRY_W-1:0] entry;
-    logic                   err;
-  } ack_row_t;
-
   function automatic logic [REC_IDX_W-1:0] rec_index(input logic [BKH_AGENT_W-1:0] agent,
                                                      input logic [BKH_TXN_W-1:0] txn);
     return REC_IDX_W'(agent) * REC_IDX_W'(BKH_REQ_IDS) + REC_IDX_W'(txn);
@@ -354,47 +348,55 @@ module bk_home_tt
     end
   end
 
-  // completion acknowledges: record to entry, one cycle
+  // completion acknowledges: record to entry, one cycle; a record whose last answer was an
+  // error grant has no entry, and its acknowledge is taken without one
   logic ack_row_write;
-  ack_row_t ack_row_new;
-  ack_row_t ack_row;
+  logic [BKH_ENTRY_W-1:0] ack_entry;
   logic ack_known;
   logic ack_q_valid;
   logic ack_q_known;
+  logic ack_q_err;
   bkh_ack_t ack_q;
   logic [BKH_SECTORS-1:0] ack_hits;
   logic ack_error;
+  logic [RECS-1:0] err_answered;
+  logic [REC_IDX_W-1:0] cmd_rec_index;
+  logic [REC_IDX_W-1:0] ack_rec_index;
 
   assign ack_ready = 1'b1;
-  assign ack_known = 32'(ack.agent) < AGENTS && 32'(ack.txn) < BKH_REQ_IDS;
-  assign ack_row_write = ((serve | errg) != '0) || is_bad_req;
-
-  always_comb begin
-    ack_row_new.valid = serve != '0;
-    ack_row_new.entry = txn_entry;
-    ack_row_new.err   = (errg != '0) || is_bad_req;
-  end
+  assign ack_known = (32'(ack.agent) < AGENTS) && (32'(ack.txn) < BKH_REQ_IDS);
+  assign ack_row_write = serve != '0;
+  assign cmd_rec_index = rec_index(op.req.agent, op.req.txn);
+  assign ack_rec_index = rec_index(ack.agent, ack.txn);
 
   bk_ram_2p #(
       .DEPTH(RECS),
-      .WIDTH($bits(ack_row_t))
+      .WIDTH(BKH_ENTRY_W)
   ) u_ack_rows (
       .clk  (clk),
       .re   (ack_valid && ack_known),
-      .raddr(rec_index(ack.agent, ack.txn)),
-      .rdata(ack_row),
+      .raddr(ack_rec_index),
+      .rdata(ack_entry),
       .we   (ack_row_write),
-      .waddr(rec_index(op.req.agent, op.req.txn)),
-      .wdata(ack_row_new)
+      .waddr(cmd_rec_index),
+      .wdata(txn_entry)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_q_valid <= 1'b0;
       ack_q_known <= 1'b0;
+      ack_q_err <= 1'b0;
+      err_answered <= '0;
     end else begin
       ack_q_valid <= ack_valid;
       ack_q_known <= ack_known;
+      ack_q_err   <= ack_known && err_answered[ack_rec_index];
+      if ((errg != '0) || is_bad_req) begin
+        err_answered[cmd_rec_index] <= 1'b1;
+      end else if (serve != '0) begin
+        err_answered[cmd_rec_index] <= 1'b0;
+      end
     end
   end
 
@@ -407,8 +409,8 @@ module bk_home_tt
     for (int e = 0; e < ENTRIES; e++) ack_hits = ack_hits | ack_hit[e];
   end
 
-  assign ack_error = ack_q_valid && (!ack_q_known ||
-      (((ack_q.mask & ~ack_hits) != '0) && !ack_row.err) || (ack_q.mask == '0));
+  assign ack_error = ack_q_valid && (!ack_q_known || (ack_q.mask == '0) ||
+      (((ack_q.mask & ~ack_hits) != '0) && !ack_q_err));
 
   // snoop sender
   bkh_tt_snp_cand_t [AGENTS-1:0] snp_cand[SNOOPERS];
@@ -632,8 +634,8 @@ module bk_home_tt
         .snpa       (op.snp),
         .snpb_valid (direct_valid),
         .snpb       (direct),
-        .ack_valid  (ack_q_valid && ack_q_known && ack_row.valid),
-        .ack_entry  (ack_row.entry),
+        .ack_valid  (ack_q_valid && ack_q_known),
+        .ack_entry  (ack_entry),
         .ack_rec    (bkh_tt_rec(ack_q.agent, ack_q.txn)),
         .ack_mask   (ack_q.mask),
         .ack_hit    (ack_hit[e]),

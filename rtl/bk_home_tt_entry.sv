@@ -528,15 +528,15 @@ module bk_home_tt_entry
   a_rdata_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdata_valid && (rdata.entry == ME) |-> valid_q && sec_q[rdata.sector].rd_busy);
+  logic [BKH_SECTORS-1:0] wr_busy_now;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) wr_busy_now[s] = sec_q[s].wr_busy;
+  end
+
   a_wdone_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wdone_valid && (wdone.entry == ME) |-> valid_q && ((wdone.mask & ~wr_busy_mask()) == '0));
-
-  function automatic logic [BKH_SECTORS-1:0] wr_busy_mask();
-    logic [BKH_SECTORS-1:0] mask;
-    for (int s = 0; s < BKH_SECTORS; s++) mask[s] = sec_q[s].wr_busy;
-    return mask;
-  endfunction
+      wdone_valid && (wdone.entry == ME) |-> valid_q && ((wdone.mask & ~wr_busy_now) == '0));
 
   for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_sector_checks
     a_serve_free :
