@@ -810,6 +810,215 @@ module tb_home_tt;
     reads.delete();
   endtask
 
+
+  // the holder's answer says its write-back is on the way; the write-back serves the reader,
+  // is written to memory and acknowledged after the B, whichever of the two came first
+  task automatic test_write_back_pending(input logic write_back_first);
+    bkh_req_t r;
+    bkh_dir_cmd_t c;
+    bkh_dir_cmd_t w;
+    bkh_grant_t got[$];
+    bk_home_snp_t s;
+    bkh_srsp_t answer;
+    logic [BKH_ENTRY_W-1:0] holder;
+    int slot;
+    r = make_req(1, 12, BKH_REQ_RD_OWN, BASE + 7, 4'b0001);
+    c = req_cmd(r);
+    c.serve = 4'b0001;
+    c.snoop_agents[0] = 16'b100;
+    c.snoop_op = BKH_SNP_INV;
+    c.mem_if_clean = 4'b0001;
+    c.excl = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    expect_snoop(2, BASE + 7, BKH_SNP_INV, 4'b0001, s);
+    look(BASE + 7);
+    holder = match.holder[0];
+    slot = take_slot();
+    w = '0;
+    w.action = BKH_DO_WB_TO;
+    w.op.kind = BKH_OP_WB;
+    w.op.wb.agent = 2;
+    w.op.wb.txn = 30;
+    w.op.wb.line = BASE + 7;
+    w.op.wb.mask = 4'b0001;
+    w.op.wb.slot[0] = BKH_SLOT_W'(slot);
+    w.entry = holder;
+    if (write_back_first) send_cmd(w);
+    answer = '0;
+    answer.agent = 2;
+    answer.id = s.id;
+    answer.mask = 4'b0001;
+    answer.wbpend = 4'b0001;
+    send_srsp(answer);
+    while (outcomes.size() == 0) step();
+    c = '0;
+    c.action = BKH_DO_SNPRES;
+    c.op = outcomes.pop_front();
+    send_cmd(c);
+    if (!write_back_first) begin
+      look(BASE + 7);
+      check(match.wb_from[0] == 16'b100, "write-back of the holder not awaited");
+      step(20);
+      check(grants.size() == 0 && reads.size() == 0, "served before the awaited write-back");
+      send_cmd(w);
+    end
+    expect_grant(1, 12, 4'b0001, got);
+    check(got.size() == 1 && got[0].datamask == 4'b0001 && got[0].slot[0] == BKH_SLOT_W'(slot),
+          "grant does not carry the write-back data");
+    expect_wb_ack(2, 30);
+    check(writes.size() == 1 && writes[0].slot[0] == BKH_SLOT_W'(slot), "write-back data not written");
+    check(reads.size() == 0, "memory read although the write-back had the data");
+    writes.delete();
+    send_ack(1, 12, 4'b0001);
+    wait_idle();
+  endtask
+
+  // a no-data upgrade: the dirty copy of another agent is written, and the grant without
+  // data follows the B
+  task automatic test_flip();
+    bkh_req_t r;
+    bkh_dir_cmd_t c;
+    bkh_grant_t got[$];
+    bk_home_snp_t s;
+    bkh_srsp_t answer;
+    int slot;
+    int done_cycle;
+    r = make_req(0, 130, BKH_REQ_UPGRADE, BASE + 8, 4'b1111);
+    r.nodata = 1'b1;
+    requests[{r.agent, r.txn}] = r;
+    c = req_cmd(r);
+    c.serve = 4'b1111;
+    c.flip = 1'b1;
+    c.excl = 4'b1111;
+    c.snoop_agents[2] = 16'b010;
+    c.snoop_op = BKH_SNP_INV;
+    send_cmd(c);
+    expect_snoop(1, BASE + 8, BKH_SNP_INV, 4'b0100, s);
+    slot = take_slot();
+    answer = '0;
+    answer.agent = 1;
+    answer.id = s.id;
+    answer.mask = 4'b0100;
+    answer.datamask = 4'b0100;
+    answer.slot[2] = BKH_SLOT_W'(slot);
+    send_srsp(answer);
+    while (outcomes.size() == 0) step();
+    c = '0;
+    c.action = BKH_DO_SNPRES;
+    c.op = outcomes.pop_front();
+    send_cmd(c);
+    done_cycle = -1;
+    forever begin
+      logic seen;
+      seen = 1'b0;
+      foreach (grants[i]) seen |= grants[i].granted[2];
+      if (seen) break;
+      if (wdone_valid) done_cycle = cycle;
+      step();
+    end
+    check(done_cycle >= 0, "no-data upgrade granted before the B of the newest data");
+    expect_grant(0, 130, 4'b1111, got);
+    foreach (got[i]) begin
+      check(got[i].datamask == '0 && got[i].excl == got[i].granted, "no-data upgrade grant");
+    end
+    check(writes.size() == 1 && writes[0].mask == 4'b0100, "newest data not written");
+    writes.delete();
+    send_ack(0, 130, 4'b1111);
+    wait_idle();
+  endtask
+
+  // a sector handed from a write-back entry to a reader served by a new transaction entry:
+  // the rest of the wait list moves with it
+  task automatic test_hand_over();
+    bkh_dir_cmd_t c;
+    bkh_req_t ra;
+    bkh_req_t rb;
+    bkh_grant_t got[$];
+    logic [BKH_ENTRY_W-1:0] holder;
+    int slot;
+    slot = take_slot();
+    c = '0;
+    c.action = BKH_DO_WB_ENTRY;
+    c.op.kind = BKH_OP_WB;
+    c.op.wb.agent = 2;
+    c.op.wb.txn = 8;
+    c.op.wb.line = BASE + 9;
+    c.op.wb.mask = 4'b0001;
+    c.op.wb.slot[0] = BKH_SLOT_W'(slot);
+    send_cmd(c);
+    look(BASE + 9);
+    holder = match.holder[0];
+    ra = make_req(0, 70, BKH_REQ_RD_SHARED, BASE + 9, 4'b0001);
+    rb = make_req(1, 71, BKH_REQ_RD_SHARED, BASE + 9, 4'b0001);
+    c = req_cmd(ra);
+    c.wait_sector = 4'b0001;
+    c.wait_on[0] = holder;
+    send_cmd(c);
+    c = req_cmd(rb);
+    c.wait_sector = 4'b0001;
+    c.wait_on[0] = holder;
+    send_cmd(c);
+    expect_wb_ack(2, 8);
+    expect_wake(0, 70, 4'b0001);
+    c = req_cmd(ra);
+    c.op.woken = 1'b1;
+    c.op.wake_mask = 4'b0001;
+    c.serve = 4'b0001;
+    c.mem_read = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    look(BASE + 9);
+    check(match.busy[0] && match.txn_hit && match.holder[0] == match.txn_entry,
+          "sector not held by the new transaction entry");
+    expect_grant(0, 70, 4'b0001, got);
+    step(10);
+    check(wakes.size() == 0, "second waiter woken before the first ended");
+    check(free_wbs == WBS, "write-back entry kept after its list moved");
+    send_ack(0, 70, 4'b0001);
+    expect_wake(1, 71, 4'b0001);
+    c = req_cmd(rb);
+    c.op.woken = 1'b1;
+    c.op.wake_mask = 4'b0001;
+    c.serve = 4'b0001;
+    c.use_existing = 1'b1;
+    c.entry = match.txn_entry;
+    c.mem_read = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    expect_grant(1, 71, 4'b0001, got);
+    send_ack(1, 71, 4'b0001);
+    wait_idle();
+    writes.delete();
+    reads.delete();
+  endtask
+
+  // a request that finds every way of its set in an entry is woken when an entry of the set ends
+  task automatic test_way_wait();
+    bkh_req_t r;
+    bkh_req_t rw;
+    bkh_dir_cmd_t c;
+    bkh_grant_t got[$];
+    r = make_req(2, 80, BKH_REQ_RD_SHARED, BASE + 16 * 3 + 5, 4'b0001);
+    c = req_cmd(r);
+    c.serve = 4'b0001;
+    c.mem_read = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    rw = make_req(0, 81, BKH_REQ_RD_SHARED, BASE + 16 * 7 + 5, 4'b0010);
+    c = req_cmd(rw);
+    c.wait_way = 1'b1;
+    c.set = BKH_SET_W'(5);
+    send_cmd(c);
+    expect_grant(2, 80, 4'b0001, got);
+    step(10);
+    check(wakes.size() == 0, "way waiter woken before an entry of its set ended");
+    send_ack(2, 80, 4'b0001);
+    expect_wake(0, 81, 4'b0010);
+    wait_idle();
+    reads.delete();
+  endtask
+
   initial begin
     cmd_valid = 1'b0;
     cmd = '0;
@@ -832,11 +1041,16 @@ module tb_home_tt;
     test_eviction();
     test_ids_and_errors();
     test_entry_wait();
+    test_write_back_pending(1'b0);
+    test_write_back_pending(1'b1);
+    test_flip();
+    test_hand_over();
+    test_way_wait();
 
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
     check(snoops.size() == 0, $sformatf("%0d unexpected snoops", snoops.size()));
     check(wakes.size() == 0, $sformatf("%0d unexpected wakes", wakes.size()));
-    check(snoop_count == 8, $sformatf("snoop events counted %0d, sent 8", snoop_count));
+    check(snoop_count == 11, $sformatf("snoop events counted %0d, sent 11", snoop_count));
     check(errs.size() == 0, "unexpected errors recorded");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
