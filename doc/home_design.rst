@@ -120,6 +120,182 @@ of the set in an entry waits for a way, and one that finds no free transaction e
 for an entry. Both wait in arrival order and are woken before any new request takes the
 way or the entry.
 
+Tables
+------
+
+The tables hold every open transaction of the home: 192 transaction entries, 32 eviction
+entries and 32 write-back entries at the default size, numbered globally as described in
+`Entries and records`_. All three kinds are built from the same entry (``bk_home_tt_entry``),
+which keeps its line and, per sector, the phase of the one transaction that holds the sector
+and the head and tail of the sector's wait list. Everything is in flops except three arrays
+indexed by record (the wait list links and the acknowledge map), which sit behind
+``bk_ram_2p``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Job
+   * - ``bk_home_tt``
+     - Command decode, entry allocation and freeing, acknowledge map, slot release gathering
+   * - ``bk_home_tt_entry``
+     - One entry: line, per-sector phase, wait list head and tail, candidates for grants,
+       memory reads and writes and snoops
+   * - ``bk_home_tt_match``
+     - Line match over every entry, registered
+   * - ``bk_home_tt_wake``
+     - Wait list links, entry and way waiters, hand-over, woken requests, ``free_txns``
+   * - ``bk_home_tt_resp``, ``bk_home_tt_respq``
+     - Grant and write-back acknowledge output, queue of answers that need no entry
+   * - ``bk_home_tt_mem``
+     - Memory read and write picks
+   * - ``bk_home_tt_slots``
+     - Data buffer slots given back, one a cycle
+   * - ``bk_home_tt_pick``
+     - Round-robin pick over entries
+   * - ``bk_home_snp``, ``bk_home_snp_agent``
+     - Snoop sender: per-agent pick, id pool and id map, snoop response matching
+
+Sector phase
+~~~~~~~~~~~~
+
+A sector of an entry is open from the command that starts it until every item below is
+clear. A sector that is open, or has waiters that it has not yet handed over, is busy in the
+line match.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``rec``
+     - Requester (agent, txn), or the record the sector was handed to
+   * - ``grant_need``
+     - Grant not yet passed to the response unit
+   * - ``ack_pend``
+     - Granted, completion acknowledge not yet received
+   * - ``excl``, ``need_data``, ``flip``
+     - Grant kind from the command
+   * - ``snp_out``, ``snp_sent``
+     - Per agent, snoop outstanding and snoop sent
+   * - ``mem_if_clean``
+     - Read memory once every snoop is answered without data and no write-back is awaited
+   * - ``rd_need``, ``rd_busy``
+     - Memory read to send, memory read sent
+   * - ``wb_wait``, ``wb_agent``, ``wb_in``
+     - Write-back awaited after ``wbpend``, from which agent, and write-back data received
+   * - ``slot``, ``slot_grant``, ``slot_write``
+     - Data slot and its readers still to come (response unit, memory write)
+   * - ``wr_need``, ``wr_busy``
+     - Memory write of dirty data to send, write sent and waiting for its B
+   * - ``wback_owed``, ``wback_need``, ``wback_rec``
+     - Write-back acknowledge owed after the B, and its record
+   * - ``handed``, ``waiters``, ``head``, ``tail``
+     - Wait list of the sector and its hand-over to the oldest waiter
+
+A sector is granted once its snoops are answered, no write-back is awaited, its memory read
+has returned and its data is in (when the grant carries data). A no-data upgrade also waits
+for the B of the newest data. Ready sectors of one requester with the same status go in one
+grant, so the grants of one request are disjoint. Dirty data from a snoop response or a
+write-back is always written to memory, and the sector stays open until that write has its
+B. A read error gives a grant with status ERR for that sector.
+
+Commands
+~~~~~~~~
+
+The tables carry out every command in the cycle it arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Action
+     - Work in the tables
+   * - ``BKH_DO_REQ``
+     - ``wait_entry`` or ``wait_way`` put the record on the entry list or on the way list of
+       ``set`` and nothing else is done. Otherwise the ``serve`` sectors start in the line's
+       transaction entry, ``error_grant`` sectors are answered from the queue, and each
+       ``wait_sector`` sector joins the wait list of ``wait_on``. With ``evict`` set, the
+       victim sectors that have holders start in a new eviction entry.
+   * - ``BKH_DO_WB_ENTRY``
+     - A new write-back entry holds the sectors until the B, then acknowledges.
+   * - ``BKH_DO_WB_TO``
+     - The data goes to ``entry``. A sector that waits for this agent (``wb_wait`` or a
+       snoop to it outstanding) takes it as its data, and any other sector of the write-back
+       is held by that entry as a write-back of its own. The acknowledge follows the B.
+   * - ``BKH_DO_SNPRES``
+     - The snoop outcome is applied to ``op.snp.entry``.
+   * - ``BKH_DO_WB_ERROR``, ``BKH_DO_RELEASE``
+     - Write-back acknowledge from the queue, write-back data slots given back.
+   * - ``BKH_DO_BAD``
+     - Error grant for a request, write-back acknowledge for a write-back.
+
+The transaction entry of a served request is ``entry`` when ``use_existing`` is set and that
+entry still holds the line, else an entry allocated for the line by one of the last three
+commands, else a new entry. This covers a line whose entry was allocated or freed after the
+pipe read the line match. An entry is freed one cycle after its last sector goes idle, never
+in a cycle in which the command names it. Snoop outcomes of eviction entries do not pass
+through the pipe, because the victim is no longer in the filter.
+
+Wait lists
+~~~~~~~~~~
+
+Each sector of each entry has a wait list, linked through one link array per sector indexed
+by record (``agent`` x 144 + ``txn``). A join writes the link of the old tail, and a join of
+a sector that is no longer held by ``wait_on`` wakes the request at once. When a sector's
+transaction ends and it has waiters, the head is handed the sector: the match reports the
+sector as ``handed`` to ``handed_rec`` with ``holder`` the handing entry, the record is read
+from the request table and offered to the pipe with ``woken`` set and ``wake_mask`` the
+sector. When the woken request is served, the sector opens in place if the handing entry is
+the line's transaction entry, else the rest of the wait list moves to the serving entry. An
+error grant for a handed sector passes the sector to the next waiter.
+
+Requests that wait for a transaction entry or for a way are kept on one entry list and on
+per-set way lists, linked through a fifth link array. A woken request that is told to wait
+again goes back to the front of its list. A way list is opened for a set on its first
+waiter. There are at most (``txns`` + ``evicts`` + ``wbs``) / ``sf_ways`` of them, because
+every way of such a set holds an entry. Every entry that ends in the set gives the head of
+the list one wake-up.
+
+A freed transaction entry goes to the oldest entry waiter. The tables hold one entry for
+each woken entry waiter from the wake until two cycles after the pipe has taken it, when it
+is in D2, and leave it out of ``free_txns``. While the entry list is not empty,
+``free_txns`` shows only that released entry, so new requests join the list behind the
+waiters.
+
+Snoop sender
+~~~~~~~~~~~~
+
+Each entry offers, per agent, the sectors with a snoop outstanding and not yet sent that
+need the same kind of snoop, so several sectors of a line go to an agent in one snoop. Per
+agent, a round-robin pick over the transaction and eviction entries takes one snoop a cycle
+when the agent's channel register is free and an id is free. Ids come from a pool of
+``snoops`` (8) per agent, numbered 0 to 7. The id map keeps the entry and sectors of every
+outstanding snoop. A snoop response is matched by agent and id and frees the id. A response
+whose id is not outstanding, or whose mask differs from the snoop's, records
+``BKH_ERR_SNP_MATCH``; the snoop's own sectors are applied in the second case.
+
+Acknowledges and slots
+~~~~~~~~~~~~~~~~~~~~~~
+
+The acknowledge map holds, per record, the transaction entry of its last served command and
+is read when an acknowledge arrives, so the acknowledge reaches its entry one cycle later. An
+acknowledge for sectors that no entry awaits records ``BKH_ERR_ACK_MATCH``, unless the
+record's last answer was an error grant. A data slot is given back once its readers are done:
+the response unit (``grant_done``) for granted data and the memory write (``wdone``) for
+dirty data. Slots of write-backs that are dropped and of snoop data that matches no snoop are
+given back at once.
+
+Timing
+~~~~~~
+
+The line match compares the 20 window line bits of every entry with ``match_line`` and
+registers the result, so the match is one compare and an OR tree deep. A memory read, write,
+snoop or grant leaves its entry one cycle after the entry state allows it, through a
+round-robin pick and an output register.
+
 Interfaces between units
 ------------------------
 
@@ -146,7 +322,8 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_ack_t``, one completion acknowledge
    * - ``rec_read``, ``rec_id``, ``rec``
      - tables, ingress
-     - request table read for a woken record, data one cycle later
+     - request table read for a woken record (``rec_id`` = ``{agent, txn}``), a pulse, data
+       one cycle later
    * - ``wake_valid/ready/wake``
      - tables, pipe
      - ``bkh_op_t`` of a woken request (``woken`` set, ``wake_mask``)
@@ -155,13 +332,16 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_op_t`` of a snoop outcome of a transaction entry
    * - ``match_line``, ``match``
      - pipe, tables
-     - line presented in D0, ``bkh_match_t`` registered in D1
+     - line presented in D0, ``bkh_match_t`` registered in D1; ``holder`` is the entry
+       that holds the sector, has waiters on it or has handed it
    * - ``free_txns``, ``free_evicts``, ``free_wbs``
      - tables, pipe
-     - free entry counts, registered
+     - free entry counts (``BKH_ENTRY_W`` bits), registered, with every command before the
+       current cycle counted; ``free_txns`` as in `Wait lists`_
    * - ``cmd_valid``, ``cmd``
      - pipe, tables
-     - ``bkh_dir_cmd_t`` in D3, a pulse, always taken
+     - ``bkh_dir_cmd_t`` in D3, a pulse, always taken; ``entry`` names the waiting entry
+       for ``BKH_DO_WB_TO`` and is checked by the tables for ``use_existing``
    * - ``snoop_valid/ready/snoop`` per agent
      - tables, agent channel
      - ``bk_home_snp_t`` with an id from the agent's pool of ``snoops``
@@ -185,7 +365,7 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_grant_done_t`` when the data flits of a grant have been read, a pulse
    * - ``slot_free_valid``, ``slot_free``
      - tables, data buffer
-     - slots given back once every reader has read them
+     - one slot (``BKH_SLOT_W`` bits) given back once every reader has read it, a pulse
    * - ``evt``, ``err_valid``, ``err``
      - every unit, registers
      - ``bkh_evt_t`` counts and ``bkh_err_t`` records
