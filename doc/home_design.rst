@@ -120,6 +120,345 @@ of the set in an entry waits for a way, and one that finds no free transaction e
 for an entry. Both wait in arrival order and are woken before any new request takes the
 way or the entry.
 
+Line match and command
+----------------------
+
+The line match reports, per sector of ``match_line``, whether an entry holds it
+(``busy``) and which (``holder``). A sector whose transaction has ended and that has
+been handed to its oldest waiter is not busy. It is marked ``handed`` with the waiter's
+record, and ``holder`` still names the entry whose wait list it heads. ``wb_from`` lists
+the agents whose write-back of the sector the holder will take, which are the agents it
+has a snoop outstanding to and those that answered it with ``wbpend``. An eviction entry
+holds every sector of its line and takes a write-back from every holder it was given.
+``way_open`` marks the ways of the looked-up set whose line has an open transaction or
+write-back entry, found from the set and the ``way`` that each command names.
+
+A command that needs a new entry takes the one named by ``free_txn_entry``,
+``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command. The pipe does not
+send a command that needs an entry while the count is zero, and it keeps the entry
+numbers of its last two commands to forward them to younger operations.
+
+Ingress
+-------
+
+Each agent has a request channel unit (``bk_home_in_req``) and a snoop-response channel
+unit (``bk_home_in_srsp``). A flit is taken into a one-flit register and handled there in
+the next cycle, so the ready of an agent channel depends only on registered state. Ready
+is low before ``init_done`` and while a flit waits in the register.
+
+A request without data is checked and written to the request table and to the agent's
+arrival queue in one cycle. The queue (``bk_home_in_queue``) holds up to 144 requests in a
+RAM behind a two-entry stage, and a request goes straight to the stage while the RAM is
+empty, so it reaches the pipe on ``new_valid`` the cycle after its flit was taken. The
+request table holds one record per transaction id: the line, and per sector the op and
+whether the request was bad. The table is kept twice. One copy is read as the flit is
+taken, to check the id against the open record, and the other serves ``rec_read``. A
+one-deep bypass covers a record written in the cycle of that read. The open sectors of
+every record are kept in flops, set by a request and cleared by the acknowledges seen on
+the same agent's snoop-response channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Handling
+   * - reserved op, or a zero ``mask`` on other than a release
+     - dropped with error 6, no answer
+   * - ``txn`` out of range or not fitting the op
+     - dropped with error 10, no answer
+   * - ``txn`` of an open record of another line, or with one of the sectors open
+     - waits up to 255 cycles for acknowledges to close the record, then is taken, or
+       dropped with error 10
+   * - wrong ``agent``, outside the window, or a malformed flit
+     - queued with ``bad`` set (errors 1, 2 or 6), answered by the pipe
+   * - anything else
+     - queued, and the record opened on its sectors (a release opens nothing)
+
+A write-back header takes a data-buffer slot for each sector of ``mask`` through the
+shared allocation port, then its data flits are written half by half. The write-back
+reaches the pipe on ``wb_valid`` once its final flit is written. A header with a wrong
+``agent`` or outside the window takes no slots, its data flits are dropped and the
+write-back is passed on at once with ``bad`` set. A data flit out of sequence or with a
+changed header ends the message: the write-back is passed on with ``bad`` set, its slots
+go back to the free list, and flits are dropped up to the next ``last``.
+
+Snoop responses pass the allocation port as well, with or without data, because each
+gives back the reservation its snoop took (see `Data buffer`_) and takes its data slots
+out of it. A response whose ``kept_s``, ``datamask`` or ``wbpend`` lies outside its
+``mask``, or with ``datamask`` and ``wbpend`` on one sector, is passed on as I without data
+(error 6). Acknowledges go to a queue of their own. Snoop responses and acknowledges of
+all agents are merged round-robin onto ``srsp`` and ``ack``, and a choice that waits is
+kept until it is taken.
+
+A clashing request waits because an agent may reuse an id as soon as it has sent the
+acknowledge that closes it, and that acknowledge travels on the other channel, behind
+snoop responses, so it can arrive after the request.
+
+Every channel unit records at most one error per message, at its header or at its first
+bad data flit, one cycle after the flit was handled.
+
+Data buffer
+-----------
+
+The data buffer holds ``db_slots`` sectors (192 at the default size) in two halves of
+256 bits, each a ``bk_ram_2p``. An R beat writes both halves of its slot. Data flits
+write one half, and one flit per half can be written in a cycle, so two agents can write
+at once. The memory unit raises a claim from a register in the cycle that an R beat is
+written, and flits wait in that cycle, because R is never held back. One whole sector is read per cycle,
+the response unit and the AXI write path taking turns when both ask, and the data comes
+the cycle after the read.
+
+Free slots are kept in a ring of slot numbers that starts full after reset. The ring is
+read eight deep, so a memory read and a write-back or snoop response can both take up to
+four slots in one cycle. When both ask and only one fits, the one refused in the previous
+cycle goes first. Slots come back one a cycle from the tables and up to four a cycle from
+ingress.
+
+Before a snoop is offered to its agent, the top asks the data buffer to reserve a slot
+for each snooped sector, one agent per cycle in round-robin order. The snoop's valid to
+the agent rises with the reservation and stays until the handshake. Memory reads and
+write-backs may only take slots beyond the reserved count, while a snoop response takes
+its data slots from its snoop's reservation and gives back the rest. Snoop responses
+therefore never wait for room.
+
+Memory
+------
+
+``bk_home_mem_rd`` takes a read request in the cycle that an AXI id and a slot per
+requested sector are free, and places the AR into a two-entry queue, so AR valid follows
+one cycle after ``rd_valid``. The burst spans the lowest to the highest requested sector.
+The entry, line, mask, first sector and slots of each burst are written into a
+``bk_ram_2p`` by id. An R beat reads that record as it is taken, and in the next cycle
+the beat's data is written to its slot and reported on ``rdata`` to the tables. Beats of
+sectors not requested are dropped. An id returns to its pool with the last beat of its
+burst. ``axi_r_ready`` is high from ``init_done`` on.
+
+``bk_home_mem_wr`` takes a write request when a write id, a place in the AW queue and a
+place in the burst queue are free. The W side walks each burst from its lowest to its
+highest sector, reading a written sector from the data buffer or sending a zero strobe
+for a sector between them. Reads are issued only while the four-entry W queue has room
+for their data. B is matched to its id's entry and reported on ``wdone`` a cycle later.
+An R or B whose id is not in flight is dropped with error 9, a read error is reported
+with status ERR and error 7, and a write error with error 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Path
+     - Cycles
+     - Measured by
+   * - ``rd_valid`` to ``axi_ar_valid``
+     - 1
+     - ``make test TESTS=home_edge``
+   * - R handshake to ``rdata_valid``
+     - 1
+     - ``make test TESTS=home_edge``
+   * - R handshake to first grant flit, grant offered the cycle after ``rdata``
+     - 4
+     - ``make test TESTS=home_edge``
+
+Responses
+---------
+
+``bk_home_rsp`` routes each grant to its agent's channel (``bk_home_rsp_chan``), which
+keeps grants with data and one-flit messages (write-back acknowledges, error grants and
+grants without data) in two queues. The channel reads the sectors of the grant at the
+head of its data queue one by one. The first half of a sector leaves on the channel in
+the cycle its data returns, and the second half from a one-sector buffer. The next read
+is issued as the second half is taken, so a grant of several sectors leaves without gaps.
+The channels share the data buffer's read port round-robin. ``grant_done`` is sent with
+the data of the last sector of a grant. The two queues of a channel take turns at message
+boundaries, and a flit that waits is kept until taken.
+
+Registers and reset
+-------------------
+
+``bk_home_regs`` holds the registers of the specification. After the synchronized reset
+it holds ``pt_init`` for ``init_cycles`` cycles and then sets ``init_done``, which opens
+every agent channel, R and B. A page-table clear holds ``pt_init`` again without closing
+the channels. The counters are summed from the ``bkh_evt_t`` of every unit a cycle before
+they are added, and the high half of a counter is snapshot into CNT_HI when its low half
+is read. The registers take the errors of every ingress channel, the pipe, the tables and
+both memory paths, and count each of them.
+
+Tables
+------
+
+The tables hold every open transaction of the home: 192 transaction entries, 32 eviction
+entries and 32 write-back entries at the default size, numbered globally as described in
+`Entries and records`_. All three kinds are built from the same entry (``bk_home_tt_entry``),
+which keeps its line and, per sector, the phase of the one transaction that holds the sector
+and the head and tail of the sector's wait list. Everything is in flops except three arrays
+indexed by record (the wait list links and the acknowledge map), which sit behind
+``bk_ram_2p``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Job
+   * - ``bk_home_tt``
+     - Command decode, entry allocation and freeing, acknowledge map, slot release gathering
+   * - ``bk_home_tt_entry``
+     - One entry: line, per-sector phase, wait list head and tail, candidates for grants,
+       memory reads and writes and snoops
+   * - ``bk_home_tt_match``
+     - Line match over every entry, registered
+   * - ``bk_home_tt_wake``
+     - Wait list links, entry and way waiters, hand-over, woken requests, ``free_txns``
+   * - ``bk_home_tt_resp``, ``bk_home_tt_respq``
+     - Grant and write-back acknowledge output, queue of answers that need no entry
+   * - ``bk_home_tt_mem``
+     - Memory read and write picks
+   * - ``bk_home_tt_slots``
+     - Data buffer slots given back, one a cycle
+   * - ``bk_home_tt_pick``
+     - Round-robin pick over entries
+   * - ``bk_home_snp``, ``bk_home_snp_agent``
+     - Snoop sender: per-agent pick, id pool and id map, snoop response matching
+
+Sector phase
+~~~~~~~~~~~~
+
+A sector of an entry is open from the command that starts it until every item below is
+clear. A sector that is open, or has waiters that it has not yet handed over, is busy in the
+line match.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``rec``
+     - Requester (agent, txn), or the record the sector was handed to
+   * - ``grant_need``
+     - Grant not yet passed to the response unit
+   * - ``ack_pend``
+     - Granted, completion acknowledge not yet received
+   * - ``excl``, ``need_data``, ``flip``
+     - Grant kind from the command
+   * - ``snp_out``, ``snp_sent``
+     - Per agent, snoop outstanding and snoop sent
+   * - ``mem_if_clean``
+     - Read memory once every snoop is answered without data and no write-back is awaited
+   * - ``rd_need``, ``rd_busy``
+     - Memory read to send, memory read sent
+   * - ``wb_wait``, ``wb_agent``, ``wb_in``
+     - Write-back awaited after ``wbpend``, from which agent, and write-back data received
+   * - ``slot``, ``slot_grant``, ``slot_write``
+     - Data slot and its readers still to come (response unit, memory write)
+   * - ``wr_need``, ``wr_busy``
+     - Memory write of dirty data to send, write sent and waiting for its B
+   * - ``wback_owed``, ``wback_need``, ``wback_rec``
+     - Write-back acknowledge owed after the B, and its record
+   * - ``handed``, ``waiters``, ``head``, ``tail``
+     - Wait list of the sector and its hand-over to the oldest waiter
+
+A sector is granted once its snoops are answered, no write-back is awaited, its memory read
+has returned and its data is in (when the grant carries data). A no-data upgrade also waits
+for the B of the newest data. Ready sectors of one requester with the same status go in one
+grant, so the grants of one request are disjoint. Dirty data from a snoop response or a
+write-back is always written to memory, and the sector stays open until that write has its
+B. A read error gives a grant with status ERR for that sector.
+
+Commands
+~~~~~~~~
+
+The tables carry out every command in the cycle it arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Action
+     - Work in the tables
+   * - ``BKH_DO_REQ``
+     - ``wait_entry`` or ``wait_way`` put the record on the entry list or on the way list of
+       ``set`` and nothing else is done. Otherwise the ``serve`` sectors start in the line's
+       transaction entry, ``error_grant`` sectors are answered from the queue, and each
+       ``wait_sector`` sector joins the wait list of ``wait_on``. With ``evict`` set, the
+       victim sectors that have holders start in a new eviction entry.
+   * - ``BKH_DO_WB_ENTRY``
+     - A new write-back entry holds the sectors until the B, then acknowledges.
+   * - ``BKH_DO_WB_TO``
+     - The data goes to ``entry``. A sector that waits for this agent (``wb_wait`` or a
+       snoop to it outstanding) takes it as its data, and any other sector of the write-back
+       is held by that entry as a write-back of its own. The acknowledge follows the B.
+   * - ``BKH_DO_SNPRES``
+     - The snoop outcome is applied to ``op.snp.entry``.
+   * - ``BKH_DO_WB_ERROR``, ``BKH_DO_RELEASE``
+     - Write-back acknowledge from the queue, write-back data slots given back.
+   * - ``BKH_DO_BAD``
+     - Error grant for a request, write-back acknowledge for a write-back.
+
+The transaction entry of a served request is ``entry`` when ``use_existing`` is set and that
+entry still holds the line, else an entry allocated for the line by one of the last three
+commands, else a new entry. This covers a line whose entry was allocated or freed after the
+pipe read the line match. An entry is freed one cycle after its last sector goes idle, never
+in a cycle in which the command names it. Snoop outcomes of eviction entries do not pass
+through the pipe, because the victim is no longer in the filter.
+
+Wait lists
+~~~~~~~~~~
+
+Each sector of each entry has a wait list, linked through one link array per sector indexed
+by record (``agent`` x 144 + ``txn``). A join writes the link of the old tail, and a join of
+a sector that is no longer held by ``wait_on`` wakes the request at once. When a sector's
+transaction ends and it has waiters, the head is handed the sector: the match reports the
+sector as ``handed`` to ``handed_rec`` with ``holder`` the handing entry, the record is read
+from the request table and offered to the pipe with ``woken`` set and ``wake_mask`` the
+sector. When the woken request is served, the sector opens in place if the handing entry is
+the line's transaction entry, else the rest of the wait list moves to the serving entry. An
+error grant for a handed sector passes the sector to the next waiter.
+
+Requests that wait for a transaction entry or for a way are kept on one entry list and on
+per-set way lists, linked through a fifth link array. A woken request that is told to wait
+again goes back to the front of its list. A way list is opened for a set on its first
+waiter. There are at most (``txns`` + ``evicts`` + ``wbs``) / ``sf_ways`` of them, because
+every way of such a set holds an entry. Every entry that ends in the set gives the head of
+the list one wake-up.
+
+A freed transaction entry goes to the oldest entry waiter. The tables hold one entry for
+each woken entry waiter from the wake until two cycles after the pipe has taken it, when it
+is in D2, and leave it out of ``free_txns``. While the entry list is not empty,
+``free_txns`` shows only that released entry, so new requests join the list behind the
+waiters.
+
+Snoop sender
+~~~~~~~~~~~~
+
+Each entry offers, per agent, the sectors with a snoop outstanding and not yet sent that
+need the same kind of snoop, so several sectors of a line go to an agent in one snoop. Per
+agent, a round-robin pick over the transaction and eviction entries takes one snoop a cycle
+when the agent's channel register is free and an id is free. Ids come from a pool of
+``snoops`` (8) per agent, numbered 0 to 7. The id map keeps the entry and sectors of every
+outstanding snoop. A snoop response is matched by agent and id and frees the id. A response
+whose id is not outstanding, or whose mask differs from the snoop's, records
+``BKH_ERR_SNP_MATCH``; the snoop's own sectors are applied in the second case.
+
+Acknowledges and slots
+~~~~~~~~~~~~~~~~~~~~~~
+
+The acknowledge map holds, per record, the transaction entry of its last served command and
+is read when an acknowledge arrives, so the acknowledge reaches its entry one cycle later. An
+acknowledge for sectors that no entry awaits records ``BKH_ERR_ACK_MATCH``, unless the
+record's last answer was an error grant. A data slot is given back once its readers are done:
+the response unit (``grant_done``) for granted data and the memory write (``wdone``) for
+dirty data. Slots of write-backs that are dropped and of snoop data that matches no snoop are
+given back at once.
+
+Timing
+~~~~~~
+
+The line match compares the 20 window line bits of every entry with ``match_line`` and
+registers the result, so the match is one compare and an OR tree deep. A memory read, write,
+snoop or grant leaves its entry one cycle after the entry state allows it, through a
+round-robin pick and an output register.
+
 Interfaces between units
 ------------------------
 
@@ -137,16 +476,20 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_req_t`` at the head of the agent's arrival queue
    * - ``wb_valid/ready/wb`` per agent
      - ingress, pipe
-     - ``bkh_wb_t``, a whole write-back with its data slots
+     - ``bkh_wb_t``, a whole write-back with its data slots. One with ``bad`` set holds
+       no slots, because ingress never took them or has given them back.
    * - ``srsp_valid/ready/srsp``
      - ingress, tables
      - ``bkh_srsp_t``, one snoop response with its data slots
    * - ``ack_valid/ready/ack``
      - ingress, tables
      - ``bkh_ack_t``, one completion acknowledge
-   * - ``rec_read``, ``rec_id``, ``rec``
+   * - ``rec_read``, ``rec_id``, ``rec_mask``, ``rec``
      - tables, ingress
-     - request table read for a woken record, data one cycle later
+     - request table read for a woken record (``rec_id`` = ``{agent, txn}``), a pulse, data
+       one cycle later. ``rec_mask`` is the waiter's ``wake_mask`` and selects which
+       request of the record is returned, because requests under one id may differ in op
+       per sector.
    * - ``wake_valid/ready/wake``
      - tables, pipe
      - ``bkh_op_t`` of a woken request (``woken`` set, ``wake_mask``)
@@ -155,16 +498,29 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_op_t`` of a snoop outcome of a transaction entry
    * - ``match_line``, ``match``
      - pipe, tables
-     - line presented in D0, ``bkh_match_t`` registered in D1
+     - line presented in D0, ``bkh_match_t`` registered in D1; ``holder`` is the entry
+       that holds the sector, has waiters on it or has handed it
    * - ``free_txns``, ``free_evicts``, ``free_wbs``
      - tables, pipe
-     - free entry counts, registered
+     - free entry counts (``BKH_ENTRY_W`` bits), registered, with every command before the
+       current cycle counted; ``free_txns`` as in `Wait lists`_
+   * - ``free_txn_entry``, ``free_evict_entry``, ``free_wb_entry``
+     - tables, pipe
+     - the entry that the next command allocating in that table takes, valid while
+       its count is not zero
+   * - ``entry_waiting``
+     - tables, pipe
+     - a request waits for a transaction or eviction entry, or has been woken for one
+       and is not yet back through the pipe
    * - ``cmd_valid``, ``cmd``
      - pipe, tables
-     - ``bkh_dir_cmd_t`` in D3, a pulse, always taken
+     - ``bkh_dir_cmd_t`` in D3, a pulse, always taken; ``entry`` names the waiting entry
+       for ``BKH_DO_WB_TO`` and is checked by the tables for ``use_existing``
    * - ``snoop_valid/ready/snoop`` per agent
      - tables, agent channel
-     - ``bk_home_snp_t`` with an id from the agent's pool of ``snoops``
+     - ``bk_home_snp_t`` with an id from the agent's pool of ``snoops``. The top offers a
+       snoop to its agent only once the data buffer has reserved a slot for each of its
+       sectors, so ``snoop_ready`` can stay low for that too.
    * - ``rd_valid/ready/rd``
      - tables, memory
      - ``bkh_mem_rd_t``
@@ -182,16 +538,23 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_grant_t``, a grant or a write-back acknowledge
    * - ``grant_done_valid``, ``grant_done``
      - responses, tables
-     - ``bkh_grant_done_t`` when the data flits of a grant have been read, a pulse
+     - ``bkh_grant_done_t`` when the last data sector of a grant with a nonzero
+       ``datamask`` has been read from the data buffer, a pulse
    * - ``slot_free_valid``, ``slot_free``
      - tables, data buffer
-     - slots given back once every reader has read them
+     - one slot (``BKH_SLOT_W`` bits) given back once every reader has read it, a pulse.
+       The tables free the slots of R data, snoop data and good write-backs, and ingress
+       those of messages it drops.
    * - ``evt``, ``err_valid``, ``err``
      - every unit, registers
-     - ``bkh_evt_t`` counts and ``bkh_err_t`` records
+     - ``bkh_evt_t`` counts and ``bkh_err_t`` records. Snoops are counted at the agent
+       ports by the top and error grants by the response unit, so the tables leave
+       those two fields zero.
    * - ``window_base``, ``window_en``
      - registers, ingress and pipe
      - window base line bits and enable
    * - ``pt_init``, ``init_done``
      - registers, pipe
-     - page table clear after reset and on command
+     - ``pt_init`` is held for ``init_cycles`` cycles to clear the page table, after
+       reset and on command. The pipe picks nothing while it is set or before
+       ``init_done``.
