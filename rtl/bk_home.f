@@ -16,3 +16,14 @@ rtl/bk_home_tt_wake.sv
 rtl/bk_home_snp_agent.sv
 rtl/bk_home_snp.sv
 rtl/bk_home_tt.sv
+rtl/bk_home_sf_tags.sv
+rtl/bk_home_sf_plru.sv
+rtl/bk_home_sf_touch.sv
+rtl/bk_home_sf_victim.sv
+rtl/bk_home_sf_banks.sv
+rtl/bk_home_dir_page.sv
+rtl/bk_home_dir_flip.sv
+rtl/bk_home_dir_pick.sv
+rtl/bk_home_dir_fwd.sv
+rtl/bk_home_dir_decide.sv
+rtl/bk_home_dir.sv
