@@ -504,6 +504,8 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - tables, pipe
      - free entry counts (``BKH_ENTRY_W`` bits), registered, with every command before the
        current cycle counted; ``free_txns`` as in `Wait lists`_
+
+       current cycle counted
    * - ``free_txn_entry``, ``free_evict_entry``, ``free_wb_entry``
      - tables, pipe
      - the entry that the next command allocating in that table takes, valid while
@@ -514,8 +516,8 @@ Every group is a valid/ready handshake unless marked as a pulse.
        and is not yet back through the pipe
    * - ``cmd_valid``, ``cmd``
      - pipe, tables
-     - ``bkh_dir_cmd_t`` in D3, a pulse, always taken; ``entry`` names the waiting entry
-       for ``BKH_DO_WB_TO`` and is checked by the tables for ``use_existing``
+     - ``bkh_dir_cmd_t`` in D3, a pulse, always taken; the tables check ``entry`` before
+       they use it for ``use_existing``
    * - ``snoop_valid/ready/snoop`` per agent
      - tables, agent channel
      - ``bk_home_snp_t`` with an id from the agent's pool of ``snoops``. The top offers a
