@@ -278,8 +278,8 @@ Registers and reset
 ``bk_home_regs`` holds the registers of the specification. After the synchronized reset
 it holds ``pt_init`` for ``init_cycles`` cycles and then sets ``init_done``, which opens
 every agent channel, R and B. A page-table clear holds ``pt_init`` again without closing
-the channels. The counters are summed from the ``bkh_evt_t`` of every unit a cycle before
-they are added, and the high half of a counter is snapshot into CNT_HI when its low half
+the channels. The counters are summed from the ``bkh_evt_t`` of ingress, the tables and the
+memory unit a cycle before they are added, and the high half of a counter is snapshot into CNT_HI when its low half
 is read. The registers take the errors of every ingress channel, the pipe, the tables and
 both memory paths, and count each of them.
 
@@ -549,9 +549,10 @@ Every group is a valid/ready handshake unless marked as a pulse.
        those of messages it drops.
    * - ``evt``, ``err_valid``, ``err``
      - every unit, registers
-     - ``bkh_evt_t`` counts and ``bkh_err_t`` records. Snoops are counted at the agent
-       ports by the top and error grants by the response unit, so the tables leave
-       those two fields zero.
+     - ``bkh_evt_t`` counts and ``bkh_err_t`` records. The counters take requests by kind
+       from ingress, which counts refused requests too, snoops, back-invalidations and
+       error grants from the tables, and memory accesses from the memory unit. The
+       pipe's counts are not used.
    * - ``window_base``, ``window_en``
      - registers, ingress and pipe
      - window base line bits and enable

@@ -69,14 +69,12 @@ module bk_home
   localparam int unsigned ERR_MEM = ERR_TT + 1;
   localparam int unsigned ERR_SOURCES = ERR_MEM + 2;
 
-  // event sources
+  // event sources: requests by kind from ingress, snoops, evictions and error grants from the
+  // tables, memory accesses from the memory unit
   localparam int unsigned EVT_IN = 0;
-  localparam int unsigned EVT_DIR = 1;
-  localparam int unsigned EVT_TT = 2;
-  localparam int unsigned EVT_MEM = 3;
-  localparam int unsigned EVT_RSP = 4;
-  localparam int unsigned EVT_SNP = 5;
-  localparam int unsigned EVT_SOURCES = 6;
+  localparam int unsigned EVT_TT = 1;
+  localparam int unsigned EVT_MEM = 2;
+  localparam int unsigned EVT_SOURCES = 3;
 
   logic                                                     rst_sync_n;
   logic                                                     init_done;
@@ -184,6 +182,8 @@ module bk_home
   logic            [    ERR_SOURCES-1:0]                    err_valid;
   bkh_err_t                                                 err              [ERR_SOURCES];
   bkh_evt_t                                                 evt              [EVT_SOURCES];
+  bkh_evt_t                                                 dir_evt;
+  logic                                                     unused_dir_evt;
 
   bk_rst_sync u_rst_sync (
       .clk      (clk),
@@ -270,7 +270,7 @@ module bk_home
       .window_base     (window_base),
       .pt_init         (pt_init),
       .init_done       (init_done),
-      .evt             (evt[EVT_DIR]),
+      .evt             (dir_evt),
       .err_valid       (err_valid[ERR_DIR]),
       .err             (err[ERR_DIR])
   );
@@ -341,12 +341,9 @@ module bk_home
     assign snoop_sent[a] = agt_snp_valid[a] && agt_snp_ready[a];
   end
 
-  always_comb begin
-    evt[EVT_SNP] = '0;
-    for (int a = 0; a < AGENTS; a++) begin
-      evt[EVT_SNP].snoops = evt[EVT_SNP].snoops + 4'(snoop_sent[a]);
-    end
-  end
+  // The pipe counts requests without the refused ones, while the counters take every request
+  // taken from an agent, so ingress supplies them.
+  assign unused_dir_evt = ^dir_evt;
 
   bk_home_db #(
       .CFG(CFG)
@@ -450,7 +447,6 @@ module bk_home
       .grant_ready     (grant_ready),
       .grant_done_valid(grant_done_valid),
       .grant_done      (grant_done),
-      .evt             (evt[EVT_RSP]),
       .db_read_valid   (rsp_read_valid),
       .db_read_ready   (rsp_read_ready),
       .db_read_slot    (rsp_read_slot),

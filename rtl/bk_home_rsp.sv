@@ -14,7 +14,6 @@ module bk_home_rsp
 
     output logic            grant_done_valid,
     output bkh_grant_done_t grant_done,
-    output bkh_evt_t        evt,
 
     // data buffer
     output logic                       db_read_valid,
@@ -87,13 +86,6 @@ module bk_home_rsp
     for (int a = 0; a < AGENTS; a++) begin
       if (done_valid[a]) grant_done = done[a];
     end
-  end
-
-  // error grants, counted as they are taken from the tables
-  always_comb begin
-    evt = '0;
-    evt.error_grants = 2'(grant_valid && grant_ready && grant.op == BKH_RSP_GRANT
-                          && grant.status == BKH_ERR);
   end
 
 `ifndef SYNTHESIS

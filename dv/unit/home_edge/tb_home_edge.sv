@@ -117,7 +117,6 @@ module tb_home_edge;
   bkh_err_t                                                    mem_err          [       2];
   bkh_evt_t                                                    in_evt;
   bkh_evt_t                                                    mem_evt;
-  bkh_evt_t                                                    rsp_evt;
 
   // connections between the units
   logic                                                        mem_alloc_valid;
@@ -290,7 +289,6 @@ module tb_home_edge;
       .grant_ready     (grant_ready),
       .grant_done_valid(grant_done_valid),
       .grant_done      (grant_done),
-      .evt             (rsp_evt),
       .db_read_valid   (rsp_read_valid),
       .db_read_ready   (rsp_read_ready),
       .db_read_slot    (rsp_read_slot),
