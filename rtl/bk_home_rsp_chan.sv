@@ -26,47 +26,50 @@ module bk_home_rsp_chan
 
   localparam int unsigned HALF_BITS = BKH_SECTOR_BITS / 2;
 
-  logic                             to_data;
-  logic                             data_push;
-  logic                             data_room;
-  logic                             data_waiting;
-  bkh_grant_t                       data_head;
-  logic                             data_pop;
-  logic                             short_push;
-  logic                             short_room;
-  logic                             short_waiting;
-  bkh_grant_t                       short_head;
-  logic                             short_pop;
+  logic                                             to_data;
+  logic                                             data_push;
+  logic                                             data_room;
+  logic                                             data_waiting;
+  bkh_grant_t                                       data_head;
+  logic                                             data_pop;
+  logic                                             short_push;
+  logic                                             short_room;
+  logic                                             short_waiting;
+  bkh_grant_t                                       short_head;
+  logic                                             short_pop;
 
   // the data message at the head of its queue is read and sent from there
-  logic                             started;
-  logic       [    BKH_SECTORS-1:0] read_left;
-  logic       [    BKH_SECTORS-1:0] to_read;
-  logic       [                1:0] read_sector;
-  logic       [                1:0] final_sector;
-  logic                             read_fire;
-  logic                             pending;
-  logic       [                1:0] pending_sector;
-  logic                             pending_final;
+  logic                                             started;
+  logic       [    BKH_SECTORS-1:0]                 read_left;
+  logic       [    BKH_SECTORS-1:0]                 to_read;
+  logic       [    BKH_SECTORS-1:0]                 read_mask;
+  logic       [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] read_slots;
+  logic                                             read_head_valid;
+  logic       [                1:0]                 read_sector;
+  logic       [                1:0]                 final_sector;
+  logic                                             read_fire;
+  logic                                             pending;
+  logic       [                1:0]                 pending_sector;
+  logic                                             pending_final;
 
   // sector held for its second flit, or for both while the channel waits
-  logic                             buffer_valid;
-  logic                             buffer_half;
-  logic       [                1:0] buffer_sector;
-  logic       [BKH_SECTOR_BITS-1:0] buffer_data;
+  logic                                             buffer_valid;
+  logic                                             buffer_half;
+  logic       [                1:0]                 buffer_sector;
+  logic       [BKH_SECTOR_BITS-1:0]                 buffer_data;
 
-  logic                             data_flit_valid;
-  logic       [                1:0] flit_sector;
-  logic                             flit_half;
-  logic       [      HALF_BITS-1:0] flit_data;
-  logic                             data_fire;
-  logic                             sending_data;
-  logic                             prefer_short;
-  logic                             pick_short;
-  logic                             locked;
-  logic                             locked_short;
-  logic                             unused_fields;
-  logic                             short_fire;
+  logic                                             data_flit_valid;
+  logic       [                1:0]                 flit_sector;
+  logic                                             flit_half;
+  logic       [      HALF_BITS-1:0]                 flit_data;
+  logic                                             data_fire;
+  logic                                             sending_data;
+  logic                                             prefer_short;
+  logic                                             pick_short;
+  logic                                             locked;
+  logic                                             locked_short;
+  logic                                             unused_fields;
+  logic                                             short_fire;
 
   // data grants and one-flit messages queue apart
   assign to_data = (grant.op == BKH_RSP_GRANT) && (grant.datamask != '0);
@@ -121,10 +124,15 @@ module bk_home_rsp_chan
   end
 
   // a read is issued only when the buffer is free by the time its data returns
-  assign to_read = started ? read_left : data_head.datamask;
-  assign read_valid = data_waiting && (to_read != '0) && !pending
+  // A grant that arrives at an empty queue is read in the cycle it arrives, which saves a
+  // cycle on the path from an R beat to its grant flit.
+  assign read_mask = data_waiting ? data_head.datamask : grant.datamask;
+  assign read_slots = data_waiting ? data_head.slot : grant.slot;
+  assign read_head_valid = data_waiting || data_push;
+  assign to_read = started ? read_left : read_mask;
+  assign read_valid = read_head_valid && (to_read != '0) && !pending
       && (!buffer_valid || (buffer_half && data_fire));
-  assign read_slot = data_head.slot[read_sector];
+  assign read_slot = read_slots[read_sector];
   assign read_fire = read_valid && read_ready;
   assign data_pop = data_fire && flit_half && (flit_sector == final_sector);
 
@@ -239,7 +247,9 @@ module bk_home_rsp_chan
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid |-> (grant.excl & ~grant.granted) == '0);
   a_read_in_message :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> data_head.datamask[read_sector]);
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> read_mask[read_sector]);
+  a_started_on_head :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> data_waiting);
   a_flits_of_head :
   assert property (@(posedge clk) disable iff (!rst_n) data_flit_valid |-> data_waiting);
 `endif
