@@ -256,7 +256,7 @@ with status ERR and error 7, and a write error with error 8.
      - 1
      - ``make test TESTS=home_edge``
    * - R handshake to first grant flit, grant offered the cycle after ``rdata``
-     - 4
+     - 3
      - ``make test TESTS=home_edge``
 
 Responses
@@ -265,7 +265,8 @@ Responses
 ``bk_home_rsp`` routes each grant to its agent's channel (``bk_home_rsp_chan``), which
 keeps grants with data and one-flit messages (write-back acknowledges, error grants and
 grants without data) in two queues. The channel reads the sectors of the grant at the
-head of its data queue one by one. The first half of a sector leaves on the channel in
+head of its data queue one by one, and a grant that reaches an empty queue has its first
+sector read in the same cycle. The first half of a sector leaves on the channel in
 the cycle its data returns, and the second half from a one-sector buffer. The next read
 is issued as the second half is taken, so a grant of several sectors leaves without gaps.
 The channels share the data buffer's read port round-robin. ``grant_done`` is sent with
