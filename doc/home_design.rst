@@ -323,7 +323,9 @@ has a snoop outstanding to and those that answered it with ``wbpend``. An evicti
 holds every sector of its line until it ends as a whole, and takes a write-back from every
 holder it was given. ``way_open`` marks the ways of the looked-up set whose line has an
 open transaction or write-back entry, found from the set and the ``way`` of the latest
-command that opened or extended the entry.
+command that opened or extended the entry. ``way_waiting`` is set while a request waits
+for a way of the looked-up set, or has been woken for one and is not yet back through the
+pipe, so that new requests for the set wait behind it.
 
 A command that needs a new entry takes the one named by ``free_txn_entry``,
 ``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command. The pipe does not

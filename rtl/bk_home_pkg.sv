@@ -287,6 +287,8 @@ package bk_home_pkg;
     logic [BKH_SECTORS-1:0][BKH_AGENTS_MAX-1:0] wb_from;
     // ways of the looked-up set whose line has an open transaction or write-back entry
     logic [BKH_WAYS_MAX-1:0]                   way_open;
+    // a request waits for a way of the looked-up set, or has been woken for one
+    logic                                      way_waiting;
   } bkh_match_t;
 
   // the decision of the directory pipe for one operation, carried out by the tables
