@@ -113,7 +113,8 @@ module bk_home_dir
   logic         [ WORD_ADDR_W-1:0] d2_word_addr;
   logic         [      SLOT_W-1:0] d2_slot;
   pt_entry_t                       d2_page;
-  logic                            owned_other;
+  logic                            owned;
+  logic                            own_marked;
   logic                            flip_free;
   logic                            release_owner;
   logic                            flip_take;
@@ -316,7 +317,8 @@ module bk_home_dir
       .page_line      (d2_line[3:0]),
       .page_device    (d2_page.device),
       .page_owner     (d2_page.owner),
-      .owned_other    (owned_other),
+      .owned          (owned),
+      .own_marked     (own_marked),
       .flip_free      (flip_free),
       .release_owner  (release_owner),
       .flip_take      (flip_take),
@@ -352,7 +354,8 @@ module bk_home_dir
       .evict_free   (evict_free),
       .wb_free      (wb_free),
       .entry_waiting(entry_waiting),
-      .owned_other  (owned_other),
+      .owned        (owned),
+      .own_marked   (own_marked),
       .flip_free    (flip_free),
       .release_owner(release_owner),
       .flip_take    (flip_take),

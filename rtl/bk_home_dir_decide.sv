@@ -21,7 +21,8 @@ module bk_home_dir_decide
     input logic entry_waiting,
 
     // page bias and flip records
-    input  logic owned_other,
+    input  logic owned,
+    input  logic own_marked,
     input  logic flip_free,
     input  logic release_owner,
     output logic flip_take,
@@ -113,6 +114,7 @@ module bk_home_dir_decide
   logic     [   SECTORS-1:0]            wb_owner;
   logic     [   SECTORS-1:0]            wb_new;
   logic     [   SECTORS-1:0]            wb_refused;
+  logic                                 wb_taken;
 
   assign row_in = sf_row_t'(row);
 
@@ -207,7 +209,8 @@ module bk_home_dir_decide
       excl_other[s] = current_excl[s] && (others[s] != '0);
     end
     open_sectors = considered & ~blocked;
-    refused = (owned_other || (is_flip && !flip_free)) ? open_sectors : '0;
+    // the owner's own flip goes on with the sectors that waited
+    refused = ((owned && !(is_flip && own_marked)) || (is_flip && !flip_free)) ? open_sectors : '0;
     served = open_sectors & ~refused;
   end
 
@@ -216,7 +219,8 @@ module bk_home_dir_decide
   assign way_found = !need_way || victim_found;
   assign evict = need_way && victim_replace && (|victim_sharers);
   assign new_entry = (|(served | refused)) && !match.txn_hit;
-  assign hold_way = !way_found;
+  // a new request waits behind the set's way waiters
+  assign hold_way = !way_found || (!op.woken && match.way_waiting);
   assign hold_entry = way_found && ((new_entry && !(txn_free && (op.woken || !entry_waiting))) ||
       (evict && !evict_free));
   assign hold = is_req && !is_bad && !is_release && (hold_way || hold_entry);
@@ -229,6 +233,7 @@ module bk_home_dir_decide
       wb_new[s] = op.wb.mask[s] && !match.busy[s] && wb_owner[s];
     end
     wb_refused = op.wb.mask & ~wb_to_entry & ~wb_new;
+    wb_taken   = wb_refused == '0;
   end
 
   // command
@@ -250,10 +255,15 @@ module bk_home_dir_decide
     end else if (is_snpres) begin
       cmd.action = BKH_DO_SNPRES;
     end else if (is_wb) begin
-      cmd.action = (|wb_new) ? BKH_DO_WB_ENTRY : ((|wb_to_entry) ? BKH_DO_WB_TO : BKH_DO_WB_ERROR);
-      cmd.serve = wb_new;
-      cmd.wait_sector = wb_to_entry;
-      cmd.error_grant = wb_refused;
+      // one refused sector drops the whole write-back
+      if (!wb_taken) begin
+        cmd.action = BKH_DO_WB_ERROR;
+        cmd.error_grant = op.wb.mask;
+      end else begin
+        cmd.action = (|wb_new) ? BKH_DO_WB_ENTRY : BKH_DO_WB_TO;
+        cmd.serve = wb_new;
+        cmd.wait_sector = wb_to_entry;
+      end
     end else if (is_release) begin
       cmd.action = BKH_DO_RELEASE;
     end else begin
@@ -324,12 +334,14 @@ module bk_home_dir_decide
       if (!is_flip) begin
         row_out.plru = plru_touched;
       end
-    end else if ((is_wb || is_snpres) && !is_bad && hit) begin
+    end else if (((is_wb && wb_taken) || is_snpres) && !is_bad && hit) begin
       for (int s = 0; s < SECTORS; s++) begin
-        if (is_wb ? (wb_new[s] || wb_to_entry[s]) : (op.snp.mask[s] && !op.snp.kept_s[s])) begin
+        // an agent that answered wbpend stays listed until its write-back arrives
+        if (is_wb ? (wb_new[s] || wb_to_entry[s]) :
+            (op.snp.mask[s] && !op.snp.kept_s[s] && !op.snp.wbpend[s])) begin
           row_out.way[hit_way].sharers[s] = current[s] & ~me;
           row_out.way[hit_way].excl[s] = current_excl[s] && ((current[s] & ~me) != '0);
-        end else if (is_snpres && op.snp.mask[s] && current[s] == me) begin
+        end else if (is_snpres && op.snp.kept_s[s] && current[s] == me) begin
           row_out.way[hit_way].excl[s] = 1'b0;
         end
       end
@@ -344,7 +356,7 @@ module bk_home_dir_decide
     err = '0;
     err.agent = op.req.agent;
     err.addr = {line, 8'h00};
-    if (is_wb && !is_bad && (|wb_refused)) begin
+    if (is_wb && !is_bad && !wb_taken) begin
       err_valid = 1'b1;
       err.code  = BKH_ERR_WB_OWNER;
       err.agent = op.wb.agent;

@@ -16,7 +16,8 @@ module bk_home_dir_flip
     input logic [BKH_AGENT_W-1:0] page_owner,
 
     // line state for the decision
-    output logic owned_other,
+    output logic owned,
+    output logic own_marked,
     output logic flip_free,
     output logic release_owner,
 
@@ -65,12 +66,11 @@ module bk_home_dir_flip
     end
   end
 
-  // lines held by another agent's flip to device
+  // lines held by a flip to device, the agent's own included
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
       granted_here[a] = records[a].busy && records[a].direction == TO_DEVICE &&
-          records[a].page == page && (records[a].lines & line_bit) != '0 &&
-          BKH_AGENT_W'(a) != agent;
+          records[a].page == page && (records[a].lines & line_bit) != '0;
     end
   end
 
@@ -85,11 +85,12 @@ module bk_home_dir_flip
     end
   end
 
-  assign owned_other = (|granted_here) || (page_device && page_owner != agent && !released_here);
+  assign owned = (|granted_here) || (page_device && !released_here);
 
   assign own_to_device = own.busy && own.direction == TO_DEVICE && own.page == page;
   assign own_to_host = own.busy && own.direction == TO_HOST && own.page == page;
   assign own_aborting = own_to_device && (own.lines & line_bit) != '0;
+  assign own_marked = own_aborting;
   assign flip_free = !own.busy || own_to_device;
   assign release_owner = (page_device && page_owner == agent && (!own.busy || own_to_host)) ||
       own_aborting;

@@ -56,6 +56,9 @@ module bk_home_dir_fwd
     same_line = cmd_line(command) == own_line;
     same_set = command.set[SET_W-1:0] == own_line[SET_W-1:0];
     used = command.serve | command.error_grant;
+    if (valid && command.action == BKH_DO_REQ && command.wait_way && same_set) begin
+      later.way_waiting = 1'b1;
+    end
     if (valid && command.action == BKH_DO_REQ && !command.wait_way && !command.wait_entry) begin
       if (same_line && (|used)) begin
         later.txn_hit   = 1'b1;
@@ -72,6 +75,7 @@ module bk_home_dir_fwd
       if (same_set && (|used)) begin
         later.way_open[command.way] = 1'b1;
       end
+
       if (command.evict && command.evict_line[BKH_WLINE_W-1:0] == own_line) begin
         for (int s = 0; s < BKH_SECTORS; s++) begin
           later.busy[s] = 1'b1;
