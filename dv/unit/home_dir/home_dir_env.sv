@@ -157,15 +157,18 @@ module home_dir_env
     return -1;
   endfunction
 
-  function automatic bit line_owned_by_other(input int unsigned agent, input logic [BKH_LINE_W-1:0] line);
+  // a line granted to a flip to device, or in a device page and not yet released; the flip that marked
+  // the line goes on with its own sectors
+  function automatic bit line_owned(input int unsigned agent, input logic [BKH_LINE_W-1:0] line, input bit is_flip);
     int unsigned page;
     int unsigned index;
     page  = page_of(line);
     index = int'(line[3:0]);
     for (int a = 0; a < AGENTS; a++) begin
-      if (a != agent && flip_busy[a] && !flip_to_host[a] && flip_page[a] == page && flip_lines[a][index]) return 1'b1;
+      if (flip_busy[a] && !flip_to_host[a] && flip_page[a] == page && flip_lines[a][index] && !(a == agent && is_flip))
+        return 1'b1;
     end
-    if (page_device.exists(page) && page_device[page] && page_owner[page] != agent) begin
+    if (page_device.exists(page) && page_device[page]) begin
       int unsigned owner;
       owner = page_owner[page];
       return !(flip_busy[owner] && flip_to_host[owner] && flip_page[owner] == page && flip_lines[owner][index]);
@@ -199,6 +202,8 @@ module home_dir_env
   mask_t                         way_wait_mask    [CFG.sf_sets] [          $];
   int                            entry_wakes_out;
   int                            entry_woken      [      rec_t];
+  int                            way_woken        [      rec_t];
+  int                            way_wakes_out    [CFG.sf_sets];
 
   // records: what each open request still needs
   bkh_req_t                      records          [      rec_t];
@@ -259,6 +264,7 @@ module home_dir_env
         result.way_open[e_way[e]] = 1'b1;
       end
     end
+    result.way_waiting = way_wait_q[set_of(line)].size() != 0 || way_wakes_out[set_of(line)] != 0;
     return result;
   endfunction
 
@@ -300,6 +306,16 @@ module home_dir_env
   bit e_resting [ENTRIES];
   int e_rest_end[ENTRIES];
 
+  function automatic void wake_way_waiter(input int unsigned set);
+    if (way_wait_q[set].size() != 0) begin
+      rec_t rec;
+      rec = way_wait_q[set].pop_front();
+      way_woken[rec] = way_woken.exists(rec) ? way_woken[rec] + 1 : 1;
+      way_wakes_out[set]++;
+      push_wake(rec, way_wait_mask[set].pop_front());
+    end
+  endfunction
+
   function automatic void free_entry(input int e);
     e_valid[e] = 1'b0;
     e_resting[e] = 1'b1;
@@ -328,9 +344,7 @@ module home_dir_env
       entry_wakes_out++;
       push_wake(rec, entry_wait_mask.pop_front());
     end
-    if (e_kind[e] != KIND_EVICT && way_wait_q[set].size() != 0) begin
-      push_wake(way_wait_q[set].pop_front(), way_wait_mask[set].pop_front());
-    end
+    if (e_kind[e] != KIND_EVICT) wake_way_waiter(set);
   endfunction
 
   function automatic void try_end(input int e);
@@ -414,6 +428,7 @@ module home_dir_env
     result = before_cmd;
     old = log_cmd[index];
     used = old.serve | old.error_grant;
+    if (old.action == BKH_DO_REQ && old.wait_way && set_of(old.op.req.line) == set_of(line)) result.way_waiting = 1'b1;
     if (old.action == BKH_DO_REQ && !old.wait_way && !old.wait_entry) begin
       if (op_wline(old.op) == line[BKH_WLINE_W-1:0] && used != '0) begin
         result.txn_hit   = 1'b1;
@@ -534,6 +549,12 @@ module home_dir_env
           want.error_grant[s] = 1'b1;
         end
       end
+      // a write-back with one sector that nobody takes is dropped whole
+      if (want.error_grant != '0) begin
+        want.serve = '0;
+        want.wait_sector = '0;
+        want.error_grant = op.wb.mask;
+      end
       want.action = want.serve != '0 ? BKH_DO_WB_ENTRY : (want.wait_sector != '0 ? BKH_DO_WB_TO : BKH_DO_WB_ERROR);
       err_want = want.error_grant != '0;
       err_code = BKH_ERR_WB_OWNER;
@@ -580,7 +601,7 @@ module home_dir_env
       end
       open_sectors = considered & ~blocked;
       flip_refused = is_flip && flip_busy[agent] && !(!flip_to_host[agent] && flip_page[agent] == page_of(line));
-      refused = (line_owned_by_other(agent, line) || flip_refused) ? open_sectors : '0;
+      refused = (line_owned(agent, line, is_flip) || flip_refused) ? open_sectors : '0;
       served = open_sectors & ~refused;
 
       need_way = way < 0 && served != '0 && !is_flip;
@@ -595,7 +616,7 @@ module home_dir_env
         if (ref_valid[set][w] && !m.way_open[w]) legal_way = 1'b1;
         if (ref_valid[set][w] && !m.way_open[w] && empty) any_empty = 1'b1;
       end
-      hold_way = need_way && !any_invalid && !legal_way;
+      hold_way = (need_way && !any_invalid && !legal_way) || (!op.woken && m.way_waiting);
       evict = 1'b0;
       if (need_way && !hold_way) begin
         // the pipe picks the way; the reference checks that its choice is allowed
@@ -762,7 +783,9 @@ module home_dir_env
       if (way < 0) return;
       for (int s = 0; s < BKH_SECTORS; s++) begin
         if (!op.snp.mask[s]) continue;
-        if (!op.snp.kept_s[s]) begin
+        if (op.snp.wbpend[s]) begin
+          // listed until its write-back comes
+        end else if (!op.snp.kept_s[s]) begin
           ref_sharers[set][way][s] &= ~me;
           if (ref_sharers[set][way][s] == '0) ref_excl[set][way][s] = 1'b0;
         end else if (ref_sharers[set][way][s] == me) begin
@@ -879,25 +902,41 @@ module home_dir_env
         if (entry_woken[rec] == 0) entry_woken.delete(rec);
         entry_wakes_out--;
       end
-      if (cmd.wait_entry || cmd.wait_way) begin
+      // a woken way waiter that got past the wait lets the next one of its set try
+      if (op.woken && way_woken.exists(rec)) begin
+        int unsigned woken_set;
+        woken_set = set_of(op.req.line);
+        way_woken[rec]--;
+        if (way_woken[rec] == 0) way_woken.delete(rec);
+        way_wakes_out[woken_set]--;
+        if (cmd.wait_way) begin
+          way_wait_q[woken_set].push_front(rec);
+          way_wait_mask[woken_set].push_front(op.req.mask & op.wake_mask);
+          if (way_left(woken_set, table_match(op.req.line))) wake_way_waiter(woken_set);
+        end else begin
+          wake_way_waiter(woken_set);
+        end
+      end else if (cmd.wait_way) begin
+        int unsigned set;
+        set = set_of(op.req.line);
+        way_wait_q[set].push_back(rec);
+        way_wait_mask[set].push_back(op.woken ? (op.req.mask & op.wake_mask) : op.req.mask);
+        if (way_wait_q[set].size() == 1 && way_wakes_out[set] == 0 && way_left(set, table_match(op.req.line))) begin
+          wake_way_waiter(set);
+        end
+      end
+      if (cmd.wait_entry) begin
         mask_t considered;
         considered = op.woken ? (op.req.mask & op.wake_mask) : op.req.mask;
-        if (cmd.wait_entry) begin
-          if (free_txn_q.size() != 0 && free_evict_q.size() != 0) begin
-            entry_woken[rec] = entry_woken.exists(rec) ? entry_woken[rec] + 1 : 1;
-            entry_wakes_out++;
-            push_wake(rec, considered);
-          end else begin
-            entry_wait_q.push_back(rec);
-            entry_wait_mask.push_back(considered);
-          end
-        end else if (way_left(set_of(op.req.line), table_match(op.req.line))) begin
+        if (free_txn_q.size() != 0 && free_evict_q.size() != 0) begin
+          entry_woken[rec] = entry_woken.exists(rec) ? entry_woken[rec] + 1 : 1;
+          entry_wakes_out++;
           push_wake(rec, considered);
         end else begin
-          way_wait_q[set_of(op.req.line)].push_back(rec);
-          way_wait_mask[set_of(op.req.line)].push_back(considered);
+          entry_wait_q.push_back(rec);
+          entry_wait_mask.push_back(considered);
         end
-      end else begin
+      end else if (!cmd.wait_way) begin
         if (used != '0) begin
           if (cmd.use_existing) begin
             txn_entry = cmd.entry;
@@ -932,6 +971,7 @@ module home_dir_env
               outcome.snp.line = op.req.line;
               outcome.snp.mask = snooped;
               outcome.snp.kept_s = cmd.snoop_op == BKH_SNP_SHARED ? snooped & mask_t'(rnd(16)) : '0;
+              outcome.snp.wbpend = chance(10) ? snooped & ~outcome.snp.kept_s : '0;
               outcome.snp.error = chance(2);
               snpres_q.push_back(outcome);
               snpres_due.push_back(cycle + 3 + int'(rnd(30)));
@@ -1291,6 +1331,7 @@ module home_dir_env
       flip_lines[a] = '0;
     end
     for (int set = 0; set < CFG.sf_sets; set++) begin
+      way_wakes_out[set] = 0;
       for (int w = 0; w < WAYS; w++) ref_valid[set][w] = 1'b0;
     end
     for (int e = 0; e < ENTRIES; e++) begin
@@ -1343,6 +1384,11 @@ module home_dir_env
     if (records.size() != 0) begin
       fail($sformatf("%0d requests never answered", records.size()));
       foreach (records[r]) $display("[%0d] open record %h needs sectors %b", SEED, r, pending[r]);
+      for (int set = 0; set < USED_SETS; set++) begin
+        $display("[%0d] set %0d: way waiters %0d, woken %0d", SEED, set, way_wait_q[set].size(), way_wakes_out[set]);
+      end
+      $display("[%0d] entry waiters %0d, woken %0d, wakes queued %0d", SEED, entry_wait_q.size(), entry_wakes_out,
+               wake_q.size());
     end
     if (entry_wait_q.size() != 0) fail("requests left waiting for an entry");
 
