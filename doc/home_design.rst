@@ -154,9 +154,10 @@ Requests
 A request is decided sector by sector, over its mask or, for a woken request, over the
 sectors it was woken for. A sector is blocked when an entry holds it or when it has been
 handed to another record. A blocked sector puts the request on the wait list of the
-sector's holder (``wait_on``). An open sector of a line that another agent owns gets an
-error grant, and so does every open sector of a no-data upgrade from an agent whose flip
-record covers another page. The other open sectors are served.
+sector's holder (``wait_on``). An open sector of an owned line gets an error grant, whoever
+asks, except for the sectors of the no-data upgrade that marked the line. So does every
+open sector of a no-data upgrade from an agent whose flip record covers another page. The
+other open sectors are served.
 
 .. list-table::
    :header-rows: 1
@@ -200,9 +201,11 @@ A served request for a line that the filter does not hold needs a way. The way i
 order, the lowest invalid way, a way with no holder whose line has no open entry, and the
 pseudo-LRU way among the ways whose line has no open entry. A chosen line that has holders
 moves with them into an eviction entry (``evict``). When no way is left, the whole request
-waits for a way (``wait_way``). A request that needs a new transaction entry, or an
-eviction entry, when none is free waits for an entry (``wait_entry``). A request on either
-list is offered again as a woken request and decided again in full.
+waits for a way (``wait_way``). A new request for a set whose line match reports
+``way_waiting`` waits for a way as well, behind the request already waiting. A request
+that needs a new transaction entry, or an eviction entry, when none is free waits for an
+entry (``wait_entry``). A request on either list is offered again as a woken request and
+decided again in full.
 
 New requests are picked only while the free transaction and eviction counts exceed the
 number of requests in D1 to D3 and ``entry_waiting`` is clear. A new request therefore
@@ -226,14 +229,18 @@ A write-back is decided per sector of its mask.
    * - not held, and the agent is its exclusive holder
      - ``serve``, a new write-back entry holds the sector until B
    * - otherwise
-     - ``error_grant``, the data is dropped and WB_OWNER recorded once
+     - the whole write-back is refused
 
-The action is ``BKH_DO_WB_ENTRY`` when a sector is served, else ``BKH_DO_WB_TO`` when a
-sector goes to an entry, else ``BKH_DO_WB_ERROR``. The agent leaves the filter for every
-sector that is served or goes to an entry.
+A refused write-back has the action ``BKH_DO_WB_ERROR`` with its whole mask in
+``error_grant``. It changes nothing in the filter, its data is dropped and WB_OWNER is
+recorded once. Otherwise the action is ``BKH_DO_WB_ENTRY`` when a sector is served and
+``BKH_DO_WB_TO`` when every sector goes to an entry, and the agent leaves the filter for
+every sector of the write-back.
 
-A snoop outcome clears the agent from every snooped sector that it did not keep in S, and
-clears the exclusive flag of a kept sector whose only sharer it is. An outcome for a line
+A snoop outcome clears the agent from every snooped sector that it neither kept in S nor
+answered with ``wbpend``, and clears the exclusive flag of a kept sector whose only sharer
+it is. After ``wbpend`` the agent stays listed, as exclusive holder if it was one, until its
+write-back is decided. An outcome for a line
 that is no longer in the filter changes nothing. An outcome with ``error`` records
 SNP_DEVICE.
 
@@ -269,9 +276,10 @@ D2.
    * - any other release
      - acknowledged, RELEASE recorded
 
-A line is owned by another agent when another agent's flip to device has marked it, or when
-its page is in device bias for another owner whose flip to host has not marked it. Requests
-for such a line get error grants and send no snoop.
+A line is owned when a flip to device has marked it, or when its page is in device bias and
+the owner's flip to host has not marked it. Requests for an owned line get error grants and
+send no snoop. Only the no-data upgrade that marked the line goes on with its own sectors
+that had to wait.
 
 Forwarding
 ~~~~~~~~~~
@@ -335,7 +343,9 @@ A command can name an entry that has ended since its line match was taken, as th
 transaction entry (``use_existing``) or in ``wait_on``. An entry that ends is therefore not
 reused for three cycles. A command with ``use_existing`` in that time reopens it, and a
 ``wait_on`` that names it wakes the request at once. A request put on the way or entry wait
-list when a way or an entry is already free again is woken at once as well.
+list when a way or an entry is already free again is woken at once as well. A woken way
+waiter that is decided without waiting for a way again wakes the next way waiter of its
+set, because a way can be left over without any entry ending.
 
 Ingress
 -------
