@@ -219,12 +219,13 @@ The tables carry out every command in the cycle it arrives.
        transaction entry, ``error_grant`` sectors are answered from the queue, and each
        ``wait_sector`` sector joins the wait list of ``wait_on``. With ``evict`` set, the
        victim sectors that have holders start in a new eviction entry.
-   * - ``BKH_DO_WB_ENTRY``
-     - A new write-back entry holds the sectors until the B, then acknowledges.
-   * - ``BKH_DO_WB_TO``
-     - The data goes to ``entry``. A sector that waits for this agent (``wb_wait`` or a
-       snoop to it outstanding) takes it as its data, and any other sector of the write-back
-       is held by that entry as a write-back of its own. The acknowledge follows the B.
+   * - ``BKH_DO_WB_ENTRY``, ``BKH_DO_WB_TO``
+     - The ``serve`` sectors go to a new write-back entry, which holds them until the B.
+       Each ``wait_sector`` sector goes to ``wait_on``. A sector that waits for this agent
+       (``wb_wait``, or a snoop to it outstanding) takes the data as its own, and any other
+       sector is held by that entry as a write-back of its own. The other sectors of the
+       write-back are dropped. The write-back is acknowledged once, by the part whose B
+       comes last.
    * - ``BKH_DO_SNPRES``
      - The snoop outcome is applied to ``op.snp.entry``.
    * - ``BKH_DO_WB_ERROR``, ``BKH_DO_RELEASE``
@@ -235,8 +236,10 @@ The tables carry out every command in the cycle it arrives.
 The transaction entry of a served request is ``entry`` when ``use_existing`` is set and that
 entry still holds the line, else an entry allocated for the line by one of the last three
 commands, else a new entry. This covers a line whose entry was allocated or freed after the
-pipe read the line match. An entry is freed one cycle after its last sector goes idle, never
-in a cycle in which the command names it. Snoop outcomes of eviction entries do not pass
+pipe read the line match. A new entry is the one offered on ``free_txn_entry``,
+``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command, the lowest free entry
+of its table. An entry is freed one cycle after its last sector goes idle, never in a cycle
+in which the command names it. Snoop outcomes of eviction entries do not pass
 through the pipe, because the victim is no longer in the filter.
 
 Wait lists
@@ -259,11 +262,17 @@ waiter. There are at most (``txns`` + ``evicts`` + ``wbs``) / ``sf_ways`` of the
 every way of such a set holds an entry. Every entry that ends in the set gives the head of
 the list one wake-up.
 
-A freed transaction entry goes to the oldest entry waiter. The tables hold one entry for
-each woken entry waiter from the wake until two cycles after the pipe has taken it, when it
-is in D2, and leave it out of ``free_txns``. While the entry list is not empty,
-``free_txns`` shows only that released entry, so new requests join the list behind the
-waiters.
+A freed transaction entry goes to the oldest entry waiter. The head of the entry list is
+woken while more transaction and eviction entries are free than entry waiters are on their
+way back through the pipe, and ``entry_waiting`` is set while the list is not empty or such
+a waiter is on its way, so the pipe makes new requests join the list behind it. The record
+and sectors of every woken request are read from the request table with ``rec_id`` and
+``rec_mask``.
+
+Each transaction and write-back entry keeps the filter way of its line from the command
+(``way``). The line match reports in ``way_open`` the ways of the looked-up set that have
+such an entry, so the pipe never picks them as victims. Eviction entries are left out,
+because their line has already left the filter.
 
 Snoop sender
 ~~~~~~~~~~~~
@@ -283,7 +292,9 @@ Acknowledges and slots
 The acknowledge map holds, per record, the transaction entry of its last served command and
 is read when an acknowledge arrives, so the acknowledge reaches its entry one cycle later. An
 acknowledge for sectors that no entry awaits records ``BKH_ERR_ACK_MATCH``, unless the
-record's last answer was an error grant. A data slot is given back once its readers are done:
+record's last answer was an error grant. Every write-back record (agent, id below 128) has a count of its
+sectors still waiting for their B, which decides the part that acknowledges. A data slot
+is given back once its readers are done:
 the response unit (``grant_done``) for granted data and the memory write (``wdone``) for
 dirty data. Slots of write-backs that are dropped and of snoop data that matches no snoop are
 given back at once.

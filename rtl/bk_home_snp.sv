@@ -38,9 +38,8 @@ module bk_home_snp
     output logic [BKH_SECTORS-1:0]                 drop_valid,
     output logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] drop_slot,
 
-    output logic           err_valid,
-    output bkh_err_t       err,
-    output logic     [3:0] sent_count
+    output logic     err_valid,
+    output bkh_err_t err
 );
 
   localparam int unsigned AGENTS = CFG.agents;
@@ -82,13 +81,6 @@ module bk_home_snp
         .lookup_entry(lookup_entry[a]),
         .lookup_mask (lookup_mask[a])
     );
-  end
-
-  always_comb begin
-    sent_count = '0;
-    for (int a = 0; a < AGENTS; a++) begin
-      sent_count = sent_count + 4'(sent_valid[a]);
-    end
   end
 
   // response matched to its entry

@@ -15,6 +15,10 @@ module bk_home_tt
     output logic         [BKH_ENTRY_W-1:0] free_txns,
     output logic         [BKH_ENTRY_W-1:0] free_evicts,
     output logic         [BKH_ENTRY_W-1:0] free_wbs,
+    output logic         [BKH_ENTRY_W-1:0] free_txn_entry,
+    output logic         [BKH_ENTRY_W-1:0] free_evict_entry,
+    output logic         [BKH_ENTRY_W-1:0] free_wb_entry,
+    output logic                           entry_waiting,
     output logic                           wake_valid,
     input  logic                           wake_ready,
     output bkh_op_t                        wake,
@@ -23,15 +27,16 @@ module bk_home_tt
     output bkh_op_t                        snpres,
 
     // ingress
-    output logic                      rec_read,
-    output logic      [BKH_REC_W-1:0] rec_id,
-    input  bkh_req_t                  rec,
-    input  logic                      srsp_valid,
-    output logic                      srsp_ready,
-    input  bkh_srsp_t                 srsp,
-    input  logic                      ack_valid,
-    output logic                      ack_ready,
-    input  bkh_ack_t                  ack,
+    output logic                        rec_read,
+    output logic      [  BKH_REC_W-1:0] rec_id,
+    output logic      [BKH_SECTORS-1:0] rec_mask,
+    input  bkh_req_t                    rec,
+    input  logic                        srsp_valid,
+    output logic                        srsp_ready,
+    input  bkh_srsp_t                   srsp,
+    input  logic                        ack_valid,
+    output logic                        ack_ready,
+    input  bkh_ack_t                    ack,
 
     // snoops to the agents
     output logic         [CFG.agents-1:0] snoop_valid,
@@ -116,9 +121,12 @@ module bk_home_tt
   logic [BKH_SECTORS-1:0] waits;
   logic is_bad_req;
   logic wb_new;
-  logic wb_to;
-  logic wb_drop;
+  logic wb_cmd;
+  logic wb_error;
   logic wb_ack_now;
+  logic [BKH_SECTORS-1:0] wb_new_mask;
+  logic [BKH_SECTORS-1:0] wb_to_mask;
+  logic [BKH_SECTORS-1:0] wb_dropped;
 
   assign op = cmd.op;
   assign cmd_rec = (op.kind == BKH_OP_WB) ? bkh_tt_rec(
@@ -134,10 +142,14 @@ module bk_home_tt
   assign waits = req_go ? cmd.wait_sector : '0;
   assign is_bad_req = cmd_valid && (cmd.action == BKH_DO_BAD) && (op.kind == BKH_OP_REQ);
   assign wb_new = cmd_valid && (cmd.action == BKH_DO_WB_ENTRY);
-  assign wb_to = cmd_valid && (cmd.action == BKH_DO_WB_TO);
-  assign wb_drop = cmd_valid && ((cmd.action == BKH_DO_WB_ERROR) ||
-      ((cmd.action == BKH_DO_BAD) && (op.kind == BKH_OP_WB)));
-  assign wb_ack_now = wb_drop || (cmd_valid && (cmd.action == BKH_DO_RELEASE));
+  assign wb_cmd = wb_new || (cmd_valid && (cmd.action == BKH_DO_WB_TO));
+  assign wb_error = cmd_valid && (cmd.action == BKH_DO_WB_ERROR);
+  assign wb_new_mask = wb_new ? (cmd.serve & op.wb.mask) : '0;
+  assign wb_to_mask = wb_cmd ? (cmd.wait_sector & op.wb.mask) : '0;
+  // a bad write-back holds no slots; a refused sector's data is dropped
+  assign wb_dropped = (wb_cmd || wb_error) ? (op.wb.mask & ~wb_new_mask & ~wb_to_mask) : '0;
+  assign wb_ack_now = wb_error || (cmd_valid && ((cmd.action == BKH_DO_RELEASE) ||
+      ((cmd.action == BKH_DO_BAD) && (op.kind == BKH_OP_WB))));
 
   // free entries
   logic [ENTRIES-1:0] free_q;
@@ -159,6 +171,9 @@ module bk_home_tt
   assign new_txn = lowest(txn_pool);
   assign new_evict = lowest(evict_pool);
   assign new_wb = lowest(wb_pool);
+  assign free_txn_entry = new_txn;
+  assign free_evict_entry = new_evict;
+  assign free_wb_entry = new_wb;
 
   // transaction entry of the line: the pipe's hint, else one allocated in the last cycles,
   // which the pipe's line match could not see yet, else a new one
@@ -336,6 +351,7 @@ module bk_home_tt
       txn_count <= BKH_ENTRY_W'(TXNS);
       evict_count <= BKH_ENTRY_W'(EVICTS);
       wb_count <= BKH_ENTRY_W'(WBS);
+      free_txns <= '0;
       free_evicts <= '0;
       free_wbs <= '0;
     end else begin
@@ -343,6 +359,7 @@ module bk_home_tt
       txn_count <= txn_count_next;
       evict_count <= evict_count_next;
       wb_count <= wb_count_next;
+      free_txns <= txn_count_next;
       free_evicts <= evict_count_next;
       free_wbs <= wb_count_next;
     end
@@ -412,6 +429,46 @@ module bk_home_tt
   assign ack_error = ack_q_valid && (!ack_q_known || (ack_q.mask == '0) ||
       (((ack_q.mask & ~ack_hits) != '0) && !ack_q_err));
 
+  // write-back acknowledges: a write-back split over entries is acknowledged by the part
+  // whose B comes last
+  localparam int unsigned WB_IDS = AGENTS * 128;
+  localparam int unsigned WB_IDX_W = $clog2(WB_IDS);
+
+  // write-back ids are below 128
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WB_IDX_W-1:0] wb_index(input logic [BKH_REC_W-1:0] record);
+    return WB_IDX_W'({record[BKH_REC_W-1:BKH_TXN_W], record[6:0]});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [2:0] wb_parts[WB_IDS];
+  logic [ENTRY_IDX_W-1:0] wdone_index;
+  logic wdone_in;
+  logic [BKH_SECTORS-1:0] wdone_owed;
+  logic [BKH_REC_W-1:0] wdone_rec;
+  logic [2:0] wdone_count;
+  logic wdone_last;
+
+  assign wdone_index = ENTRY_IDX_W'(wdone.entry);
+  assign wdone_in = wdone_valid && (32'(wdone.entry) < ENTRIES);
+  assign wdone_owed = wdone_in ? (view[wdone_index].wback_owed & wdone.mask) : '0;
+  assign wdone_rec = view[wdone_index].wback_rec[bkh_tt_first(wdone_owed)];
+  assign wdone_count = bkh_popcount4(wdone_owed);
+  assign wdone_last = wb_parts[wb_index(wdone_rec)] == wdone_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WB_IDS; i++) wb_parts[i] <= '0;
+    end else begin
+      if (wdone_owed != '0) begin
+        wb_parts[wb_index(wdone_rec)] <= wb_parts[wb_index(wdone_rec)] - wdone_count;
+      end
+      if (wb_cmd) begin
+        wb_parts[wb_index(cmd_rec)] <= bkh_popcount4(wb_new_mask | wb_to_mask);
+      end
+    end
+  end
+
   // snoop sender
   bkh_tt_snp_cand_t [AGENTS-1:0] snp_cand[SNOOPERS];
   logic [BKH_LINE_W-1:0] snp_lines[SNOOPERS];
@@ -424,7 +481,6 @@ module bk_home_tt
   logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] srsp_drop_slot;
   logic snp_err_valid;
   bkh_err_t snp_err;
-  logic [3:0] snoops_sent;
 
   for (genvar e = 0; e < SNOOPERS; e++) begin : g_snp_cand
     assign snp_cand[e]  = sc[e];
@@ -456,8 +512,7 @@ module bk_home_tt
       .drop_valid  (srsp_drop_valid),
       .drop_slot   (srsp_drop_slot),
       .err_valid   (snp_err_valid),
-      .err         (snp_err),
-      .sent_count  (snoops_sent)
+      .err         (snp_err)
   );
 
   // grants and write-back acknowledges
@@ -593,14 +648,18 @@ module bk_home_tt
       .direct_waiter('{rec: cmd_rec, mask: immediate}),
       .end_valid    (fr_valid),
       .end_set      (BKH_SET_W'(view[fr_index].line[SET_BITS-1:0])),
-      .raw_free_next(txn_count_next),
+      .free_txns    (free_txns),
+      .free_evicts  (free_evicts),
+      .cmd_woken    (is_req && op.woken),
+      .cmd_rec      (cmd_rec),
       .rec_read     (rec_read),
       .rec_id       (rec_id),
+      .rec_mask     (rec_mask),
       .rec          (rec),
       .wake_valid   (wake_valid),
       .wake_ready   (wake_ready),
       .wake         (wake),
-      .free_txns    (free_txns)
+      .entry_waiting(entry_waiting)
   );
 
   // entries
@@ -613,75 +672,78 @@ module bk_home_tt
         .CFG  (CFG),
         .INDEX(e)
     ) u_entry (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req_valid  (serve != '0),
-        .req_alloc  (txn_alloc),
-        .req_entry  (txn_entry),
-        .req_serve  (serve),
-        .req_rec    (cmd_rec),
-        .cmd        (cmd),
-        .xfer_valid (xfer_valid),
-        .xfer_head  (xfer_head),
-        .xfer_tail  (xfer_tail),
-        .evict_valid(evict_do),
-        .evict_entry(new_evict),
-        .wbd_valid  (wb_new || wb_to),
-        .wbd_alloc  (wb_new),
-        .wbd_entry  (wb_new ? new_wb : cmd.entry),
-        .wbd        (op.wb),
-        .snpa_valid (snpa_valid),
-        .snpa       (op.snp),
-        .snpb_valid (direct_valid),
-        .snpb       (direct),
-        .ack_valid  (ack_q_valid && ack_q_known),
-        .ack_entry  (ack_entry),
-        .ack_rec    (bkh_tt_rec(ack_q.agent, ack_q.txn)),
-        .ack_mask   (ack_q.mask),
-        .ack_hit    (ack_hit[e]),
-        .rdata_valid(rdata_valid),
-        .rdata      (rdata),
-        .wdone_valid(wdone_valid),
-        .wdone      (wdone),
-        .gdone_valid(grant_done_valid),
-        .gdone      (grant_done),
-        .gp_valid   (gp_valid),
-        .gp_entry   (gp_entry),
-        .gp_mask    (gp_mask),
-        .gp_datamask(gp_datamask),
-        .gp_wback   (gp_wback),
-        .rp_valid   (rp_valid),
-        .rp_entry   (rp_entry),
-        .rp_mask    (rp_mask),
-        .wp_valid   (wp_valid),
-        .wp_entry   (wp_entry),
-        .wp_mask    (wp_mask),
-        .ss_valid   (ss_valid),
-        .ss_entry   (ss_entry),
-        .ss_mask    (ss_mask),
-        .fr_valid   (fr_valid),
-        .fr_entry   (fr_entry),
-        .hp_valid   (hp_valid),
-        .hp_entry   (hp_entry),
-        .hp_sector  (hp_sector),
-        .hp_next    (hp_next),
-        .hp_last    (hp_last),
-        .hclr_valid (hclr_valid),
-        .hclr_entry (from_entry),
-        .hclr_keep  (hclr_keep),
-        .app_valid  (app_valid),
-        .app_entry  (cmd.wait_on),
-        .app_rec    (cmd_rec),
-        .view       (view[e]),
-        .gc_valid   (gc_valid[e]),
-        .gc         (gc[e]),
-        .gc_mask    (gc_mask[e]),
-        .gc_wback   (gc_wback[e]),
-        .rc         (rc[e]),
-        .wc         (wc[e]),
-        .sc         (sc[e]),
-        .rel_valid  (rel_valid[e]),
-        .rel_slot   (rel_slot[e])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .req_valid   (serve != '0),
+        .req_alloc   (txn_alloc),
+        .req_entry   (txn_entry),
+        .req_serve   (serve),
+        .req_rec     (cmd_rec),
+        .cmd         (cmd),
+        .xfer_valid  (xfer_valid),
+        .xfer_head   (xfer_head),
+        .xfer_tail   (xfer_tail),
+        .evict_valid (evict_do),
+        .evict_entry (new_evict),
+        .wbd_alloc   (wb_new),
+        .wbd_entry   (new_wb),
+        .wbd_new_mask(wb_new_mask),
+        .wbd_to_mask (wb_to_mask),
+        .wbd_to_entry(cmd.wait_on),
+        .wbd         (op.wb),
+        .snpa_valid  (snpa_valid),
+        .snpa        (op.snp),
+        .snpb_valid  (direct_valid),
+        .snpb        (direct),
+        .ack_valid   (ack_q_valid && ack_q_known),
+        .ack_entry   (ack_entry),
+        .ack_rec     (bkh_tt_rec(ack_q.agent, ack_q.txn)),
+        .ack_mask    (ack_q.mask),
+        .ack_hit     (ack_hit[e]),
+        .rdata_valid (rdata_valid),
+        .rdata       (rdata),
+        .wdone_valid (wdone_valid),
+        .wdone_last  (wdone_last),
+        .wdone       (wdone),
+        .gdone_valid (grant_done_valid),
+        .gdone       (grant_done),
+        .gp_valid    (gp_valid),
+        .gp_entry    (gp_entry),
+        .gp_mask     (gp_mask),
+        .gp_datamask (gp_datamask),
+        .gp_wback    (gp_wback),
+        .rp_valid    (rp_valid),
+        .rp_entry    (rp_entry),
+        .rp_mask     (rp_mask),
+        .wp_valid    (wp_valid),
+        .wp_entry    (wp_entry),
+        .wp_mask     (wp_mask),
+        .ss_valid    (ss_valid),
+        .ss_entry    (ss_entry),
+        .ss_mask     (ss_mask),
+        .fr_valid    (fr_valid),
+        .fr_entry    (fr_entry),
+        .hp_valid    (hp_valid),
+        .hp_entry    (hp_entry),
+        .hp_sector   (hp_sector),
+        .hp_next     (hp_next),
+        .hp_last     (hp_last),
+        .hclr_valid  (hclr_valid),
+        .hclr_entry  (from_entry),
+        .hclr_keep   (hclr_keep),
+        .app_valid   (app_valid),
+        .app_entry   (cmd.wait_on),
+        .app_rec     (cmd_rec),
+        .view        (view[e]),
+        .gc_valid    (gc_valid[e]),
+        .gc          (gc[e]),
+        .gc_mask     (gc_mask[e]),
+        .gc_wback    (gc_wback[e]),
+        .rc          (rc[e]),
+        .wc          (wc[e]),
+        .sc          (sc[e]),
+        .rel_valid   (rel_valid[e]),
+        .rel_slot    (rel_slot[e])
     );
   end
 
@@ -700,17 +762,13 @@ module bk_home_tt
   // slots given back: entries release only on a write response, a grant read or a grant
   logic [REL_PORTS-1:0] slot_rel_valid;
   logic [REL_PORTS-1:0][BKH_SLOT_W-1:0] slot_rel_slot;
-  logic [ENTRY_IDX_W-1:0] wdone_index;
   logic [ENTRY_IDX_W-1:0] gdone_index;
   logic [ENTRY_IDX_W-1:0] gp_index;
-  logic wdone_in;
   logic gdone_in;
   logic gp_in;
 
-  assign wdone_index = ENTRY_IDX_W'(wdone.entry);
   assign gdone_index = ENTRY_IDX_W'(grant_done.entry);
   assign gp_index = ENTRY_IDX_W'(gp_entry);
-  assign wdone_in = wdone_valid && (32'(wdone.entry) < ENTRIES);
   assign gdone_in = grant_done_valid && (32'(grant_done.entry) < ENTRIES) &&
       !(wdone_in && (wdone_index == gdone_index));
   assign gp_in = gp_valid && !(wdone_in && (wdone_index == gp_index)) &&
@@ -726,7 +784,7 @@ module bk_home_tt
       slot_rel_slot[2*BKH_SECTORS+s] = rel_slot[gp_index][s];
       slot_rel_valid[3*BKH_SECTORS+s] = srsp_drop_valid[s];
       slot_rel_slot[3*BKH_SECTORS+s] = srsp_drop_slot[s];
-      slot_rel_valid[4*BKH_SECTORS+s] = wb_drop && op.wb.mask[s];
+      slot_rel_valid[4*BKH_SECTORS+s] = wb_dropped[s];
       slot_rel_slot[4*BKH_SECTORS+s] = op.wb.slot[s];
     end
   end
@@ -751,7 +809,6 @@ module bk_home_tt
       err <= '0;
     end else begin
       evt <= '0;
-      evt.snoops <= snoops_sent;
       evt.back_inv <= 2'(evict_do);
       evt.error_grants <= 2'(error_grant);
       err_valid <= snp_err_valid || ack_error;
@@ -766,6 +823,11 @@ module bk_home_tt
   end
 
 `ifndef SYNTHESIS
+  a_wb_parts :
+  assert property (@(posedge clk) disable iff (!rst_n) wdone_owed != '0 |-> wb_parts[wb_index(
+      wdone_rec
+  )] >= wdone_count);
+
   int released_all;
   int released_taken;
 
@@ -783,9 +845,11 @@ module bk_home_tt
   assert property (@(posedge clk) disable iff (!rst_n) evict_do |-> evict_pool != '0);
   a_wb_room :
   assert property (@(posedge clk) disable iff (!rst_n) wb_new |-> wb_pool != '0);
-  a_wb_to_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wb_to |-> (32'(cmd.entry) < ENTRIES) && view[ENTRY_IDX_W'(cmd.entry)].valid);
+  for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_wb_to
+    a_wb_to_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_to_mask[s] |-> (32'(cmd.wait_on[s]) < ENTRIES) && view[ENTRY_IDX_W'(cmd.wait_on[s])].valid);
+  end
   // an entry is freed once: it is allocated again only after it was freed
   a_free_once :
   assert property (@(posedge clk) disable iff (!rst_n)

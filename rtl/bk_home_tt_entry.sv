@@ -26,12 +26,14 @@ module bk_home_tt_entry
     input logic                   evict_valid,
     input logic [BKH_ENTRY_W-1:0] evict_entry,
 
-    // write-back data, into a new write-back entry or to the entry that waits for it
-    input logic                      wbd_valid,
-    input logic                      wbd_alloc,
-    input logic    [BKH_ENTRY_W-1:0] wbd_entry,
+    // write-back data, into a new write-back entry and to the entries that wait for it
+    input logic                                       wbd_alloc,
+    input logic    [BKH_ENTRY_W-1:0]                  wbd_entry,
+    input logic    [BKH_SECTORS-1:0]                  wbd_new_mask,
+    input logic    [BKH_SECTORS-1:0]                  wbd_to_mask,
+    input logic    [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] wbd_to_entry,
     /* verilator lint_off UNUSEDSIGNAL */
-    input bkh_wb_t                   wbd,
+    input bkh_wb_t                                    wbd,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // snoop outcomes of transaction entries (from the pipe) and eviction entries (direct)
@@ -51,6 +53,7 @@ module bk_home_tt_entry
     input logic            rdata_valid,
     input bkh_mem_rdata_t  rdata,
     input logic            wdone_valid,
+    input logic            wdone_last,
     // write errors are recorded by the memory unit
     /* verilator lint_off UNUSEDSIGNAL */
     input bkh_mem_wdone_t  wdone,
@@ -111,6 +114,8 @@ module bk_home_tt_entry
 
   logic valid_q;
   logic [BKH_LINE_W-1:0] line_q;
+  logic [BKH_WAY_W-1:0] way_q;
+  logic [BKH_WAY_W-1:0] way_d;
   bkh_tt_sector_t [BKH_SECTORS-1:0] sec_q;
 
   logic valid_d;
@@ -143,6 +148,7 @@ module bk_home_tt_entry
     view = '0;
     view.valid = valid_q;
     view.line = line_q;
+    view.way = way_q;
     view.idle = valid_q && (held == '0);
     for (int s = 0; s < BKH_SECTORS; s++) begin
       view.open[s] = valid_q && open[s];
@@ -154,6 +160,8 @@ module bk_home_tt_entry
       view.head[s] = sec_q[s].head;
       view.tail[s] = sec_q[s].tail;
       view.waiters[s] = sec_q[s].waiters;
+      view.wback_owed[s] = sec_q[s].wback_owed;
+      view.wback_rec[s] = sec_q[s].wback_rec;
       view.wb_from[s] = sec_q[s].snp_out;
       if (sec_q[s].wb_wait) begin
         view.wb_from[s][sec_q[s].wb_agent] = 1'b1;
@@ -283,6 +291,7 @@ module bk_home_tt_entry
   always_comb begin
     valid_d = valid_q;
     line_d = line_q;
+    way_d = way_q;
     sec_d = sec_q;
     rel_valid = '0;
     rel_slot = '0;
@@ -293,12 +302,15 @@ module bk_home_tt_entry
 
     // allocation
     if ((req_valid && req_alloc && (req_entry == ME)) || (evict_valid && (evict_entry == ME)) ||
-        (wbd_valid && wbd_alloc && (wbd_entry == ME))) begin
+        (wbd_alloc && (wbd_entry == ME))) begin
       valid_d = 1'b1;
       sec_d   = '0;
     end
     if (req_valid && req_alloc && (req_entry == ME)) begin
       line_d = cmd.op.req.line;
+    end
+    if ((req_valid && (req_entry == ME)) || (wbd_alloc && (wbd_entry == ME))) begin
+      way_d = cmd.way;
     end
     if (evict_valid && (evict_entry == ME)) begin
       line_d = cmd.evict_line;
@@ -307,7 +319,7 @@ module bk_home_tt_entry
         sec_d[s].snp_op  = BKH_SNP_INV;
       end
     end
-    if (wbd_valid && wbd_alloc && (wbd_entry == ME)) begin
+    if (wbd_alloc && (wbd_entry == ME)) begin
       line_d = wbd.line;
     end
 
@@ -340,25 +352,24 @@ module bk_home_tt_entry
     end
 
     // write-back data
-    if (wbd_valid && (wbd_entry == ME)) begin
-      for (int s = 0; s < BKH_SECTORS; s++) begin
-        if (wbd.mask[s]) begin
-          if ((sec_d[s].wb_wait && (sec_d[s].wb_agent == wbd.agent)) || sec_d[s].snp_out[wbd.agent]) begin
-            sec_d[s].wb_wait = 1'b0;
-            sec_d[s].wb_in = 1'b1;
-            sec_d[s].mem_if_clean = 1'b0;
-            sec_d[s].slot_grant = IS_TXN && sec_d[s].need_data && !sec_d[s].flip && sec_d[s].grant_need;
-          end else begin
-            sec_d[s].slot_grant = 1'b0;
-          end
-          sec_d[s].slot = wbd.slot[s];
-          sec_d[s].slot_valid = 1'b1;
-          sec_d[s].slot_write = 1'b1;
-          sec_d[s].have_data = 1'b1;
-          sec_d[s].wr_need = 1'b1;
-          sec_d[s].wback_owed = 1'b1;
-          sec_d[s].wback_rec = bkh_tt_rec(wbd.agent, wbd.txn);
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      if ((wbd_alloc && (wbd_entry == ME) && wbd_new_mask[s]) ||
+          (wbd_to_mask[s] && (wbd_to_entry[s] == ME))) begin
+        if ((sec_d[s].wb_wait && (sec_d[s].wb_agent == wbd.agent)) || sec_d[s].snp_out[wbd.agent]) begin
+          sec_d[s].wb_wait = 1'b0;
+          sec_d[s].wb_in = 1'b1;
+          sec_d[s].mem_if_clean = 1'b0;
+          sec_d[s].slot_grant = IS_TXN && sec_d[s].need_data && !sec_d[s].flip && sec_d[s].grant_need;
+        end else begin
+          sec_d[s].slot_grant = 1'b0;
         end
+        sec_d[s].slot = wbd.slot[s];
+        sec_d[s].slot_valid = 1'b1;
+        sec_d[s].slot_write = 1'b1;
+        sec_d[s].have_data = 1'b1;
+        sec_d[s].wr_need = 1'b1;
+        sec_d[s].wback_owed = 1'b1;
+        sec_d[s].wback_rec = bkh_tt_rec(wbd.agent, wbd.txn);
       end
     end
 
@@ -388,8 +399,10 @@ module bk_home_tt_entry
       if (wdone_valid && (wdone.entry == ME) && wdone.mask[s]) begin
         sec_d[s].wr_busy = 1'b0;
         sec_d[s].slot_write = 1'b0;
+        // only the last part of a write-back split over entries acknowledges it
         if (sec_d[s].wback_owed) begin
-          sec_d[s].wback_need = 1'b1;
+          sec_d[s].wback_need = wdone_last;
+          sec_d[s].wback_owed = wdone_last;
         end
       end
 
@@ -491,6 +504,7 @@ module bk_home_tt_entry
 
   always_ff @(posedge clk) begin
     line_q <= line_d;
+    way_q  <= way_d;
   end
 
 `ifndef SYNTHESIS
@@ -502,7 +516,8 @@ module bk_home_tt_entry
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
       slot_set[s] = (rdata_valid && (rdata.entry == ME) && (rdata.sector == 2'(s))) ||
-          (wbd_valid && (wbd_entry == ME) && wbd.mask[s]) ||
+          (wbd_alloc && (wbd_entry == ME) && wbd_new_mask[s]) ||
+          (wbd_to_mask[s] && (wbd_to_entry[s] == ME)) ||
           (snpa_valid && (snpa.entry == ME) && snpa.mask[s] && snpa.datamask[s]) ||
           (snpb_valid && (snpb.entry == ME) && snpb.mask[s] && snpb.datamask[s]);
     end
@@ -513,7 +528,7 @@ module bk_home_tt_entry
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       (req_valid && req_alloc && (req_entry == ME)) || (evict_valid && (evict_entry == ME)) ||
-      (wbd_valid && wbd_alloc && (wbd_entry == ME)) |-> !valid_q);
+      (wbd_alloc && (wbd_entry == ME)) |-> !valid_q);
   if (!IS_TXN) begin : g_not_txn
     a_kind_txn :
     assert property (@(posedge clk) disable iff (!rst_n) !req_here);

@@ -17,12 +17,18 @@ module bk_home_tt_match
     output bkh_match_t                  match
 );
 
+  localparam int unsigned SET_BITS = $clog2(CFG.sf_sets);
+
   logic [ENTRIES-1:0] hit;
+  logic [ENTRIES-1:0] same_set;
   bkh_match_t found;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       hit[e] = view[e].valid && (view[e].line[BKH_WLINE_W-1:0] == match_line[BKH_WLINE_W-1:0]);
+      // eviction entries hold lines that have left the filter
+      same_set[e] = view[e].valid && ((e < CFG.txns) || (e >= CFG.txns + CFG.evicts)) &&
+          (view[e].line[SET_BITS-1:0] == match_line[SET_BITS-1:0]);
     end
   end
 
@@ -32,6 +38,9 @@ module bk_home_tt_match
       if (e < CFG.txns) begin
         found.txn_hit   = found.txn_hit | hit[e];
         found.txn_entry = found.txn_entry | (hit[e] ? BKH_ENTRY_W'(e) : '0);
+      end
+      if (same_set[e]) begin
+        found.way_open[view[e].way] = 1'b1;
       end
       for (int s = 0; s < BKH_SECTORS; s++) begin
         found.busy[s] = found.busy[s] | (hit[e] && view[e].busy[s]);

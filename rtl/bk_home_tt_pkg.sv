@@ -59,6 +59,9 @@ package bk_home_tt_pkg;
     logic [BKH_SECTORS-1:0][BKH_REC_W-1:0]      tail;
     logic [BKH_SECTORS-1:0]                     waiters;
     logic [BKH_SECTORS-1:0][BKH_AGENTS_MAX-1:0] wb_from;
+    logic [BKH_SECTORS-1:0]                     wback_owed;
+    logic [BKH_SECTORS-1:0][BKH_REC_W-1:0]      wback_rec;
+    logic [BKH_WAY_W-1:0]                       way;
     logic                                       idle;
   } bkh_tt_view_t;
 

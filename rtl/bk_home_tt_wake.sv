@@ -40,22 +40,27 @@ module bk_home_tt_wake
     input logic                           direct_push,
     input bkh_tt_waiter_t                 direct_waiter,
 
-    // an entry ended, and the free transaction entries after this cycle
+    // an entry ended, free entries, and the woken requests coming back as commands
     input logic                   end_valid,
     input logic [  BKH_SET_W-1:0] end_set,
-    input logic [BKH_ENTRY_W-1:0] raw_free_next,
+    input logic [BKH_ENTRY_W-1:0] free_txns,
+    input logic [BKH_ENTRY_W-1:0] free_evicts,
+    input logic                   cmd_woken,
+    input logic [  BKH_REC_W-1:0] cmd_rec,
 
     // request table of ingress
-    output logic                     rec_read,
-    output logic     [BKH_REC_W-1:0] rec_id,
-    input  bkh_req_t                 rec,
+    output logic                       rec_read,
+    output logic     [  BKH_REC_W-1:0] rec_id,
+    output logic     [BKH_SECTORS-1:0] rec_mask,
+    input  bkh_req_t                   rec,
 
     // woken requests to the pipe
     output logic    wake_valid,
     input  logic    wake_ready,
     output bkh_op_t wake,
 
-    output logic [BKH_ENTRY_W-1:0] free_txns
+    // a request waits for an entry, or was woken for one and is still on its way
+    output logic entry_waiting
 );
 
   localparam int unsigned RECS = CFG.agents * BKH_REQ_IDS;
@@ -72,11 +77,6 @@ module bk_home_tt_wake
     SRC_WAY    = 2'd2,
     SRC_ENTRY  = 2'd3
   } src_e;
-
-  typedef struct packed {
-    bkh_op_t op;
-    logic    reserved;
-  } wake_t;
 
   typedef struct packed {
     logic                 valid;
@@ -99,16 +99,14 @@ module bk_home_tt_wake
   logic [WAY_IDX_W-1:0] stage_way;
   bkh_tt_waiter_t stage_waiter;
   logic stage_single;
-  logic stage_reserved;
 
   // lists of whole requests
   logic ent_valid;
   bkh_tt_waiter_t ent_head;
   logic [BKH_REC_W-1:0] ent_tail;
   way_list_t way_q[WAY_SLOTS];
-  logic [BKH_ENTRY_W-1:0] reserved;
-  logic release_q;
-  logic [BKH_ENTRY_W-1:0] raw_free_next_q;
+  logic [RECS-1:0] entry_woken;
+  logic [BKH_ENTRY_W-1:0] entry_inflight;
 
   // sector link arrays, one per sector
   logic [BKH_SECTORS-1:0][BKH_REC_W-1:0] sector_next;
@@ -217,14 +215,15 @@ module bk_home_tt_wake
   logic [3:0] src_grant;
   logic room;
   logic launch;
-  logic [BKH_ENTRY_W-1:0] avail;
+  logic avail;
   logic sector_blocked;
   logic entry_pushing;
 
   logic [$clog2(WAKE_DEPTH+1)-1:0] wake_level;
 
   assign room = (32'(wake_level) + 32'(stage_valid)) < WAKE_DEPTH;
-  assign avail = raw_free_next_q - reserved;
+  // entry waiters are woken only for entries that no earlier woken waiter will take
+  assign avail = (free_txns > entry_inflight) && (free_evicts > entry_inflight);
   assign entry_pushing = ent_push || direct_spill || way_to_entry;
 
   always_comb begin
@@ -240,7 +239,7 @@ module bk_home_tt_wake
   assign src_req[SRC_DIRECT] = room && direct_out_valid;
   assign src_req[SRC_SECTOR] = room && hc_valid && !sector_blocked;
   assign src_req[SRC_WAY] = room && way_cand;
-  assign src_req[SRC_ENTRY] = room && ent_valid && (avail != '0) && !entry_pushing &&
+  assign src_req[SRC_ENTRY] = room && ent_valid && avail && !entry_pushing &&
       !(stage_valid && (stage_src == SRC_ENTRY));
   assign launch = src_req != '0;
 
@@ -276,6 +275,7 @@ module bk_home_tt_wake
 
   assign rec_read = launch;
   assign rec_id = launch_waiter.rec;
+  assign rec_mask = launch_waiter.mask;
   assign list_read = src_grant[SRC_WAY] || src_grant[SRC_ENTRY];
   assign list_raddr = rec_index(launch_waiter.rec);
 
@@ -293,7 +293,6 @@ module bk_home_tt_wake
       stage_entry <= hc_entry;
       stage_sector <= hc_sector;
       stage_way <= way_cand_index;
-      stage_reserved <= src_grant[SRC_ENTRY];
       stage_src <= SRC_DIRECT;
       stage_single <= 1'b1;
       if (src_grant[SRC_SECTOR]) begin
@@ -317,21 +316,19 @@ module bk_home_tt_wake
   assign hp_last   = stage_single;
 
   // woken request to the pipe
-  wake_t wake_in;
-  wake_t wake_out;
-  logic  wake_in_ready;
+  bkh_op_t wake_in;
+  logic wake_in_ready;
 
   always_comb begin
     wake_in = '0;
-    wake_in.op.kind = BKH_OP_REQ;
-    wake_in.op.woken = 1'b1;
-    wake_in.op.wake_mask = stage_waiter.mask;
-    wake_in.op.req = rec;
-    wake_in.reserved = stage_reserved;
+    wake_in.kind = BKH_OP_REQ;
+    wake_in.woken = 1'b1;
+    wake_in.wake_mask = stage_waiter.mask;
+    wake_in.req = rec;
   end
 
   bk_fifo #(
-      .T    (wake_t),
+      .T    (bkh_op_t),
       .DEPTH(WAKE_DEPTH)
   ) u_wake (
       .clk      (clk),
@@ -341,11 +338,10 @@ module bk_home_tt_wake
       .in_data  (wake_in),
       .out_valid(wake_valid),
       .out_ready(wake_ready),
-      .out_data (wake_out),
+      .out_data (wake),
       .level    (wake_level)
   );
 
-  assign wake = wake_out.op;
 
   // entry and way lists: pop completion, then this cycle's push
   logic ent_pop;
@@ -468,31 +464,28 @@ module bk_home_tt_wake
     end
   end
 
-  // free transaction entries, less those held for woken entry waiters until they reach the
-  // pipe's decision; while requests wait for an entry only the one just released is shown
-  logic [BKH_ENTRY_W-1:0] reserved_next;
-  logic [BKH_ENTRY_W-1:0] avail_next;
-  logic ent_waiting_next;
+  // entry waiters on their way through the pipe
+  logic [REC_IDX_W-1:0] launch_index;
+  logic [REC_IDX_W-1:0] back_index;
+  logic woken_back;
 
-  assign reserved_next = reserved + BKH_ENTRY_W'(src_grant[SRC_ENTRY]) - BKH_ENTRY_W'(release_q);
-  assign avail_next = raw_free_next - reserved_next;
-  assign ent_waiting_next = push_entry || (ent_valid && !(ent_pop && stage_single));
+  assign launch_index = rec_index(launch_waiter.rec);
+  assign back_index = rec_index(cmd_rec);
+  assign woken_back = cmd_woken && entry_woken[back_index];
+  assign entry_waiting = ent_valid || (entry_inflight != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserved <= '0;
-      release_q <= 1'b0;
-      free_txns <= '0;
-      raw_free_next_q <= '0;
+      entry_woken <= '0;
+      entry_inflight <= '0;
     end else begin
-      reserved <= reserved_next;
-      release_q <= wake_valid && wake_ready && wake_out.reserved;
-      raw_free_next_q <= raw_free_next;
-      if (ent_waiting_next) begin
-        free_txns <= (release_q && (avail_next != '0)) ? BKH_ENTRY_W'(1) : '0;
-      end else begin
-        free_txns <= avail_next;
+      if (woken_back) begin
+        entry_woken[back_index] <= 1'b0;
       end
+      if (src_grant[SRC_ENTRY]) begin
+        entry_woken[launch_index] <= 1'b1;
+      end
+      entry_inflight <= entry_inflight + BKH_ENTRY_W'(src_grant[SRC_ENTRY]) - BKH_ENTRY_W'(woken_back);
     end
   end
 
@@ -501,8 +494,8 @@ module bk_home_tt_wake
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> wake_in_ready);
   a_direct_spill :
   assert property (@(posedge clk) disable iff (!rst_n) direct_spill |-> direct_level == 3'd4);
-  a_reserved_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved <= raw_free_next_q);
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_inflight) == $countones(entry_woken));
   a_way_slot :
   assert property (@(posedge clk) disable iff (!rst_n) way_push |-> way_hit || way_room);
   a_one_list_push :

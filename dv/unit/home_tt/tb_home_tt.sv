@@ -28,6 +28,10 @@ module tb_home_tt;
   logic [BKH_ENTRY_W-1:0] free_txns;
   logic [BKH_ENTRY_W-1:0] free_evicts;
   logic [BKH_ENTRY_W-1:0] free_wbs;
+  logic [BKH_ENTRY_W-1:0] free_txn_entry;
+  logic [BKH_ENTRY_W-1:0] free_evict_entry;
+  logic [BKH_ENTRY_W-1:0] free_wb_entry;
+  logic entry_waiting;
   logic wake_valid;
   logic wake_ready;
   bkh_op_t wake;
@@ -36,6 +40,7 @@ module tb_home_tt;
   bkh_op_t snpres;
   logic rec_read;
   logic [BKH_REC_W-1:0] rec_id;
+  logic [BKH_SECTORS-1:0] rec_mask;
   bkh_req_t rec;
   logic srsp_valid;
   logic srsp_ready;
@@ -79,6 +84,10 @@ module tb_home_tt;
       .free_txns       (free_txns),
       .free_evicts     (free_evicts),
       .free_wbs        (free_wbs),
+      .free_txn_entry  (free_txn_entry),
+      .free_evict_entry(free_evict_entry),
+      .free_wb_entry   (free_wb_entry),
+      .entry_waiting   (entry_waiting),
       .wake_valid      (wake_valid),
       .wake_ready      (wake_ready),
       .wake            (wake),
@@ -87,6 +96,7 @@ module tb_home_tt;
       .snpres          (snpres),
       .rec_read        (rec_read),
       .rec_id          (rec_id),
+      .rec_mask        (rec_mask),
       .rec             (rec),
       .srsp_valid      (srsp_valid),
       .srsp_ready      (srsp_ready),
@@ -261,7 +271,7 @@ module tb_home_tt;
       if (wake_valid) wakes.push_back(wake);
       if (snpres_valid) outcomes.push_back(snpres);
       if (err_valid) errs.push_back(err);
-      snoop_count += int'(evt.snoops);
+      for (int a = 0; a < AGENTS; a++) snoop_count += int'(snoop_valid[a]);
     end
   end
 
@@ -632,6 +642,8 @@ module tb_home_tt;
     c.op.wb.mask = 4'b0101;
     c.op.wb.slot[0] = BKH_SLOT_W'(slot0);
     c.op.wb.slot[2] = BKH_SLOT_W'(slot2);
+    c.serve = 4'b0101;
+    check(free_wb_entry >= TXNS + EVICTS, "free write-back entry out of its table");
     send_cmd(c);
     look(BASE + 4);
     check(match.busy == 4'b0101 && !match.txn_hit, "write-back sectors not busy");
@@ -788,12 +800,16 @@ module tb_home_tt;
     r = make_req(0, 60, BKH_REQ_RD_SHARED, BASE + 48, 4'b0001);
     c = req_cmd(r);
     c.wait_entry = 1'b1;
+    check(!entry_waiting, "entry waiting before any request waits");
     send_cmd(c);
+    check(entry_waiting, "entry waiter not reported");
     for (int i = 0; i < TXNS; i++) expect_grant(i % AGENTS, 40 + i, 4'b0001, got);
     step(10);
     check(wakes.size() == 0 && free_txns == 0, "entry waiter woken with no entry free");
     send_ack(3 % AGENTS, 43, 4'b0001);
     expect_wake(0, 60, 4'b0001);
+    check(entry_waiting, "woken entry waiter not reported until its command");
+    check(free_txns == 1 && free_txn_entry == 3, "freed entry not offered");
     c = req_cmd(r);
     c.op.woken = 1'b1;
     c.op.wake_mask = 4'b0001;
@@ -801,6 +817,7 @@ module tb_home_tt;
     c.mem_read = 4'b0001;
     c.need_data = 4'b0001;
     send_cmd(c);
+    check(!entry_waiting, "entry waiting after the waiter's command");
     expect_grant(0, 60, 4'b0001, got);
     send_ack(0, 60, 4'b0001);
     for (int i = 0; i < TXNS; i++) begin
@@ -843,7 +860,8 @@ module tb_home_tt;
     w.op.wb.line = BASE + 7;
     w.op.wb.mask = 4'b0001;
     w.op.wb.slot[0] = BKH_SLOT_W'(slot);
-    w.entry = holder;
+    w.wait_sector = 4'b0001;
+    w.wait_on[0] = holder;
     if (write_back_first) send_cmd(w);
     answer = '0;
     answer.agent = 2;
@@ -946,6 +964,7 @@ module tb_home_tt;
     c.op.wb.line = BASE + 9;
     c.op.wb.mask = 4'b0001;
     c.op.wb.slot[0] = BKH_SLOT_W'(slot);
+    c.serve = 4'b0001;
     send_cmd(c);
     look(BASE + 9);
     holder = match.holder[0];
@@ -1019,6 +1038,69 @@ module tb_home_tt;
     reads.delete();
   endtask
 
+  // a write-back of two sectors, one awaited by a reader and one into a new write-back entry,
+  // is acknowledged once, after both writes have their B
+  task automatic test_split_write_back();
+    bkh_req_t r;
+    bkh_dir_cmd_t c;
+    bkh_dir_cmd_t w;
+    bkh_grant_t got[$];
+    bk_home_snp_t s;
+    bkh_srsp_t answer;
+    logic [BKH_ENTRY_W-1:0] holder;
+    int slot0;
+    int slot1;
+    int acks;
+    r = make_req(0, 13, BKH_REQ_RD_SHARED, BASE + 10, 4'b0001);
+    c = req_cmd(r);
+    c.serve = 4'b0001;
+    c.snoop_agents[0] = 16'b010;
+    c.snoop_op = BKH_SNP_SHARED;
+    c.mem_if_clean = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    expect_snoop(1, BASE + 10, BKH_SNP_SHARED, 4'b0001, s);
+    look(BASE + 10);
+    holder = match.holder[0];
+    answer = '0;
+    answer.agent = 1;
+    answer.id = s.id;
+    answer.mask = 4'b0001;
+    answer.wbpend = 4'b0001;
+    send_srsp(answer);
+    while (outcomes.size() == 0) step();
+    c = '0;
+    c.action = BKH_DO_SNPRES;
+    c.op = outcomes.pop_front();
+    send_cmd(c);
+    slot0 = take_slot();
+    slot1 = take_slot();
+    w = '0;
+    w.action = BKH_DO_WB_ENTRY;
+    w.op.kind = BKH_OP_WB;
+    w.op.wb.agent = 1;
+    w.op.wb.txn = 31;
+    w.op.wb.line = BASE + 10;
+    w.op.wb.mask = 4'b0011;
+    w.op.wb.slot[0] = BKH_SLOT_W'(slot0);
+    w.op.wb.slot[1] = BKH_SLOT_W'(slot1);
+    w.serve = 4'b0010;
+    w.wait_sector = 4'b0001;
+    w.wait_on[0] = holder;
+    send_cmd(w);
+    expect_grant(0, 13, 4'b0001, got);
+    check(got.size() == 1 && got[0].slot[0] == BKH_SLOT_W'(slot0), "reader not served the write-back data");
+    step(WRITE_LATENCY + 10);
+    acks = 0;
+    foreach (grants[i]) acks += int'(grants[i].op == BKH_RSP_WB_ACK);
+    check(acks == 1, $sformatf("%0d acknowledges for one write-back", acks));
+    expect_wb_ack(1, 31);
+    check(writes.size() == 2, "write-back not written in its two parts");
+    writes.delete();
+    send_ack(0, 13, 4'b0001);
+    wait_idle();
+  endtask
+
   initial begin
     cmd_valid = 1'b0;
     cmd = '0;
@@ -1043,6 +1125,7 @@ module tb_home_tt;
     test_entry_wait();
     test_write_back_pending(1'b0);
     test_write_back_pending(1'b1);
+    test_split_write_back();
     test_flip();
     test_hand_over();
     test_way_wait();
@@ -1050,7 +1133,7 @@ module tb_home_tt;
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
     check(snoops.size() == 0, $sformatf("%0d unexpected snoops", snoops.size()));
     check(wakes.size() == 0, $sformatf("%0d unexpected wakes", wakes.size()));
-    check(snoop_count == 11, $sformatf("snoop events counted %0d, sent 11", snoop_count));
+    check(snoop_count == 12, $sformatf("snoops counted %0d, sent 12", snoop_count));
     check(errs.size() == 0, "unexpected errors recorded");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
