@@ -145,7 +145,7 @@ indexed by record (the wait list links and the acknowledge map), which sit behin
    * - ``bk_home_tt_match``
      - Line match over every entry, registered
    * - ``bk_home_tt_wake``
-     - Wait list links, entry and way waiters, hand-over, woken requests, ``free_txns``
+     - Wait list links, entry and way waiters, hand-over, woken requests, ``entry_waiting``
    * - ``bk_home_tt_resp``, ``bk_home_tt_respq``
      - Grant and write-back acknowledge output, queue of answers that need no entry
    * - ``bk_home_tt_mem``
