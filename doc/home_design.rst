@@ -120,6 +120,170 @@ of the set in an entry waits for a way, and one that finds no free transaction e
 for an entry. Both wait in arrival order and are woken before any new request takes the
 way or the entry.
 
+Line match and command
+----------------------
+
+The line match reports, per sector of ``match_line``, whether an entry holds it
+(``busy``) and which (``holder``). A sector whose transaction has ended and that has
+been handed to its oldest waiter is not busy. It is marked ``handed`` with the waiter's
+record, and ``holder`` still names the entry whose wait list it heads. ``wb_from`` lists
+the agents whose write-back of the sector the holder will take, which are the agents it
+has a snoop outstanding to and those that answered it with ``wbpend``. An eviction entry
+holds every sector of its line and takes a write-back from every holder it was given.
+``way_open`` marks the ways of the looked-up set whose line has an open transaction or
+write-back entry, found from the set and the ``way`` that each command names.
+
+A command that needs a new entry takes the one named by ``free_txn_entry``,
+``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command. The pipe does not
+send a command that needs an entry while the count is zero, and it keeps the entry
+numbers of its last two commands to forward them to younger operations.
+
+Ingress
+-------
+
+Each agent has a request channel unit (``bk_home_in_req``) and a snoop-response channel
+unit (``bk_home_in_srsp``). A flit is taken into a one-flit register and handled there in
+the next cycle, so the ready of an agent channel depends only on registered state. Ready
+is low before ``init_done`` and while a flit waits in the register.
+
+A request without data is checked and written to the request table and to the agent's
+arrival queue in one cycle. The queue (``bk_home_in_queue``) holds up to 144 requests in a
+RAM behind a two-entry stage, and a request goes straight to the stage while the RAM is
+empty, so it reaches the pipe on ``new_valid`` the cycle after its flit was taken. The
+request table holds one record per transaction id: the line, and per sector the op and
+whether the request was bad. The table is kept twice. One copy is read as the flit is
+taken, to check the id against the open record, and the other serves ``rec_read``. A
+one-deep bypass covers a record written in the cycle of that read. The open sectors of
+every record are kept in flops, set by a request and cleared by the acknowledges seen on
+the same agent's snoop-response channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Handling
+   * - reserved op, or a zero ``mask`` on other than a release
+     - dropped with error 6, no answer
+   * - ``txn`` out of range or not fitting the op
+     - dropped with error 10, no answer
+   * - ``txn`` of an open record of another line, or with one of the sectors open
+     - waits up to 255 cycles for acknowledges to close the record, then is taken, or
+       dropped with error 10
+   * - wrong ``agent``, outside the window, or a malformed flit
+     - queued with ``bad`` set (errors 1, 2 or 6), answered by the pipe
+   * - anything else
+     - queued, and the record opened on its sectors (a release opens nothing)
+
+A write-back header takes a data-buffer slot for each sector of ``mask`` through the
+shared allocation port, then its data flits are written half by half. The write-back
+reaches the pipe on ``wb_valid`` once its final flit is written. A header with a wrong
+``agent`` or outside the window takes no slots, its data flits are dropped and the
+write-back is passed on at once with ``bad`` set. A data flit out of sequence or with a
+changed header ends the message: the write-back is passed on with ``bad`` set, its slots
+go back to the free list, and flits are dropped up to the next ``last``.
+
+Snoop responses pass the allocation port as well, with or without data, because each
+gives back the reservation its snoop took (see `Data buffer`_) and takes its data slots
+out of it. A response whose ``kept_s``, ``datamask`` or ``wbpend`` lies outside its
+``mask``, or with ``datamask`` and ``wbpend`` on one sector, is passed on as I without data
+(error 6). Acknowledges go to a queue of their own. Snoop responses and acknowledges of
+all agents are merged round-robin onto ``srsp`` and ``ack``, and a choice that waits is
+kept until it is taken.
+
+A clashing request waits because an agent may reuse an id as soon as it has sent the
+acknowledge that closes it, and that acknowledge travels on the other channel, behind
+snoop responses, so it can arrive after the request.
+
+Every channel unit records at most one error per message, at its header or at its first
+bad data flit, one cycle after the flit was handled.
+
+Data buffer
+-----------
+
+The data buffer holds ``db_slots`` sectors (192 at the default size) in two halves of
+256 bits, each a ``bk_ram_2p``. An R beat writes both halves of its slot. Data flits
+write one half, and one flit per half can be written in a cycle, so two agents can write
+at once. The memory unit raises a claim from a register in the cycle that an R beat is
+written, and flits wait in that cycle, because R is never held back. One whole sector is read per cycle,
+the response unit and the AXI write path taking turns when both ask, and the data comes
+the cycle after the read.
+
+Free slots are kept in a ring of slot numbers that starts full after reset. The ring is
+read eight deep, so a memory read and a write-back or snoop response can both take up to
+four slots in one cycle. When both ask and only one fits, the one refused in the previous
+cycle goes first. Slots come back one a cycle from the tables and up to four a cycle from
+ingress.
+
+Before a snoop is offered to its agent, the top asks the data buffer to reserve a slot
+for each snooped sector, one agent per cycle in round-robin order. The snoop's valid to
+the agent rises with the reservation and stays until the handshake. Memory reads and
+write-backs may only take slots beyond the reserved count, while a snoop response takes
+its data slots from its snoop's reservation and gives back the rest. Snoop responses
+therefore never wait for room.
+
+Memory
+------
+
+``bk_home_mem_rd`` takes a read request in the cycle that an AXI id and a slot per
+requested sector are free, and places the AR into a two-entry queue, so AR valid follows
+one cycle after ``rd_valid``. The burst spans the lowest to the highest requested sector.
+The entry, line, mask, first sector and slots of each burst are written into a
+``bk_ram_2p`` by id. An R beat reads that record as it is taken, and in the next cycle
+the beat's data is written to its slot and reported on ``rdata`` to the tables. Beats of
+sectors not requested are dropped. An id returns to its pool with the last beat of its
+burst. ``axi_r_ready`` is high from ``init_done`` on.
+
+``bk_home_mem_wr`` takes a write request when a write id, a place in the AW queue and a
+place in the burst queue are free. The W side walks each burst from its lowest to its
+highest sector, reading a written sector from the data buffer or sending a zero strobe
+for a sector between them. Reads are issued only while the four-entry W queue has room
+for their data. B is matched to its id's entry and reported on ``wdone`` a cycle later.
+An R or B whose id is not in flight is dropped with error 9, a read error is reported
+with status ERR and error 7, and a write error with error 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Path
+     - Cycles
+     - Measured by
+   * - ``rd_valid`` to ``axi_ar_valid``
+     - 1
+     - ``make test TESTS=home_edge``
+   * - R handshake to ``rdata_valid``
+     - 1
+     - ``make test TESTS=home_edge``
+   * - R handshake to first grant flit, grant offered the cycle after ``rdata``
+     - 3
+     - ``make test TESTS=home_edge``
+
+Responses
+---------
+
+``bk_home_rsp`` routes each grant to its agent's channel (``bk_home_rsp_chan``), which
+keeps grants with data and one-flit messages (write-back acknowledges, error grants and
+grants without data) in two queues. The channel reads the sectors of the grant at the
+head of its data queue one by one, and a grant that reaches an empty queue has its first
+sector read in the same cycle. The first half of a sector leaves on the channel in
+the cycle its data returns, and the second half from a one-sector buffer. The next read
+is issued as the second half is taken, so a grant of several sectors leaves without gaps.
+The channels share the data buffer's read port round-robin. ``grant_done`` is sent with
+the data of the last sector of a grant. The two queues of a channel take turns at message
+boundaries, and a flit that waits is kept until taken.
+
+Registers and reset
+-------------------
+
+``bk_home_regs`` holds the registers of the specification. After the synchronized reset
+it holds ``pt_init`` for ``init_cycles`` cycles and then sets ``init_done``, which opens
+every agent channel, R and B. A page-table clear holds ``pt_init`` again without closing
+the channels. The counters are summed from the ``bkh_evt_t`` of ingress, the tables and the
+memory unit a cycle before they are added, and the high half of a counter is snapshot into CNT_HI when its low half
+is read. The registers take the errors of every ingress channel, the pipe, the tables and
+both memory paths, and count each of them.
+
 Tables
 ------
 
@@ -306,23 +470,6 @@ The line match compares the 20 window line bits of every entry with ``match_line
 registers the result, so the match is one compare and an OR tree deep. A memory read, write,
 snoop or grant leaves its entry one cycle after the entry state allows it, through a
 round-robin pick and an output register.
-Line match and command
-----------------------
-
-The line match reports, per sector of ``match_line``, whether an entry holds it
-(``busy``) and which (``holder``). A sector whose transaction has ended and that has
-been handed to its oldest waiter is not busy. It is marked ``handed`` with the waiter's
-record, and ``holder`` still names the entry whose wait list it heads. ``wb_from`` lists
-the agents whose write-back of the sector the holder will take, which are the agents it
-has a snoop outstanding to and those that answered it with ``wbpend``. An eviction entry
-holds every sector of its line and takes a write-back from every holder it was given.
-``way_open`` marks the ways of the looked-up set whose line has an open transaction or
-write-back entry, found from the set and the ``way`` that each command names.
-
-A command that needs a new entry takes the one named by ``free_txn_entry``,
-``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command. The pipe does not
-send a command that needs an entry while the count is zero, and it keeps the entry
-numbers of its last two commands to forward them to younger operations.
 
 Interfaces between units
 ------------------------
@@ -341,17 +488,20 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_req_t`` at the head of the agent's arrival queue
    * - ``wb_valid/ready/wb`` per agent
      - ingress, pipe
-     - ``bkh_wb_t``, a whole write-back with its data slots
+     - ``bkh_wb_t``, a whole write-back with its data slots. One with ``bad`` set holds
+       no slots, because ingress never took them or has given them back.
    * - ``srsp_valid/ready/srsp``
      - ingress, tables
      - ``bkh_srsp_t``, one snoop response with its data slots
    * - ``ack_valid/ready/ack``
      - ingress, tables
      - ``bkh_ack_t``, one completion acknowledge
-   * - ``rec_read``, ``rec_id``, ``rec``
+   * - ``rec_read``, ``rec_id``, ``rec_mask``, ``rec``
      - tables, ingress
      - request table read for a woken record (``rec_id`` = ``{agent, txn}``), a pulse, data
-       one cycle later
+       one cycle later. ``rec_mask`` is the waiter's ``wake_mask`` and selects which
+       request of the record is returned, because requests under one id may differ in op
+       per sector.
    * - ``wake_valid/ready/wake``
      - tables, pipe
      - ``bkh_op_t`` of a woken request (``woken`` set, ``wake_mask``)
@@ -365,6 +515,8 @@ Every group is a valid/ready handshake unless marked as a pulse.
    * - ``free_txns``, ``free_evicts``, ``free_wbs``
      - tables, pipe
      - free entry counts (``BKH_ENTRY_W`` bits), registered, with every command before the
+       current cycle counted; ``free_txns`` as in `Wait lists`_
+
        current cycle counted
    * - ``free_txn_entry``, ``free_evict_entry``, ``free_wb_entry``
      - tables, pipe
@@ -380,7 +532,9 @@ Every group is a valid/ready handshake unless marked as a pulse.
        they use it for ``use_existing``
    * - ``snoop_valid/ready/snoop`` per agent
      - tables, agent channel
-     - ``bk_home_snp_t`` with an id from the agent's pool of ``snoops``
+     - ``bk_home_snp_t`` with an id from the agent's pool of ``snoops``. The top offers a
+       snoop to its agent only once the data buffer has reserved a slot for each of its
+       sectors, so ``snoop_ready`` can stay low for that too.
    * - ``rd_valid/ready/rd``
      - tables, memory
      - ``bkh_mem_rd_t``
@@ -398,13 +552,19 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_grant_t``, a grant or a write-back acknowledge
    * - ``grant_done_valid``, ``grant_done``
      - responses, tables
-     - ``bkh_grant_done_t`` when the data flits of a grant have been read, a pulse
+     - ``bkh_grant_done_t`` when the last data sector of a grant with a nonzero
+       ``datamask`` has been read from the data buffer, a pulse
    * - ``slot_free_valid``, ``slot_free``
      - tables, data buffer
-     - one slot (``BKH_SLOT_W`` bits) given back once every reader has read it, a pulse
+     - one slot (``BKH_SLOT_W`` bits) given back once every reader has read it, a pulse.
+       The tables free the slots of R data, snoop data and good write-backs, and ingress
+       those of messages it drops.
    * - ``evt``, ``err_valid``, ``err``
      - every unit, registers
-     - ``bkh_evt_t`` counts and ``bkh_err_t`` records
+     - ``bkh_evt_t`` counts and ``bkh_err_t`` records. The counters take requests by kind
+       from ingress, which counts refused requests too, snoops, back-invalidations and
+       error grants from the tables, and memory accesses from the memory unit. The
+       pipe's counts are not used.
    * - ``window_base``, ``window_en``
      - registers, ingress and pipe
      - window base line bits and enable
