@@ -118,11 +118,17 @@ module tb_home
         .srsp_ready(agt_srsp_ready[a])
     );
 
-    // the home holds every message it offers until it is taken
+    // the home holds every message it offers until it is taken; Verilator takes $stable of a
+    // plain signal only, not of an element of an unpacked array
+    bk_home_rsp_flit_t rsp_seen;
+    bk_home_snp_t snp_seen;
+    assign rsp_seen = agt_rsp[a];
+    assign snp_seen = agt_snp[a];
+
     assert property (@(posedge clk) disable iff (!rst_n)
-        agt_rsp_valid[a] && !agt_rsp_ready[a] |=> agt_rsp_valid[a] && $stable(agt_rsp[a]));
+        agt_rsp_valid[a] && !agt_rsp_ready[a] |=> agt_rsp_valid[a] && $stable(rsp_seen));
     assert property (@(posedge clk) disable iff (!rst_n)
-        agt_snp_valid[a] && !agt_snp_ready[a] |=> agt_snp_valid[a] && $stable(agt_snp[a]));
+        agt_snp_valid[a] && !agt_snp_ready[a] |=> agt_snp_valid[a] && $stable(snp_seen));
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(agt_rsp_valid[a]));
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(agt_snp_valid[a]));
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(agt_req_ready[a]));
