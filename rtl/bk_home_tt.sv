@@ -82,6 +82,9 @@ module bk_home_tt
   localparam int unsigned SET_BITS = $clog2(CFG.sf_sets);
   localparam int unsigned HISTORY = 3;
   localparam int unsigned REL_PORTS = 5 * BKH_SECTORS;
+  // every way of a set with a way waiter holds an entry; a few more cover woken waiters on
+  // their way back
+  localparam int unsigned WAY_SLOTS = (ENTRIES + CFG.sf_ways - 1) / CFG.sf_ways + 4;
 
   function automatic logic [REC_IDX_W-1:0] rec_index(input logic [BKH_AGENT_W-1:0] agent,
                                                      input logic [BKH_TXN_W-1:0] txn);
@@ -588,6 +591,8 @@ module bk_home_tt
   );
 
   // hand-over of ended sectors to their oldest waiter
+  logic [WAY_SLOTS-1:0] way_slot_valid;
+  logic [WAY_SLOTS-1:0][SET_BITS-1:0] way_slot_set;
   logic [ENTRIES-1:0] hand_req;
   logic hc_any;
   logic [ENTRY_IDX_W-1:0] hc_index;
@@ -617,49 +622,53 @@ module bk_home_tt
   assign hc_sector = bkh_tt_first(view[hc_index].hand_req);
 
   bk_home_tt_wake #(
-      .CFG(CFG)
+      .CFG          (CFG),
+      .WAY_SLOTS_OUT(WAY_SLOTS)
   ) u_wake (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .app_valid    (app_valid),
-      .app_link     (app_link),
-      .app_entry    (cmd.wait_on),
-      .app_tail     (app_tail),
-      .app_rec      (cmd_rec),
-      .hc_valid     (hc_any),
-      .hc_entry     (BKH_ENTRY_W'(hc_index)),
-      .hc_sector    (hc_sector),
-      .hc_head      (view[hc_index].head[hc_sector]),
-      .hc_tail      (view[hc_index].tail[hc_sector]),
-      .hc_take      (hc_take),
-      .hp_valid     (hp_valid),
-      .hp_entry     (hp_entry),
-      .hp_sector    (hp_sector),
-      .hp_next      (hp_next),
-      .hp_last      (hp_last),
-      .ent_push     (is_req && cmd.wait_entry),
-      .ent_front    (op.woken),
-      .ent_waiter   ('{rec: cmd_rec, mask: req_mask}),
-      .way_push     (is_req && !cmd.wait_entry && cmd.wait_way),
-      .way_front    (op.woken),
-      .way_set      (cmd.set),
-      .way_waiter   ('{rec: cmd_rec, mask: req_mask}),
-      .direct_push  (immediate != '0),
-      .direct_waiter('{rec: cmd_rec, mask: immediate}),
-      .end_valid    (fr_valid),
-      .end_set      (BKH_SET_W'(view[fr_index].line[SET_BITS-1:0])),
-      .free_txns    (free_txns),
-      .free_evicts  (free_evicts),
-      .cmd_woken    (is_req && op.woken),
-      .cmd_rec      (cmd_rec),
-      .rec_read     (rec_read),
-      .rec_id       (rec_id),
-      .rec_mask     (rec_mask),
-      .rec          (rec),
-      .wake_valid   (wake_valid),
-      .wake_ready   (wake_ready),
-      .wake         (wake),
-      .entry_waiting(entry_waiting)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .app_valid     (app_valid),
+      .app_link      (app_link),
+      .app_entry     (cmd.wait_on),
+      .app_tail      (app_tail),
+      .app_rec       (cmd_rec),
+      .hc_valid      (hc_any),
+      .hc_entry      (BKH_ENTRY_W'(hc_index)),
+      .hc_sector     (hc_sector),
+      .hc_head       (view[hc_index].head[hc_sector]),
+      .hc_tail       (view[hc_index].tail[hc_sector]),
+      .hc_take       (hc_take),
+      .hp_valid      (hp_valid),
+      .hp_entry      (hp_entry),
+      .hp_sector     (hp_sector),
+      .hp_next       (hp_next),
+      .hp_last       (hp_last),
+      .ent_push      (is_req && cmd.wait_entry),
+      .ent_front     (op.woken),
+      .ent_waiter    ('{rec: cmd_rec, mask: req_mask}),
+      .way_push      (is_req && !cmd.wait_entry && cmd.wait_way),
+      .way_front     (op.woken),
+      .way_set       (cmd.set),
+      .way_waiter    ('{rec: cmd_rec, mask: req_mask}),
+      .direct_push   (immediate != '0),
+      .direct_waiter ('{rec: cmd_rec, mask: immediate}),
+      .end_valid     (fr_valid),
+      .end_set       (BKH_SET_W'(view[fr_index].line[SET_BITS-1:0])),
+      .free_txns     (free_txns),
+      .free_evicts   (free_evicts),
+      .cmd_woken     (is_req && op.woken),
+      .cmd_rec       (cmd_rec),
+      .cmd_set       (cmd.set),
+      .rec_read      (rec_read),
+      .rec_id        (rec_id),
+      .rec_mask      (rec_mask),
+      .rec           (rec),
+      .wake_valid    (wake_valid),
+      .wake_ready    (wake_ready),
+      .wake          (wake),
+      .entry_waiting (entry_waiting),
+      .way_slot_valid(way_slot_valid),
+      .way_slot_set  (way_slot_set)
   );
 
   // entries
@@ -748,15 +757,19 @@ module bk_home_tt
   end
 
   // line match
+
   bk_home_tt_match #(
-      .CFG    (CFG),
-      .ENTRIES(ENTRIES)
+      .CFG      (CFG),
+      .ENTRIES  (ENTRIES),
+      .WAY_SLOTS(WAY_SLOTS)
   ) u_match (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .view      (view),
-      .match_line(match_line),
-      .match     (match)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .view          (view),
+      .way_slot_valid(way_slot_valid),
+      .way_slot_set  (way_slot_set),
+      .match_line    (match_line),
+      .match         (match)
   );
 
   // slots given back: entries release only on a write response, a grant read or a grant

@@ -3,12 +3,17 @@ module bk_home_tt_match
   import bk_home_tt_pkg::*;
 #(
     parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT,
-    parameter int unsigned ENTRIES = 256
+    parameter int unsigned ENTRIES = 256,
+    parameter int unsigned WAY_SLOTS = 36
 ) (
     input logic clk,
     input logic rst_n,
 
     input bkh_tt_view_t view[ENTRIES],
+
+    // sets with way waiters
+    input logic [WAY_SLOTS-1:0]                          way_slot_valid,
+    input logic [WAY_SLOTS-1:0][$clog2(CFG.sf_sets)-1:0] way_slot_set,
 
     // every entry line lies in the window, so the window line bits decide the match
     /* verilator lint_off UNUSEDSIGNAL */
@@ -34,6 +39,10 @@ module bk_home_tt_match
 
   always_comb begin
     found = '0;
+    for (int w = 0; w < WAY_SLOTS; w++) begin
+      found.way_waiting = found.way_waiting |
+          (way_slot_valid[w] && (way_slot_set[w] == match_line[SET_BITS-1:0]));
+    end
     for (int e = 0; e < ENTRIES; e++) begin
       if (e < CFG.txns) begin
         found.txn_hit   = found.txn_hit | hit[e];

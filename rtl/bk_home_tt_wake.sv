@@ -2,7 +2,8 @@ module bk_home_tt_wake
   import bk_home_pkg::*;
   import bk_home_tt_pkg::*;
 #(
-    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT
+    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT,
+    parameter int unsigned WAY_SLOTS_OUT = 36
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,6 +48,7 @@ module bk_home_tt_wake
     input logic [BKH_ENTRY_W-1:0] free_evicts,
     input logic                   cmd_woken,
     input logic [  BKH_REC_W-1:0] cmd_rec,
+    input logic [  BKH_SET_W-1:0] cmd_set,
 
     // request table of ingress
     output logic                       rec_read,
@@ -60,12 +62,16 @@ module bk_home_tt_wake
     output bkh_op_t wake,
 
     // a request waits for an entry, or was woken for one and is still on its way
-    output logic entry_waiting
+    output logic entry_waiting,
+
+    // sets with a request that waits for a way, or was woken for one and is on its way
+    output logic [WAY_SLOTS_OUT-1:0]                          way_slot_valid,
+    output logic [WAY_SLOTS_OUT-1:0][$clog2(CFG.sf_sets)-1:0] way_slot_set
 );
 
   localparam int unsigned RECS = CFG.agents * BKH_REQ_IDS;
   localparam int unsigned REC_IDX_W = $clog2(RECS);
-  localparam int unsigned WAY_SLOTS = (CFG.txns + CFG.evicts + CFG.wbs + CFG.sf_ways - 1) / CFG.sf_ways;
+  localparam int unsigned WAY_SLOTS = WAY_SLOTS_OUT;
   localparam int unsigned WAY_IDX_W = $clog2(WAY_SLOTS);
   localparam int unsigned SET_BITS = $clog2(CFG.sf_sets);
   localparam int unsigned CREDIT_W = 4;
@@ -80,6 +86,8 @@ module bk_home_tt_wake
 
   typedef struct packed {
     logic                 valid;
+    logic                 listed;
+    logic [CREDIT_W-1:0]  inflight;
     logic [SET_BITS-1:0]  set;
     bkh_tt_waiter_t       head;
     logic [BKH_REC_W-1:0] tail;
@@ -200,7 +208,7 @@ module bk_home_tt_wake
         way_room = 1'b1;
         way_free_index = WAY_IDX_W'(w);
       end
-      if (way_q[w].valid && (way_q[w].credit != '0) &&
+      if (way_q[w].listed && (way_q[w].credit != '0) &&
           !(stage_valid && (stage_src == SRC_WAY) && (stage_way == WAY_IDX_W'(w))) &&
           !(way_push && way_hit && (way_hit_index == WAY_IDX_W'(w)))) begin
         way_cand = 1'b1;
@@ -380,7 +388,8 @@ module bk_home_tt_wake
       list_head_after = (ent_pop && !stage_single) ? list_next : ent_head;
     end else begin
       list_tail = way_q[push_way_index].tail;
-      list_empty_after = !way_hit || (way_pop && (stage_way == push_way_index) && stage_single);
+      list_empty_after = !way_hit || !way_q[push_way_index].listed ||
+          (way_pop && (stage_way == push_way_index) && stage_single);
       list_head_after = (way_pop && (stage_way == push_way_index) && !stage_single) ?
           list_next : way_q[push_way_index].head;
     end
@@ -388,6 +397,51 @@ module bk_home_tt_wake
     list_write = (push_entry || push_way) && !list_empty_after;
     list_waddr = list_front ? rec_index(push_waiter.rec) : rec_index(list_tail);
     list_wdata = list_front ? list_head_after : push_waiter;
+  end
+
+  // way waiters on their way through the pipe keep their set's slot
+  logic [RECS-1:0] way_woken;
+  logic [REC_IDX_W-1:0] way_back_index;
+  logic way_back;
+  logic [CREDIT_W-1:0] inflight_next[WAY_SLOTS];
+  logic [WAY_SLOTS-1:0] listed_next;
+
+  assign way_back_index = rec_index(cmd_rec);
+  assign way_back = cmd_woken && way_woken[way_back_index];
+
+  always_comb begin
+    for (int w = 0; w < WAY_SLOTS; w++) begin
+      inflight_next[w] = way_q[w].inflight;
+      if (src_grant[SRC_WAY] && (way_cand_index == WAY_IDX_W'(w))) begin
+        inflight_next[w] = inflight_next[w] + CREDIT_W'(1);
+      end
+      if (way_back && way_q[w].valid && (way_q[w].set == cmd_set[SET_BITS-1:0]) &&
+          (way_q[w].inflight != '0)) begin
+        inflight_next[w] = inflight_next[w] - CREDIT_W'(1);
+      end
+      listed_next[w] = (way_q[w].listed && !(way_pop && stage_single && (stage_way == WAY_IDX_W'(w)))) ||
+          (push_way && (push_way_index == WAY_IDX_W'(w)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      way_woken <= '0;
+    end else begin
+      if (way_back) begin
+        way_woken[way_back_index] <= 1'b0;
+      end
+      if (src_grant[SRC_WAY]) begin
+        way_woken[rec_index(way_q[way_cand_index].head.rec)] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WAY_SLOTS; w++) begin
+      way_slot_valid[w] = way_q[w].valid;
+      way_slot_set[w]   = way_q[w].set;
+    end
   end
 
   // ended entries give the waiters of their set one try each
@@ -399,7 +453,7 @@ module bk_home_tt_wake
       if (src_grant[SRC_WAY] && (way_cand_index == WAY_IDX_W'(w))) begin
         credit_next[w] = credit_next[w] - CREDIT_W'(1);
       end
-      if (end_valid && way_q[w].valid && (way_q[w].set == end_set[SET_BITS-1:0]) &&
+      if (end_valid && way_q[w].listed && (way_q[w].set == end_set[SET_BITS-1:0]) &&
           (credit_next[w] != '1)) begin
         credit_next[w] = credit_next[w] + CREDIT_W'(1);
       end
@@ -414,7 +468,9 @@ module bk_home_tt_wake
     if (!rst_n) begin
       ent_valid <= 1'b0;
       for (int w = 0; w < WAY_SLOTS; w++) begin
-        way_q[w].valid  <= 1'b0;
+        way_q[w].valid <= 1'b0;
+        way_q[w].listed <= 1'b0;
+        way_q[w].inflight <= '0;
         way_q[w].credit <= '0;
       end
     end else begin
@@ -428,13 +484,17 @@ module bk_home_tt_wake
       end
       if (way_pop) begin
         if (stage_single) begin
-          way_q[stage_way].valid <= 1'b0;
+          way_q[stage_way].listed <= 1'b0;
         end else begin
           way_q[stage_way].head <= list_next;
         end
       end
       for (int w = 0; w < WAY_SLOTS; w++) begin
-        way_q[w].credit <= credit_next[w];
+        way_q[w].credit   <= credit_next[w];
+        way_q[w].inflight <= inflight_next[w];
+        if (!listed_next[w] && (inflight_next[w] == '0)) begin
+          way_q[w].valid <= 1'b0;
+        end
       end
 
       // pushes
@@ -451,7 +511,8 @@ module bk_home_tt_wake
       end
       if (push_way) begin
         way_q[push_way_index].valid <= 1'b1;
-        way_q[push_way_index].set   <= way_set[SET_BITS-1:0];
+        way_q[push_way_index].listed <= 1'b1;
+        way_q[push_way_index].set <= way_set[SET_BITS-1:0];
         if (list_empty_after) begin
           way_q[push_way_index].head <= push_waiter;
           way_q[push_way_index].tail <= push_waiter.rec;
@@ -510,7 +571,7 @@ module bk_home_tt_wake
   a_entry_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_ENTRY] |-> ent_valid);
   a_way_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_WAY] |-> way_q[way_cand_index].valid);
+  assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_WAY] |-> way_q[way_cand_index].listed);
   a_sector_pop_head :
   assert property (@(posedge clk) disable iff (!rst_n) hc_take |=> stage_waiter.rec == $past(hc_head));
 `endif
