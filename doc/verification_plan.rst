@@ -730,3 +730,159 @@ assumptions are asserted in the RTL too, with three exceptions: the release rule
 into it is in flight, which the MSHR file withdraws; the rule that a deferred primary names only
 sectors that its fill left pending; and the victim buffer's capture data and snoop reads, which
 are checked through the owed captures and snoop reads instead.
+
+bk_home
+-------
+
+bk_home is verified on a standalone bench of its own, ``tb_home`` in ``dv/home``, against a
+transaction-level reference model written from the bk_home interface specification and
+the cache specification's host port, without reading the RTL. A second top,
+``tb_home_small``, builds the same bench around ``BKH_CFG_SMALL``. The system test joins it
+to the two ``bk_cache`` instances of ``tb_top``.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model is written in C and called over DPI at every handshake of the agent and memory
+models. Every data value is self-describing: each 32-bit word of a sector is its version
+number mixed with a hash of the line, sector and word, so a half sector decodes to the
+version that wrote it or is rejected as data no agent wrote. For every sector the model
+keeps the newest version, the version in memory, the state of every agent (I, S, E, M), the
+agents that the home may list in its filter, the write-backs in flight and the granted
+sectors not yet acknowledged. It checks:
+
+* single writer or many readers across agents, after every grant and every write;
+* every grant with data carries the newest version, and every grant follows the rules of
+  its request (``excl``, ``datamask``, no-data upgrades);
+* every dirty version is written to memory once and in order (a write must carry a version
+  newer than memory's), a write-back is acknowledged and a no-data upgrade granted only once
+  memory holds the data, and at the end memory holds the newest version of every sector
+  that no agent holds in M;
+* every request sector is granted within the completion bound *T*\ :sub:`c` of the
+  specification, computed with the bench's own open requests per agent and counted from
+  the later of its acceptance and the release of backpressure;
+* a snoop goes only to an agent that may hold the sector: one that was granted it and has
+  not answered a later snoop with I (silent clean drops leave it listed), one with a
+  write-back of it in flight, or one whose write-back was acknowledged since the sector's
+  last grant. It never names a granted sector before its acknowledge or a line in device
+  bias, its id is not in use for that agent, and no agent has more than ``snoops`` open;
+* an error grant answers only a refused request, a line in device bias on another agent
+  (or being taken by another agent's no-data upgrade, or released since the request), or a
+  sector whose memory read failed.
+
+A write that memory answered with SLVERR marks its sector as lost, and the data checks of
+that sector then accept any older version until it is written again.
+
+Bench
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Behaviour
+   * - agent models
+     - One per port, with per-sector state I, S, E or M and a miss entry per line (txn 0 to
+       127, several requests for disjoint sectors under one txn) and a write-back tracker of
+       its own ids. Random read-shared, read-own (the sector becomes M at its grant), upgrade,
+       write-back of dirty sectors through a victim stage that a snoop can empty, silent drops
+       of clean sectors and flips (no-data upgrade of the 16 lines of a page, device-bias
+       writes straight to memory, then the 16 releases). Snoops are answered by the cache
+       specification's snoop table, with ``wbpend`` for a write-back on its way before or
+       after the response. Acknowledges follow each grant within ``ack_delay`` cycles (20
+       unless a test says otherwise), snoop responses go before acknowledges, and response
+       and snoop readiness and request valid are throttled at random.
+   * - memory model
+     - AXI4 subordinate with random latency per read and per write, bursts of different ids
+       returned in any order, a write visible only when its B is due so that reads pass
+       earlier writes, and SLVERR injected on reads and writes. It checks the burst format
+       and the W strobes and last.
+   * - APB driver
+     - register reads and writes, the window and initialization.
+   * - behavioural home
+     - ``dv/home/fake/bk_home.sv``, an unbounded-filter home written from the specification,
+       used by ``home_bench`` and ``home_system_bench`` to show that a failure belongs to the
+       design and not to the bench. It has no evictions, so it does not run the capacity
+       tests.
+
+Concurrent assertions on the top check that every valid and payload from bk_home holds
+until its ready and that no valid or ready is unknown.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Test
+     - Top
+     - Checks
+   * - ``home_smoke``
+     - ``tb_home``
+     - one agent: reads, read-own, write-back and re-read of four lines
+   * - ``home_basic``
+     - ``tb_home``
+     - random traffic of all nine agents on 256 shared lines, backpressure on every channel
+       for the first half; snoops per request reported
+   * - ``home_small``
+     - ``tb_home_small``
+     - the same on 512 lines with a filter of 32 lines, so nearly every miss evicts
+   * - ``home_h1``
+     - ``tb_home``
+     - a write-back and another agent's read of the sector, with reads returned 4 to 12
+       cycles after AR and writes 200 to 300 cycles after their last beat; then a flip of
+       the page by another agent while the write-backs are open
+   * - ``home_h2``
+     - ``tb_home``
+     - read-shared and read-own of different sectors of 16 lines from two agents, each
+       needing a snoop of a third agent that answers after 60 cycles; ids and the limit of
+       8 open snoops checked
+   * - ``home_h3``
+     - ``tb_home_small``
+     - single-sector reads sweeping 256 lines per agent through a filter of 32 lines, with
+       at least 0.9 back-invalidations per read in the second half
+   * - ``home_h4``
+     - ``tb_home``
+     - read-own then write-back from all nine agents on the sectors of three lines; the
+       completion bound checked for every request sector
+   * - ``home_h5``
+     - ``tb_home_small``
+     - a read of the victim line by its holder and a read-own by an agent that never held
+       it while the back-invalidation waits for a slow snoop response; a later reader must
+       be snooped from the new owner
+   * - ``home_flip``
+     - ``tb_home``
+     - flips both ways by two agents on four pages with seven other agents on the same
+       lines, write-backs and holders in flight, error grants to the other agents
+   * - ``home_errors``
+     - ``tb_home``
+     - wrong agent field, address outside the window, unmatched snoop response and
+       acknowledge, write-back from a non-owner, memory read and write errors; each answered
+       as the specification says and counted exactly once
+   * - ``home_reset``
+     - ``tb_home``
+     - reset in mid-traffic three times, a request presented in the first cycle after reset
+       (taken ``init_cycles`` to ``init_cycles`` + 4 cycles later) and an APB read
+   * - ``home_latency``
+     - ``tb_home``
+     - request to AR, R beat to grant and request to snoop on an idle block
+   * - ``home_perf_rd``
+     - ``tb_home``
+     - the random read-shared rate of the Performance section, after 45,000 cycles of
+       warm-up over 65,536 lines, so the filter is full and every new line evicts
+   * - ``home_system``
+     - ``tb_top``
+     - two ``bk_cache`` instances with bk_home as the home of the window lines (a router per
+       instance sends them to agent ports 0 and 1, the rest to the host model): sharing and
+       transfers on 512 window lines, scatter-adds on four lines, a flip of a window page to
+       device bias and back, all read beats checked against the cache's reference model
+   * - ``home_bench``, ``home_system_bench``
+     - ``tb_home``, ``tb_top``
+     - ``home_basic`` and ``home_system`` on the behavioural home
+
+Every test ends by draining all traffic, checking the model's end state, and comparing the
+home's counters (requests by kind, snoops, memory reads and writes, error grants) and its
+ERR_COUNT with what the bench saw. A test fails when its own checks or the model's count is
+zero.
