@@ -2,7 +2,8 @@ module bk_home_tt_wake
   import bk_home_pkg::*;
   import bk_home_tt_pkg::*;
 #(
-    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT
+    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT,
+    parameter int unsigned WAY_SLOTS_OUT = 36
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,27 +41,37 @@ module bk_home_tt_wake
     input logic                           direct_push,
     input bkh_tt_waiter_t                 direct_waiter,
 
-    // an entry ended, and the free transaction entries after this cycle
+    // an entry ended, free entries, and the woken requests coming back as commands
     input logic                   end_valid,
     input logic [  BKH_SET_W-1:0] end_set,
-    input logic [BKH_ENTRY_W-1:0] raw_free_next,
+    input logic [BKH_ENTRY_W-1:0] free_txns,
+    input logic [BKH_ENTRY_W-1:0] free_evicts,
+    input logic                   cmd_woken,
+    input logic [  BKH_REC_W-1:0] cmd_rec,
+    input logic [  BKH_SET_W-1:0] cmd_set,
 
     // request table of ingress
-    output logic                     rec_read,
-    output logic     [BKH_REC_W-1:0] rec_id,
-    input  bkh_req_t                 rec,
+    output logic                       rec_read,
+    output logic     [  BKH_REC_W-1:0] rec_id,
+    output logic     [BKH_SECTORS-1:0] rec_mask,
+    input  bkh_req_t                   rec,
 
     // woken requests to the pipe
     output logic    wake_valid,
     input  logic    wake_ready,
     output bkh_op_t wake,
 
-    output logic [BKH_ENTRY_W-1:0] free_txns
+    // a request waits for an entry, or was woken for one and is still on its way
+    output logic entry_waiting,
+
+    // sets with a request that waits for a way, or was woken for one and is on its way
+    output logic [WAY_SLOTS_OUT-1:0]                          way_slot_valid,
+    output logic [WAY_SLOTS_OUT-1:0][$clog2(CFG.sf_sets)-1:0] way_slot_set
 );
 
   localparam int unsigned RECS = CFG.agents * BKH_REQ_IDS;
   localparam int unsigned REC_IDX_W = $clog2(RECS);
-  localparam int unsigned WAY_SLOTS = (CFG.txns + CFG.evicts + CFG.wbs + CFG.sf_ways - 1) / CFG.sf_ways;
+  localparam int unsigned WAY_SLOTS = WAY_SLOTS_OUT;
   localparam int unsigned WAY_IDX_W = $clog2(WAY_SLOTS);
   localparam int unsigned SET_BITS = $clog2(CFG.sf_sets);
   localparam int unsigned CREDIT_W = 4;
@@ -74,12 +85,9 @@ module bk_home_tt_wake
   } src_e;
 
   typedef struct packed {
-    bkh_op_t op;
-    logic    reserved;
-  } wake_t;
-
-  typedef struct packed {
     logic                 valid;
+    logic                 listed;
+    logic [CREDIT_W-1:0]  inflight;
     logic [SET_BITS-1:0]  set;
     bkh_tt_waiter_t       head;
     logic [BKH_REC_W-1:0] tail;
@@ -99,16 +107,14 @@ module bk_home_tt_wake
   logic [WAY_IDX_W-1:0] stage_way;
   bkh_tt_waiter_t stage_waiter;
   logic stage_single;
-  logic stage_reserved;
 
   // lists of whole requests
   logic ent_valid;
   bkh_tt_waiter_t ent_head;
   logic [BKH_REC_W-1:0] ent_tail;
   way_list_t way_q[WAY_SLOTS];
-  logic [BKH_ENTRY_W-1:0] reserved;
-  logic release_q;
-  logic [BKH_ENTRY_W-1:0] raw_free_next_q;
+  logic [RECS-1:0] entry_woken;
+  logic [BKH_ENTRY_W-1:0] entry_inflight;
 
   // sector link arrays, one per sector
   logic [BKH_SECTORS-1:0][BKH_REC_W-1:0] sector_next;
@@ -202,7 +208,7 @@ module bk_home_tt_wake
         way_room = 1'b1;
         way_free_index = WAY_IDX_W'(w);
       end
-      if (way_q[w].valid && (way_q[w].credit != '0) &&
+      if (way_q[w].listed && (way_q[w].credit != '0) &&
           !(stage_valid && (stage_src == SRC_WAY) && (stage_way == WAY_IDX_W'(w))) &&
           !(way_push && way_hit && (way_hit_index == WAY_IDX_W'(w)))) begin
         way_cand = 1'b1;
@@ -217,14 +223,15 @@ module bk_home_tt_wake
   logic [3:0] src_grant;
   logic room;
   logic launch;
-  logic [BKH_ENTRY_W-1:0] avail;
+  logic avail;
   logic sector_blocked;
   logic entry_pushing;
 
   logic [$clog2(WAKE_DEPTH+1)-1:0] wake_level;
 
   assign room = (32'(wake_level) + 32'(stage_valid)) < WAKE_DEPTH;
-  assign avail = raw_free_next_q - reserved;
+  // entry waiters are woken only for entries that no earlier woken waiter will take
+  assign avail = (free_txns > entry_inflight) && (free_evicts > entry_inflight);
   assign entry_pushing = ent_push || direct_spill || way_to_entry;
 
   always_comb begin
@@ -240,7 +247,7 @@ module bk_home_tt_wake
   assign src_req[SRC_DIRECT] = room && direct_out_valid;
   assign src_req[SRC_SECTOR] = room && hc_valid && !sector_blocked;
   assign src_req[SRC_WAY] = room && way_cand;
-  assign src_req[SRC_ENTRY] = room && ent_valid && (avail != '0) && !entry_pushing &&
+  assign src_req[SRC_ENTRY] = room && ent_valid && avail && !entry_pushing &&
       !(stage_valid && (stage_src == SRC_ENTRY));
   assign launch = src_req != '0;
 
@@ -276,6 +283,7 @@ module bk_home_tt_wake
 
   assign rec_read = launch;
   assign rec_id = launch_waiter.rec;
+  assign rec_mask = launch_waiter.mask;
   assign list_read = src_grant[SRC_WAY] || src_grant[SRC_ENTRY];
   assign list_raddr = rec_index(launch_waiter.rec);
 
@@ -293,7 +301,6 @@ module bk_home_tt_wake
       stage_entry <= hc_entry;
       stage_sector <= hc_sector;
       stage_way <= way_cand_index;
-      stage_reserved <= src_grant[SRC_ENTRY];
       stage_src <= SRC_DIRECT;
       stage_single <= 1'b1;
       if (src_grant[SRC_SECTOR]) begin
@@ -317,21 +324,19 @@ module bk_home_tt_wake
   assign hp_last   = stage_single;
 
   // woken request to the pipe
-  wake_t wake_in;
-  wake_t wake_out;
-  logic  wake_in_ready;
+  bkh_op_t wake_in;
+  logic wake_in_ready;
 
   always_comb begin
     wake_in = '0;
-    wake_in.op.kind = BKH_OP_REQ;
-    wake_in.op.woken = 1'b1;
-    wake_in.op.wake_mask = stage_waiter.mask;
-    wake_in.op.req = rec;
-    wake_in.reserved = stage_reserved;
+    wake_in.kind = BKH_OP_REQ;
+    wake_in.woken = 1'b1;
+    wake_in.wake_mask = stage_waiter.mask;
+    wake_in.req = rec;
   end
 
   bk_fifo #(
-      .T    (wake_t),
+      .T    (bkh_op_t),
       .DEPTH(WAKE_DEPTH)
   ) u_wake (
       .clk      (clk),
@@ -341,11 +346,10 @@ module bk_home_tt_wake
       .in_data  (wake_in),
       .out_valid(wake_valid),
       .out_ready(wake_ready),
-      .out_data (wake_out),
+      .out_data (wake),
       .level    (wake_level)
   );
 
-  assign wake = wake_out.op;
 
   // entry and way lists: pop completion, then this cycle's push
   logic ent_pop;
@@ -384,7 +388,8 @@ module bk_home_tt_wake
       list_head_after = (ent_pop && !stage_single) ? list_next : ent_head;
     end else begin
       list_tail = way_q[push_way_index].tail;
-      list_empty_after = !way_hit || (way_pop && (stage_way == push_way_index) && stage_single);
+      list_empty_after = !way_hit || !way_q[push_way_index].listed ||
+          (way_pop && (stage_way == push_way_index) && stage_single);
       list_head_after = (way_pop && (stage_way == push_way_index) && !stage_single) ?
           list_next : way_q[push_way_index].head;
     end
@@ -392,6 +397,51 @@ module bk_home_tt_wake
     list_write = (push_entry || push_way) && !list_empty_after;
     list_waddr = list_front ? rec_index(push_waiter.rec) : rec_index(list_tail);
     list_wdata = list_front ? list_head_after : push_waiter;
+  end
+
+  // way waiters on their way through the pipe keep their set's slot
+  logic [RECS-1:0] way_woken;
+  logic [REC_IDX_W-1:0] way_back_index;
+  logic way_back;
+  logic [CREDIT_W-1:0] inflight_next[WAY_SLOTS];
+  logic [WAY_SLOTS-1:0] listed_next;
+
+  assign way_back_index = rec_index(cmd_rec);
+  assign way_back = cmd_woken && way_woken[way_back_index];
+
+  always_comb begin
+    for (int w = 0; w < WAY_SLOTS; w++) begin
+      inflight_next[w] = way_q[w].inflight;
+      if (src_grant[SRC_WAY] && (way_cand_index == WAY_IDX_W'(w))) begin
+        inflight_next[w] = inflight_next[w] + CREDIT_W'(1);
+      end
+      if (way_back && way_q[w].valid && (way_q[w].set == cmd_set[SET_BITS-1:0]) &&
+          (way_q[w].inflight != '0)) begin
+        inflight_next[w] = inflight_next[w] - CREDIT_W'(1);
+      end
+      listed_next[w] = (way_q[w].listed && !(way_pop && stage_single && (stage_way == WAY_IDX_W'(w)))) ||
+          (push_way && (push_way_index == WAY_IDX_W'(w)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      way_woken <= '0;
+    end else begin
+      if (way_back) begin
+        way_woken[way_back_index] <= 1'b0;
+      end
+      if (src_grant[SRC_WAY]) begin
+        way_woken[rec_index(way_q[way_cand_index].head.rec)] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WAY_SLOTS; w++) begin
+      way_slot_valid[w] = way_q[w].valid;
+      way_slot_set[w]   = way_q[w].set;
+    end
   end
 
   // ended entries give the waiters of their set one try each
@@ -403,7 +453,7 @@ module bk_home_tt_wake
       if (src_grant[SRC_WAY] && (way_cand_index == WAY_IDX_W'(w))) begin
         credit_next[w] = credit_next[w] - CREDIT_W'(1);
       end
-      if (end_valid && way_q[w].valid && (way_q[w].set == end_set[SET_BITS-1:0]) &&
+      if (end_valid && way_q[w].listed && (way_q[w].set == end_set[SET_BITS-1:0]) &&
           (credit_next[w] != '1)) begin
         credit_next[w] = credit_next[w] + CREDIT_W'(1);
       end
@@ -418,7 +468,9 @@ module bk_home_tt_wake
     if (!rst_n) begin
       ent_valid <= 1'b0;
       for (int w = 0; w < WAY_SLOTS; w++) begin
-        way_q[w].valid  <= 1'b0;
+        way_q[w].valid <= 1'b0;
+        way_q[w].listed <= 1'b0;
+        way_q[w].inflight <= '0;
         way_q[w].credit <= '0;
       end
     end else begin
@@ -432,13 +484,17 @@ module bk_home_tt_wake
       end
       if (way_pop) begin
         if (stage_single) begin
-          way_q[stage_way].valid <= 1'b0;
+          way_q[stage_way].listed <= 1'b0;
         end else begin
           way_q[stage_way].head <= list_next;
         end
       end
       for (int w = 0; w < WAY_SLOTS; w++) begin
-        way_q[w].credit <= credit_next[w];
+        way_q[w].credit   <= credit_next[w];
+        way_q[w].inflight <= inflight_next[w];
+        if (!listed_next[w] && (inflight_next[w] == '0)) begin
+          way_q[w].valid <= 1'b0;
+        end
       end
 
       // pushes
@@ -455,7 +511,8 @@ module bk_home_tt_wake
       end
       if (push_way) begin
         way_q[push_way_index].valid <= 1'b1;
-        way_q[push_way_index].set   <= way_set[SET_BITS-1:0];
+        way_q[push_way_index].listed <= 1'b1;
+        way_q[push_way_index].set <= way_set[SET_BITS-1:0];
         if (list_empty_after) begin
           way_q[push_way_index].head <= push_waiter;
           way_q[push_way_index].tail <= push_waiter.rec;
@@ -468,31 +525,28 @@ module bk_home_tt_wake
     end
   end
 
-  // free transaction entries, less those held for woken entry waiters until they reach the
-  // pipe's decision; while requests wait for an entry only the one just released is shown
-  logic [BKH_ENTRY_W-1:0] reserved_next;
-  logic [BKH_ENTRY_W-1:0] avail_next;
-  logic ent_waiting_next;
+  // entry waiters on their way through the pipe
+  logic [REC_IDX_W-1:0] launch_index;
+  logic [REC_IDX_W-1:0] back_index;
+  logic woken_back;
 
-  assign reserved_next = reserved + BKH_ENTRY_W'(src_grant[SRC_ENTRY]) - BKH_ENTRY_W'(release_q);
-  assign avail_next = raw_free_next - reserved_next;
-  assign ent_waiting_next = push_entry || (ent_valid && !(ent_pop && stage_single));
+  assign launch_index = rec_index(launch_waiter.rec);
+  assign back_index = rec_index(cmd_rec);
+  assign woken_back = cmd_woken && entry_woken[back_index];
+  assign entry_waiting = ent_valid || (entry_inflight != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserved <= '0;
-      release_q <= 1'b0;
-      free_txns <= '0;
-      raw_free_next_q <= '0;
+      entry_woken <= '0;
+      entry_inflight <= '0;
     end else begin
-      reserved <= reserved_next;
-      release_q <= wake_valid && wake_ready && wake_out.reserved;
-      raw_free_next_q <= raw_free_next;
-      if (ent_waiting_next) begin
-        free_txns <= (release_q && (avail_next != '0)) ? BKH_ENTRY_W'(1) : '0;
-      end else begin
-        free_txns <= avail_next;
+      if (woken_back) begin
+        entry_woken[back_index] <= 1'b0;
       end
+      if (src_grant[SRC_ENTRY]) begin
+        entry_woken[launch_index] <= 1'b1;
+      end
+      entry_inflight <= entry_inflight + BKH_ENTRY_W'(src_grant[SRC_ENTRY]) - BKH_ENTRY_W'(woken_back);
     end
   end
 
@@ -501,8 +555,8 @@ module bk_home_tt_wake
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> wake_in_ready);
   a_direct_spill :
   assert property (@(posedge clk) disable iff (!rst_n) direct_spill |-> direct_level == 3'd4);
-  a_reserved_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved <= raw_free_next_q);
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_inflight) == $countones(entry_woken));
   a_way_slot :
   assert property (@(posedge clk) disable iff (!rst_n) way_push |-> way_hit || way_room);
   a_one_list_push :
@@ -517,7 +571,7 @@ module bk_home_tt_wake
   a_entry_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_ENTRY] |-> ent_valid);
   a_way_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_WAY] |-> way_q[way_cand_index].valid);
+  assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_WAY] |-> way_q[way_cand_index].listed);
   a_sector_pop_head :
   assert property (@(posedge clk) disable iff (!rst_n) hc_take |=> stage_waiter.rec == $past(hc_head));
 `endif
