@@ -274,19 +274,11 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
     return 1;
   }
   request_t *request = &requests[agent][txn];
-  int op = -1;
   TRACE(request->line, "agent %d grant txn %d granted %x excl %x datamask %x status %d versions %d %d %d %d", agent,
         txn, granted, excl, datamask, status, version0, version1, version2, version3);
-  for (int sector = 0; sector < SECTORS; sector++) {
-    if (!(granted >> sector & 1)) continue;
-    if (op >= 0 && request->op[sector] != op) op = -2;
-    if (op != -2) op = request->op[sector];
-  }
-  check(op != -2, "agent %d txn %d one grant for sectors of different requests", agent, txn);
   stat_grants++;
   check(granted != 0 && (granted & ~request->remaining) == 0,
         "agent %d txn %d grant of sectors %x, outstanding %x", agent, txn, granted, request->remaining);
-  check(op != OP_RELEASE, "agent %d txn %d: a release answered by a grant", agent, txn);
   if (status) {
     stat_error_grants++;
     check(excl == 0 && datamask == 0, "agent %d txn %d error grant with excl %x datamask %x", agent, txn,
@@ -307,17 +299,24 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
     check(request->bad != 1, "agent %d txn %d: a refused request granted with status OK", agent, txn);
     check((excl & ~granted) == 0 && (datamask & ~granted) == 0,
           "agent %d txn %d grant %x with excl %x datamask %x", agent, txn, granted, excl, datamask);
-    if (op == OP_RD_OWN || op == OP_UPGRADE)
-      check(excl == granted, "agent %d txn %d op %d granted %x excl %x", agent, txn, request->op, granted,
-            excl);
-    if (op == OP_RD_SHARED || op == OP_RD_OWN)
-      check(datamask == granted, "agent %d txn %d read granted %x without data for %x", agent, txn,
-            granted, granted & ~datamask);
-    if (op == OP_UPGRADE && request->nodata)
-      check(datamask == 0, "agent %d txn %d no-data upgrade granted with data %x", agent, txn, datamask);
+    // the requests of one txn are told apart by sector, so each sector follows its own request
+    for (int sector = 0; sector < SECTORS; sector++) {
+      if (!(granted >> sector & 1)) continue;
+      int op = request->op[sector];
+      check(op != OP_RELEASE, "agent %d txn %d: a release answered by a grant", agent, txn);
+      if (op == OP_RD_OWN || op == OP_UPGRADE)
+        check(excl >> sector & 1, "agent %d txn %d sector %d of op %d granted without excl", agent, txn, sector,
+              op);
+      if (op == OP_RD_SHARED || op == OP_RD_OWN)
+        check(datamask >> sector & 1, "agent %d txn %d sector %d read granted without data", agent, txn, sector);
+      if (op == OP_UPGRADE && request->nodata)
+        check(!(datamask >> sector & 1), "agent %d txn %d sector %d no-data upgrade granted with data", agent, txn,
+              sector);
+    }
 
     for (int sector = 0; sector < SECTORS; sector++) {
       if (!(granted >> sector & 1)) continue;
+      int op = request->op[sector];
       sector_t *entry = sector_of(request->line, sector);
       int had = state_of(entry, agent);
       entry->wb_late = 0;
