@@ -81,7 +81,11 @@ module bk_home_tb_router
     end
   end
 
-  // snoop-response channel: acknowledges by the side of their txn, snoop responses by id
+  // snoop-response channel: acknowledges by the side that granted the sector, snoop responses by id. A
+  // txn can name a host line and later a window line while an acknowledge of the first is still due,
+  // because a cache may acknowledge after its entry retired, so the side is kept per txn and sector.
+  logic [3:0] granted_home[REQ_IDS];
+  logic [3:0] granted_host[REQ_IDS];
   logic srsp_busy;
   logic srsp_home_held;
   logic srsp_home;
@@ -91,7 +95,10 @@ module bk_home_tb_router
   always_comb begin
     if (srsp_busy) srsp_home = srsp_home_held;
     else if ($isunknown({c_srsp.op, c_srsp.id})) srsp_home = 1'b0;
-    else if (c_srsp.op == BK_SRSP_COMPACK) srsp_home = int'(c_srsp.id) < REQ_IDS && txn_home[c_srsp.id];
+    else if (c_srsp.op == BK_SRSP_COMPACK)
+      srsp_home = int'(c_srsp.id) < REQ_IDS &&
+          ((granted_home[c_srsp.id] & c_srsp.mask) != 0 ||
+           ((granted_host[c_srsp.id] & c_srsp.mask) == 0 && txn_home[c_srsp.id]));
     else srsp_home = c_srsp.id < 8'(HOST_IDS);
   end
 
@@ -191,6 +198,24 @@ module bk_home_tb_router
   assign c_rsp = rsp_pick_home ? h_rsp : m_rsp;
   assign h_rsp_ready = rsp_pick_home && c_rsp_ready;
   assign m_rsp_ready = !rsp_pick_home && c_rsp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < REQ_IDS; i++) begin
+        granted_home[i] <= '0;
+        granted_host[i] <= '0;
+      end
+    end else begin
+      automatic bit granting = c_rsp_valid && c_rsp_ready && c_rsp.last && c_rsp.op == BK_HRSP_GRANT;
+      automatic bit acking = c_srsp_valid && c_srsp_ready && c_srsp.op == BK_SRSP_COMPACK;
+      for (int t = 0; t < REQ_IDS; t++) begin
+        automatic logic [3:0] given = granting && int'(c_rsp.txn) == t ? c_rsp.granted : 4'h0;
+        automatic logic [3:0] taken = acking && int'(c_srsp.id) == t ? c_srsp.mask : 4'h0;
+        granted_home[t] <= (granted_home[t] | (rsp_pick_home ? given : 4'h0)) & ~(srsp_home ? taken : 4'h0);
+        granted_host[t] <= (granted_host[t] | (rsp_pick_home ? 4'h0 : given)) & ~(srsp_home ? 4'h0 : taken);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
