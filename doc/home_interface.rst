@@ -306,8 +306,15 @@ Transaction ids
 ~~~~~~~~~~~~~~~
 
 A request is named by its agent, ``txn`` and sector. bk_home keeps a record for every
-agent and ``txn`` 0 to 143, holding the line and the open sectors. A record is open from
-the request until every sector of it has been acknowledged, error grants included.
+agent and ``txn`` 0 to 143, holding the line and the open sectors. A sector of a record is
+open from the request until its acknowledge has arrived, error grants included.
+
+An agent reuses a ``txn`` once it has sent the acknowledges of its sectors, and those
+travel on the snoop-response channel, so a new request can arrive before them. A request
+whose ``txn`` has sectors that are granted and wait only for their acknowledge is therefore
+held, in arrival order with the agent's later requests, until those acknowledges have
+arrived. Acknowledges are always taken, so the hold is short. An acknowledge always
+matches the one granted and unacknowledged sector of its agent, ``txn`` and sector.
 
 .. list-table::
    :header-rows: 1
@@ -318,14 +325,15 @@ the request until every sector of it has been acknowledged, error grants include
      - Rule
    * - read-shared, read-own, upgrade
      - 0 to 127
-     - A request may use the ``txn`` of an open record of the same line when its sectors
-       are not open under it.
+     - A request may use the ``txn`` of an open record of the same line for sectors that
+       are not open under it. It is held when the open sectors it meets all wait for
+       their acknowledge.
    * - upgrade, no data
      - 128 + ``line``\ [3:0]
-     - The record must not be open.
+     - held while the record waits for acknowledges
    * - release
      - 128 + ``line``\ [3:0]
-     - The record must not be open. The release is answered at once and opens nothing.
+     - The release is answered at once and opens nothing.
    * - write-back
      - 0 to 127
      - Not checked. Write-back ids are the agent's own, separate from the record ids,
@@ -446,9 +454,9 @@ pseudo-LRU way whose line has no open transaction, eviction or write-back. Its m
 starts without waiting for the old line. When the old line lists holders, it moves with
 them into an eviction entry, which back-invalidates it: it snoop-invalidates every listed
 holder for the sectors that list it, writes the data of the responses (and of write-backs
-announced by ``wbpend``) to memory, and ends when every response and B is in. A request
-for the old line waits on the eviction's sectors and is then decided as a miss. An old
-line that lists no holder is dropped.
+announced by ``wbpend``) to memory. Each of its sectors is held until that sector's
+responses and memory write are done. A request for the old line waits on the eviction's
+sectors and is then decided as a miss. An old line that lists no holder is dropped.
 
 A request waits for a way when every way of its set holds a line with an open entry, and
 for an entry when no transaction entry, or no eviction entry that it needs, is free (see
@@ -462,19 +470,23 @@ page (device flag and owner) and is cleared to host bias after reset and by PT_C
 agent also has a flip record (page, a mask of its 16 lines and a direction), which covers
 a flip of that agent in progress.
 
-* A no-data upgrade of a line in a page in host bias snoop-invalidates every other listed
-  holder of the line, writes the newest data of every sector to memory (snoop data and
-  write-backs announced by ``wbpend``), and waits until no write of the line is
-  outstanding, write-backs taken before it included. It then takes the line out of the
-  filter, sets the line in the agent's flip record and grants all four sectors E without
-  data. Its acknowledge ends the transaction.
+* A no-data upgrade of a line in a page in host bias is served sector by sector like any
+  request. When its first sector is served, the line is set in the agent's flip record.
+  Each served sector is taken out of the filter, its other listed holders are
+  snoop-invalidated, and its newest data (snoop data and write-backs announced by
+  ``wbpend``) is written to memory. The sector is granted E without data once no write of
+  it is outstanding, write-backs taken before it included, and its acknowledge ends the
+  transaction. The line needs no way of the filter.
 * Once all 16 lines of the page are set in the record, the page entry records the agent
   as owner in device bias and the record is free again.
-* A request of another agent for an owned line is answered with an error grant of its
-  whole mask, without a snoop or a memory access. So is a request of the owner itself,
-  which the cache never sends. A request ordered before the no-data upgrade, or waiting
-  for its sectors, is served normally before the flip or answered with an error grant
-  after it.
+* A request of another agent for an owned line is answered with an error grant, without a
+  snoop or a memory access. So is a request of the owner itself, which the cache never
+  sends. The request takes its turn on each sector like any other: a held sector makes it
+  wait, and the error grant for the sector is sent when the request is decided with the
+  sector free. An error grant sent earlier could reach the agent before a snoop of the same
+  sector that is still on its way, which the agent must never see before its acknowledge.
+  A request decided before the line enters the flip record is served normally, and the
+  no-data upgrade then snoops it.
 * A release of an owned line is acknowledged at once and returns the line to host bias:
   the record marks it released, and after the 16th release the page entry returns to
   host bias and the record is free. After an error grant stopped a flip to device bias,
@@ -559,9 +571,12 @@ the line's full byte address with the lowest sector needed.
    * - B
      - completes the write of every sector of the burst
 
-bk_home never has a read and a write of one sector outstanding together, and never two
-writes of one sector, because the sector stays held until the B. A burst can still span a
-sector that is being written, and that beat is dropped. The subordinate therefore needs
+bk_home never has a read and a write of one sector outstanding together, because the
+sector stays held until the B. A write of a sector starts only after the B of the
+previous write of that sector. Two writes of one sector within one transaction happen
+when dirty snoop data is written and the requester writes the sector back before that
+write's B, and AXI would not keep their order across ids. A burst can still span a sector
+that is being written, and that beat is dropped. The subordinate therefore needs
 no ordering between reads and writes, and may return a read before an earlier write to
 another sector of the line.
 
@@ -658,8 +673,9 @@ agent whose request or write-back the memory access served (0 for an eviction).
    * - 10
      - REQ_ID
      - a read-shared, read-own, upgrade, no-data upgrade or release whose ``txn`` is above
-       143, does not fit the op, or names an open record of another line or with one of
-       its sectors open (see `Transaction ids`_)
+       143 or does not fit the op, or that meets an open sector of its ``txn`` not yet
+       granted, or an open record of another line with a sector not yet granted (see
+       `Transaction ids`_)
      - line
      - Dropped without an answer, because a grant with that ``txn`` would be taken for the
        open request's. The open request goes on.
