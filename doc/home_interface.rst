@@ -430,7 +430,8 @@ these ways:
      - The data goes to that entry. Its snoop response will report ``wbpend``.
    * - held by a transaction that has had ``wbpend`` from the agent for the sector
      - The data goes to that entry, which waits for it.
-   * - held by the agent's own transaction, after its grant and before its acknowledge
+   * - held by the agent's own transaction after its grant (the agent evicted the line
+       before or after sending the acknowledge)
      - The data goes to that transaction and is written to memory. The transaction ends
        when both the acknowledge and the B are in.
    * - anything else
@@ -515,7 +516,8 @@ bk_home keeps every host obligation of the cache specification for window addres
        writes, and waiters are served only after that.
    * - no snoop for a granted sector before its acknowledge
      - The sector is held until the acknowledge, and an eviction takes only a line with no
-       open entry.
+       open entry. An error grant is sent only for a sector that nothing holds, and its
+       requester is not listed in the filter.
    * - snoop responses, acknowledges and write-backs taken whatever else it waits for
      - `Flow control`_
    * - an upgrade grant carries data for every sector the agent lost
