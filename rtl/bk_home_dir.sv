@@ -114,7 +114,6 @@ module bk_home_dir
   logic         [      SLOT_W-1:0] d2_slot;
   pt_entry_t                       d2_page;
   logic                            owned;
-  logic                            own_marked;
   logic                            flip_free;
   logic                            release_owner;
   logic                            flip_take;
@@ -318,7 +317,6 @@ module bk_home_dir
       .page_device    (d2_page.device),
       .page_owner     (d2_page.owner),
       .owned          (owned),
-      .own_marked     (own_marked),
       .flip_free      (flip_free),
       .release_owner  (release_owner),
       .flip_take      (flip_take),
@@ -355,7 +353,6 @@ module bk_home_dir
       .wb_free      (wb_free),
       .entry_waiting(entry_waiting),
       .owned        (owned),
-      .own_marked   (own_marked),
       .flip_free    (flip_free),
       .release_owner(release_owner),
       .flip_take    (flip_take),

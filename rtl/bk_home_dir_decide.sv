@@ -22,7 +22,6 @@ module bk_home_dir_decide
 
     // page bias and flip records
     input  logic owned,
-    input  logic own_marked,
     input  logic flip_free,
     input  logic release_owner,
     output logic flip_take,
@@ -95,6 +94,7 @@ module bk_home_dir_decide
   // per-sector outcome of a request
   logic     [   SECTORS-1:0]            considered;
   logic     [   SECTORS-1:0]            blocked;
+  logic     [   SECTORS-1:0]            waiting;
   logic     [   SECTORS-1:0]            open_sectors;
   logic     [   SECTORS-1:0]            refused;
   logic     [   SECTORS-1:0]            served;
@@ -201,17 +201,23 @@ module bk_home_dir_decide
 
   // request: wait, refuse or serve each sector
   always_comb begin
-    considered = op.woken ? (op.req.mask & op.wake_mask) : op.req.mask;
+    // a no-data upgrade takes its whole line at once, whatever sector it was woken for
+    considered = (op.woken && !is_flip) ? (op.req.mask & op.wake_mask) : op.req.mask;
     for (int s = 0; s < SECTORS; s++) begin
       blocked[s] = match.busy[s] || (match.handed[s] && match.handed_rec[s] != rec);
       others[s] = current[s] & ~me;
       listed[s] = (current[s] & me) != '0;
       excl_other[s] = current_excl[s] && (others[s] != '0);
     end
+    waiting = considered & blocked;
     open_sectors = considered & ~blocked;
-    // the owner's own flip goes on with the sectors that waited
-    refused = ((owned && !(is_flip && own_marked)) || (is_flip && !flip_free)) ? open_sectors : '0;
-    served = open_sectors & ~refused;
+    if (is_flip && (|waiting)) begin
+      // it queues on one blocked sector at a time, so that it is never on two wait lists
+      waiting = waiting & (~waiting + SECTORS'(1));
+      open_sectors = '0;
+    end
+    refused = (owned || (is_flip && !flip_free)) ? open_sectors : '0;
+    served  = open_sectors & ~refused;
   end
 
   // way and entries
@@ -272,7 +278,7 @@ module bk_home_dir_decide
       cmd.wait_entry = hold_entry;
       if (!hold) begin
         cmd.serve = served;
-        cmd.wait_sector = considered & blocked;
+        cmd.wait_sector = waiting;
         cmd.error_grant = refused;
         cmd.flip = is_flip && (|served);
         cmd.evict = evict;

@@ -17,7 +17,6 @@ module bk_home_dir_flip
 
     // line state for the decision
     output logic owned,
-    output logic own_marked,
     output logic flip_free,
     output logic release_owner,
 
@@ -90,7 +89,6 @@ module bk_home_dir_flip
   assign own_to_device = own.busy && own.direction == TO_DEVICE && own.page == page;
   assign own_to_host = own.busy && own.direction == TO_HOST && own.page == page;
   assign own_aborting = own_to_device && (own.lines & line_bit) != '0;
-  assign own_marked = own_aborting;
   assign flip_free = !own.busy || own_to_device;
   assign release_owner = (page_device && page_owner == agent && (!own.busy || own_to_host)) ||
       own_aborting;
