@@ -157,16 +157,14 @@ module home_dir_env
     return -1;
   endfunction
 
-  // a line granted to a flip to device, or in a device page and not yet released; the flip that marked
-  // the line goes on with its own sectors
+  // a line granted to a flip to device, or in a device page and not yet released
   function automatic bit line_owned(input int unsigned agent, input logic [BKH_LINE_W-1:0] line, input bit is_flip);
     int unsigned page;
     int unsigned index;
     page  = page_of(line);
     index = int'(line[3:0]);
     for (int a = 0; a < AGENTS; a++) begin
-      if (flip_busy[a] && !flip_to_host[a] && flip_page[a] == page && flip_lines[a][index] && !(a == agent && is_flip))
-        return 1'b1;
+      if (flip_busy[a] && !flip_to_host[a] && flip_page[a] == page && flip_lines[a][index]) return 1'b1;
     end
     if (page_device.exists(page) && page_device[page]) begin
       int unsigned owner;
@@ -577,6 +575,7 @@ module home_dir_env
       mask_t considered;
       mask_t blocked;
       mask_t open_sectors;
+      mask_t waiting;
       mask_t refused;
       mask_t served;
       bit is_flip;
@@ -595,11 +594,17 @@ module home_dir_env
       rec = {op.req.agent, op.req.txn};
       is_flip = op.req.op == BKH_REQ_UPGRADE && op.req.nodata;
       is_shared = op.req.op == BKH_REQ_RD_SHARED;
-      considered = op.woken ? (op.req.mask & op.wake_mask) : op.req.mask;
+      considered = (op.woken && !is_flip) ? (op.req.mask & op.wake_mask) : op.req.mask;
       for (int s = 0; s < BKH_SECTORS; s++) begin
         blocked[s] = m.busy[s] || (m.handed[s] && m.handed_rec[s] != rec);
       end
       open_sectors = considered & ~blocked;
+      waiting = considered & blocked;
+      // a no-data upgrade is decided for its whole line, and waits on its lowest blocked sector
+      if (is_flip && waiting != '0) begin
+        waiting = waiting & (~waiting + mask_t'(1));
+        open_sectors = '0;
+      end
       flip_refused = is_flip && flip_busy[agent] && !(!flip_to_host[agent] && flip_page[agent] == page_of(line));
       refused = (line_owned(agent, line, is_flip) || flip_refused) ? open_sectors : '0;
       served = open_sectors & ~refused;
@@ -647,7 +652,7 @@ module home_dir_env
           excl_other[s] = way >= 0 && ref_excl[set][way][s] && (cur[s] & ~me) != '0;
         end
         want.serve = served;
-        want.wait_sector = considered & blocked;
+        want.wait_sector = waiting;
         want.error_grant = refused;
         want.flip = is_flip && served != '0;
         want.evict = evict;
