@@ -201,8 +201,12 @@ module bk_home_dir_decide
 
   // request: wait, refuse or serve each sector
   always_comb begin
-    // a no-data upgrade takes its whole line at once, whatever sector it was woken for
-    considered = (op.woken && !is_flip) ? (op.req.mask & op.wake_mask) : op.req.mask;
+    // a no-data upgrade takes its whole line at once, whatever sectors its woken record names
+    if (is_flip) begin
+      considered = '1;
+    end else begin
+      considered = op.woken ? (op.req.mask & op.wake_mask) : op.req.mask;
+    end
     for (int s = 0; s < SECTORS; s++) begin
       blocked[s] = match.busy[s] || (match.handed[s] && match.handed_rec[s] != rec);
       others[s] = current[s] & ~me;
@@ -234,8 +238,9 @@ module bk_home_dir_decide
   // write-back: to the entry that takes it, into a write-back entry, or refused
   always_comb begin
     for (int s = 0; s < SECTORS; s++) begin
-      wb_to_entry[s] = op.wb.mask[s] && match.busy[s] && match.wb_from[s][op.wb.agent];
       wb_owner[s] = current_excl[s] && current[s] == me;
+      // a busy sector whose exclusive holder writes back is held by that agent's own transaction
+      wb_to_entry[s] = op.wb.mask[s] && match.busy[s] && (match.wb_from[s][op.wb.agent] || wb_owner[s]);
       wb_new[s] = op.wb.mask[s] && !match.busy[s] && wb_owner[s];
     end
     wb_refused = op.wb.mask & ~wb_to_entry & ~wb_new;

@@ -539,7 +539,7 @@ module home_dir_env
     end else if (op.kind == BKH_OP_WB) begin
       for (int s = 0; s < BKH_SECTORS; s++) begin
         if (!op.wb.mask[s]) continue;
-        if (m.busy[s] && m.wb_from[s][agent]) begin
+        if (m.busy[s] && (m.wb_from[s][agent] || (way >= 0 && ref_excl[set][way][s] && ref_sharers[set][way][s] == me))) begin
           want.wait_sector[s] = 1'b1;
         end else if (!m.busy[s] && way >= 0 && ref_excl[set][way][s] && ref_sharers[set][way][s] == me) begin
           want.serve[s] = 1'b1;
