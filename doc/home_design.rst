@@ -155,9 +155,14 @@ A request is decided sector by sector, over its mask or, for a woken request, ov
 sectors it was woken for. A sector is blocked when an entry holds it or when it has been
 handed to another record. A blocked sector puts the request on the wait list of the
 sector's holder (``wait_on``). An open sector of an owned line gets an error grant, whoever
-asks, except for the sectors of the no-data upgrade that marked the line. So does every
-open sector of a no-data upgrade from an agent whose flip record covers another page. The
-other open sectors are served.
+asks. So does every open sector of a no-data upgrade from an agent whose flip record
+covers another page. The other open sectors are served.
+
+A no-data upgrade is decided for all four sectors of its line at once, because its grant
+must follow the snoops of every sector and the line is marked in the flip record when it
+is served. When a sector is blocked it serves nothing and waits on its lowest blocked
+sector only, so that it is never on two wait lists. A woken no-data upgrade is decided
+over all four sectors again, whatever sectors its woken record names.
 
 .. list-table::
    :header-rows: 1
@@ -226,6 +231,9 @@ A write-back is decided per sector of its mask.
      - Command
    * - held, and ``wb_from`` lists the agent
      - ``wait_sector`` and ``wait_on``, the data goes to that entry
+   * - held, and the agent is its exclusive holder
+     - the same; the holder is the agent's own transaction, granted and not yet
+       acknowledged
    * - not held, and the agent is its exclusive holder
      - ``serve``, a new write-back entry holds the sector until B
    * - otherwise
