@@ -35,26 +35,23 @@ These items are open in release 1.0. Figures name the make target that measured 
        9.4 GB and the full size needs about one and a half times the cells. The reduced build
        cannot come near 150,000 cells, because the 64 accumulate lanes, the response buffers
        and the snoop and victim data do not scale with the configuration.
-   * - device-bias miss target missed
-     - ``perf_miss_dev`` measures 0.858 sectors per cycle against the 0.9 of the
-       specification after two rounds (an entry released in the install of its last fill,
-       new misses admitted while free entries exceed the waiters, the request sent from the
-       allocation cycle). About 122 of 128 entries are busy and an entry's whole cycle is
-       about 149 cycles, where 0.9 needs about 142. The test is listed in
-       ``dv/known_failing.txt``.
+   * - figures of the earlier RTL
+     - The synthesis, layout, equivalence, gate-level, coverage, formal and Murphi figures of
+       the results were taken before device entries were released at the booking of their last
+       fill, and those runs were not repeated. The tag pipeline model and the design review do
+       not yet cover the hold-back of merges behind a device fill in flight.
    * - completion bound
      - The bound rests on three rules: a freed MSHR goes to a parked request before any new
        miss, misses and merges of a set queue behind its way waiters, which are woken one port
        at a time, and stores of other ports are held back from the sectors of a claimed
        replay. Still open: an entry kept active by continual merges while a request waits for
        a free entry (most likely with ``BK_CFG_SMALL``, where eight lines under continual
-       snoops can hold every entry), and the bound's formula has no term for the wake of a
-       way waiter (within two entry lifetimes by default). A T2 operation in the cycle of a
+       snoops can hold every entry, as ``merge_bound`` shows), and the bound's formula has no
+       term for the wake of a way waiter (within two entry lifetimes by default). A T2 operation in the cycle of a
        way park in T3 is not held back, and a woken MSHR waiter can take a freed way ahead of
        the way waiter woken for it, each a bounded bypass. Waits behind a flip or a walker
        hold are not in the derivation, and a claim ended by a snoop's override must be made
-       again. Tests that throttle the response ready check the bound only from the last
-       release. The worst latencies seen are 1,137 cycles (``fp_merge``), 1,106
+       again. The worst latencies seen are 1,137 cycles (``fp_merge``), 1,106
        (``fp_ways``), 2,361 (``fp_replay``) and 713 (``contention``) against 13,000, and 2,607
        (``contention_slow_host``) against 37,000.
    * - review of the way and claim rules
@@ -66,7 +63,31 @@ These items are open in release 1.0. Figures name the make target that measured 
        under full-line streaming are offered one at a time, each claiming anew, so a sixth
        snoop is answered after more than 64 cycles, and the specification sets no limit on
        outstanding snoops. The hold-back of stores for a claimed replay starts a cycle late,
-       which can cost the replay one more claim round. No test covers these cases yet.
+       which can cost the replay one more claim round. ``snoop_burst`` and ``store_holdback``
+       cover these two cases and fail (see below).
+   * - ``snoop_burst`` fails
+     - Eight snoops sent in consecutive cycles to clean sectors of one pipe, while four ports
+       stream full-line reads, are answered about one every 13 cycles, so the last of a burst is
+       answered up to 67 cycles after it was first valid (55 after its acceptance), against the
+       64 of the specification. The specification is getting a limit of eight outstanding snoops
+       to one block (``BK_SNOOPS_OUT``). The test is listed in ``dv/known_failing.txt``.
+   * - ``store_holdback`` fails
+     - With ports 1 to 3 streaming whole-line writes to a line whose last sector port 0 is
+       missing, port 0's write that waits behind the miss, and the other ports' writes that wait
+       for the same fill, are not served for 13,000 cycles at one offset of the sweep (sector 3,
+       port 1's stream starting 79 cycles after the miss) while port 1's writes complete. No
+       replay holds a claim in that pass. The test is listed in ``dv/known_failing.txt``.
+   * - ``merge_bound`` fails
+     - In ``BK_CFG_SMALL``, eight lines whose sectors are snooped away after each acknowledge and
+       read again keep all eight MSHR entries active with merges, and port 0's misses on other
+       lines wait for a free entry for the whole run (about 30,000 cycles against the bound of
+       10,000). The test is listed in ``dv/known_failing.txt``.
+   * - ``bound_throttle_small`` fails
+     - In ``BK_CFG_SMALL``, with every response ready turned off and on at random while the two
+       instances miss over twice the cache, 20 requests of instance 1 and two of instance 0 stop
+       being served with no host transaction open. They are still open 10,000 cycles after the
+       last release of their port and after the end of the throttling. The same test in the
+       default configuration passes. The test is listed in ``dv/known_failing.txt``.
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of

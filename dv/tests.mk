@@ -169,6 +169,31 @@ TOP_TESTS += fp_replay
 fp_replay_ARGS := +test=fp_replay +cycles=30000
 fp_replay_SEED := 96
 
+# bursts of snoops under streaming, replays among stores, merges against a waiting miss, and
+# throttled responses, each request and snoop checked against its bound
+TOP_TESTS += snoop_burst
+snoop_burst_ARGS := +test=snoop_burst
+snoop_burst_SEED := 97
+
+TOP_TESTS += store_holdback
+store_holdback_ARGS := +test=store_holdback
+store_holdback_SEED := 98
+
+# eight MSHR entries, so that eight lines can hold every entry
+TOP_TESTS += merge_bound
+merge_bound_ARGS := +test=merge_bound +cycles=30000
+merge_bound_SEED := 99
+merge_bound_LIST := dv/tb/tb_small.f
+
+TOP_TESTS += bound_throttle
+bound_throttle_ARGS := +test=bound_throttle +cycles=30000
+bound_throttle_SEED := 100
+
+TOP_TESTS += bound_throttle_small
+bound_throttle_small_ARGS := +test=bound_throttle +cycles=40000
+bound_throttle_small_SEED := 100
+bound_throttle_small_LIST := dv/tb/tb_small.f
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000
