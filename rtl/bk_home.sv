@@ -336,7 +336,7 @@ module bk_home
   for (genvar a = 0; a < AGENTS; a++) begin : g_snoop
     assign snoop_mask[a] = snoop[a].mask;
     assign agt_snp_valid[a] = snoop_valid[a] && snoop_open[a];
-    assign agt_snp[a] = snoop[a];
+    assign agt_snp[a] = snp_t'(snoop[a]);
     assign snoop_ready[a] = agt_snp_ready[a] && snoop_open[a];
     assign snoop_sent[a] = agt_snp_valid[a] && agt_snp_ready[a];
   end

@@ -84,60 +84,61 @@ module bk_home_in_req
     logic                        nodata;
   } record_t;
 
-  state_e                        state;
-  logic                          hold_valid;
-  req_flit_t                     hold;
-  logic                          hold_done;
-  logic                          take;
+  state_e                                state;
+  logic                                  hold_valid;
+  req_flit_t                             hold;
+  bk_home_req_flit_t                     flit;
+  logic                                  hold_done;
+  logic                                  take;
 
-  logic                          op_reserved;
-  logic                          is_request;
-  logic                          is_writeback;
-  logic                          is_release;
-  logic                          is_flip;
-  logic                          agent_bad;
-  logic                          window_bad;
-  logic                          shape_bad;
-  logic                          drop_silent;
-  logic                          id_bad;
-  logic                          id_misfit;
-  logic                          id_clash;
-  logic                          clash_wait;
-  logic      [CLASH_COUNT_W-1:0] clash_count;
-  logic                          record_open;
-  logic                          bad;
-  bkh_err_e                      head_code;
-  logic                          head_error;
+  logic                                  op_reserved;
+  logic                                  is_request;
+  logic                                  is_writeback;
+  logic                                  is_release;
+  logic                                  is_flip;
+  logic                                  agent_bad;
+  logic                                  window_bad;
+  logic                                  shape_bad;
+  logic                                  drop_silent;
+  logic                                  id_bad;
+  logic                                  id_misfit;
+  logic                                  id_clash;
+  logic                                  clash_wait;
+  logic              [CLASH_COUNT_W-1:0] clash_count;
+  logic                                  record_open;
+  logic                                  bad;
+  bkh_err_e                              head_code;
+  logic                                  head_error;
 
-  logic      [  BKH_SECTORS-1:0] open_mask    [BKH_REQ_IDS];
-  logic                          shadow_read;
-  record_t                       shadow_data;
-  record_t                       old_record;
-  logic                          last_write;
-  logic      [    BKH_TXN_W-1:0] last_txn;
-  record_t                       last_record;
-  logic                          record_write;
-  record_t                       record_next;
+  logic              [  BKH_SECTORS-1:0] open_mask    [BKH_REQ_IDS];
+  logic                                  shadow_read;
+  record_t                               shadow_data;
+  record_t                               old_record;
+  logic                                  last_write;
+  logic              [    BKH_TXN_W-1:0] last_txn;
+  record_t                               last_record;
+  logic                                  record_write;
+  record_t                               record_next;
 
-  record_t                       rec_data;
-  logic      [    BKH_TXN_W-1:0] rec_txn_q;
-  logic      [  BKH_SECTORS-1:0] rec_mask_q;
-  logic      [              1:0] rec_sector;
+  record_t                               rec_data;
+  logic              [    BKH_TXN_W-1:0] rec_txn_q;
+  logic              [  BKH_SECTORS-1:0] rec_mask_q;
+  logic              [              1:0] rec_sector;
 
-  header_t                       first;
-  header_t                       flit_header;
-  bkh_wb_t                       current;
-  logic      [  BKH_SECTORS-1:0] remaining;
-  logic                          half;
-  logic      [              1:0] sector;
-  logic                          final_flit;
-  logic                          data_bad;
+  header_t                               first;
+  header_t                               flit_header;
+  bkh_wb_t                               current;
+  logic              [  BKH_SECTORS-1:0] remaining;
+  logic                                  half;
+  logic              [              1:0] sector;
+  logic                                  final_flit;
+  logic                                  data_bad;
 
-  logic                          wb_push;
-  bkh_wb_t                       wb_next;
-  logic                          wb_room;
-  logic                          err_new;
-  bkh_err_e                      err_code;
+  logic                                  wb_push;
+  bkh_wb_t                               wb_next;
+  logic                                  wb_room;
+  logic                                  err_new;
+  bkh_err_e                              err_code;
 
   // flit register; the record of the flit's id is read as it comes in
   assign agt_req_ready = enable && (!hold_valid || hold_done);
@@ -155,36 +156,39 @@ module bk_home_in_req
     if (take) hold <= agt_req;
   end
 
+  // the flit type may be the cache's own, with the same layout
+  assign flit = bk_home_req_flit_t'(hold);
+
   // header checks
-  assign op_reserved = 32'(hold.op) > 32'(BKH_REQ_RELEASE);
-  assign is_writeback = hold.op == BKH_REQ_WRITEBACK;
-  assign is_release = hold.op == BKH_REQ_RELEASE;
+  assign op_reserved = 32'(flit.op) > 32'(BKH_REQ_RELEASE);
+  assign is_writeback = flit.op == BKH_REQ_WRITEBACK;
+  assign is_release = flit.op == BKH_REQ_RELEASE;
   assign is_request = !op_reserved && !is_writeback;
-  assign is_flip = is_release || (hold.op == BKH_REQ_UPGRADE && hold.nodata);
-  assign agent_bad = hold.agent != BKH_AGENT_W'(AGENT);
-  assign window_bad = !window_en || (hold.line[BKH_LINE_W-1:BKH_WLINE_W] != window_base);
+  assign is_flip = is_release || (flit.op == BKH_REQ_UPGRADE && flit.nodata);
+  assign agent_bad = flit.agent != BKH_AGENT_W'(AGENT);
+  assign window_bad = !window_en || (flit.line[BKH_LINE_W-1:BKH_WLINE_W] != window_base);
   // a write-back's first flit is not its last, its data flits are checked one by one
-  assign shape_bad = is_writeback ? (hold.mask == '0)
-      : (!hold.last || (hold.nodata && hold.op != BKH_REQ_UPGRADE)
-         || (is_flip && hold.mask != ALL_SECTORS) || (hold.mask == '0));
+  assign shape_bad = is_writeback ? (flit.mask == '0)
+      : (!flit.last || (flit.nodata && flit.op != BKH_REQ_UPGRADE)
+         || (is_flip && flit.mask != ALL_SECTORS) || (flit.mask == '0));
   // a zero mask leaves nothing to answer, except for a release
-  assign drop_silent = op_reserved || (is_request && !is_release && hold.mask == '0);
+  assign drop_silent = op_reserved || (is_request && !is_release && flit.mask == '0);
 
   // transaction ids: flips use 128 + line[3:0] on a closed record, other requests 0 to 127,
   // and may join an open record of the same line on sectors that are not open
-  assign old_record = (last_write && last_txn == hold.txn) ? last_record : shadow_data;
-  assign record_open = (32'(hold.txn) < BKH_REQ_IDS) && (open_mask[RECORD_ADDR_W'(hold.txn)] != '0);
+  assign old_record = (last_write && last_txn == flit.txn) ? last_record : shadow_data;
+  assign record_open = (32'(flit.txn) < BKH_REQ_IDS) && (open_mask[RECORD_ADDR_W'(flit.txn)] != '0);
   always_comb begin
-    if (32'(hold.txn) >= BKH_REQ_IDS) begin
+    if (32'(flit.txn) >= BKH_REQ_IDS) begin
       id_misfit = 1'b1;
       id_clash  = 1'b0;
     end else if (is_flip) begin
-      id_misfit = hold.txn != BKH_TXN_W'(BKH_FLIP_TXN_BASE + 32'(hold.line[3:0]));
+      id_misfit = flit.txn != BKH_TXN_W'(BKH_FLIP_TXN_BASE + 32'(flit.line[3:0]));
       id_clash  = record_open;
     end else begin
-      id_misfit = 32'(hold.txn) >= BKH_FLIP_TXN_BASE;
-      id_clash = record_open && ((old_record.line != hold.line)
-          || ((open_mask[RECORD_ADDR_W'(hold.txn)] & hold.mask) != '0));
+      id_misfit = 32'(flit.txn) >= BKH_FLIP_TXN_BASE;
+      id_clash = record_open && ((old_record.line != flit.line)
+          || ((open_mask[RECORD_ADDR_W'(flit.txn)] & flit.mask) != '0));
     end
   end
 
@@ -224,21 +228,21 @@ module bk_home_in_req
   always_comb begin
     arrive.bad = bad;
     arrive.agent = BKH_AGENT_W'(AGENT);
-    arrive.txn = hold.txn;
-    arrive.op = hold.op;
-    arrive.line = hold.line;
-    arrive.mask = hold.mask;
-    arrive.nodata = hold.nodata;
+    arrive.txn = flit.txn;
+    arrive.op = flit.op;
+    arrive.line = flit.line;
+    arrive.mask = flit.mask;
+    arrive.nodata = flit.nodata;
   end
 
   always_comb begin
     record_next = record_open ? old_record : '0;
-    record_next.line = hold.line;
-    record_next.nodata = hold.nodata;
+    record_next.line = flit.line;
+    record_next.nodata = flit.nodata;
     for (int index = 0; index < BKH_SECTORS; index++) begin
-      if (hold.mask[index]) begin
+      if (flit.mask[index]) begin
         record_next.bad[index] = bad;
-        record_next.op[index]  = 3'(hold.op);
+        record_next.op[index]  = 3'(flit.op);
       end
     end
   end
@@ -255,7 +259,7 @@ module bk_home_in_req
         logic [BKH_SECTORS-1:0] next;
         next = open_mask[id];
         if (ack_seen && ack_seen_txn == BKH_TXN_W'(id)) next = next & ~ack_seen_mask;
-        if (record_write && !is_release && hold.txn == BKH_TXN_W'(id)) next = next | hold.mask;
+        if (record_write && !is_release && flit.txn == BKH_TXN_W'(id)) next = next | flit.mask;
         open_mask[id] <= next;
       end
       last_write <= record_write;
@@ -264,7 +268,7 @@ module bk_home_in_req
 
   always_ff @(posedge clk) begin
     if (record_write) begin
-      last_txn <= hold.txn;
+      last_txn <= flit.txn;
       last_record <= record_next;
     end
   end
@@ -281,7 +285,7 @@ module bk_home_in_req
       .raddr(RECORD_ADDR_W'(agt_req.txn)),
       .rdata(shadow_data),
       .we   (record_write),
-      .waddr(RECORD_ADDR_W'(hold.txn)),
+      .waddr(RECORD_ADDR_W'(flit.txn)),
       .wdata(record_next)
   );
 
@@ -294,7 +298,7 @@ module bk_home_in_req
       .raddr(RECORD_ADDR_W'(rec_txn)),
       .rdata(rec_data),
       .we   (record_write),
-      .waddr(RECORD_ADDR_W'(hold.txn)),
+      .waddr(RECORD_ADDR_W'(flit.txn)),
       .wdata(record_next)
   );
 
@@ -330,24 +334,24 @@ module bk_home_in_req
 
   assign final_flit = half && (bkh_popcount4(remaining) == 3'd1);
   assign flit_header = '{
-          agent: hold.agent,
-          op: hold.op,
-          txn: hold.txn,
-          line: hold.line,
-          mask: hold.mask,
-          nodata: hold.nodata
+          agent: flit.agent,
+          op: flit.op,
+          txn: flit.txn,
+          line: flit.line,
+          mask: flit.mask,
+          nodata: flit.nodata
       };
-  assign data_bad = (flit_header != first) || (hold.sector != sector) || (hold.half != half)
-      || (hold.last != final_flit);
+  assign data_bad = (flit_header != first) || (flit.sector != sector) || (flit.half != half)
+      || (flit.last != final_flit);
 
   // a write-back with a bad header takes no slots, its data flits are dropped
   assign alloc_valid = hold_valid && (state == ST_HEAD) && is_writeback && !bad && !free_valid;
-  assign alloc_mask = hold.mask;
+  assign alloc_mask = flit.mask;
 
   assign write_valid = hold_valid && (state == ST_DATA) && !data_bad && (!final_flit || wb_room);
   assign write_half = half;
   assign write_slot = current.slot[sector];
-  assign write_data = hold.data;
+  assign write_data = flit.data;
 
   always_comb begin
     hold_done = 1'b0;
@@ -373,9 +377,9 @@ module bk_home_in_req
       wb_push = hold_valid && is_writeback && bad && wb_room;
       wb_next.bad = 1'b1;
       wb_next.agent = BKH_AGENT_W'(AGENT);
-      wb_next.txn = hold.txn;
-      wb_next.line = hold.line;
-      wb_next.mask = hold.mask;
+      wb_next.txn = flit.txn;
+      wb_next.line = flit.line;
+      wb_next.mask = flit.mask;
       wb_next.slot = '0;
     end else if (state == ST_DATA) begin
       wb_push = hold_valid && (data_bad ? wb_room : (write_ready && final_flit));
@@ -393,14 +397,14 @@ module bk_home_in_req
       case (state)
         ST_HEAD: begin
           if (alloc_valid && alloc_ready) state <= ST_DATA;
-          else if (hold_done && !hold.last) state <= ST_DROP;
+          else if (hold_done && !flit.last) state <= ST_DROP;
         end
         ST_DATA: begin
-          if (hold_done && hold.last) state <= ST_HEAD;
+          if (hold_done && flit.last) state <= ST_HEAD;
           else if (hold_done && data_bad) state <= ST_DROP;
           else if (hold_done && final_flit) state <= ST_HEAD;
         end
-        default: if (hold.last) state <= ST_HEAD;
+        default: if (flit.last) state <= ST_HEAD;
       endcase
     end
   end
@@ -410,11 +414,11 @@ module bk_home_in_req
       first <= flit_header;
       current.bad <= 1'b0;
       current.agent <= BKH_AGENT_W'(AGENT);
-      current.txn <= hold.txn;
-      current.line <= hold.line;
-      current.mask <= hold.mask;
+      current.txn <= flit.txn;
+      current.line <= flit.line;
+      current.mask <= flit.mask;
       current.slot <= alloc_slot;
-      remaining <= hold.mask;
+      remaining <= flit.mask;
       half <= 1'b0;
     end else if (state == ST_DATA && write_valid && write_ready) begin
       if (half) remaining[sector] <= 1'b0;
@@ -481,7 +485,7 @@ module bk_home_in_req
     if (err_new) begin
       err.code  <= err_code;
       err.agent <= BKH_AGENT_W'(AGENT);
-      err.addr  <= {hold.line, 8'd0};
+      err.addr  <= {flit.line, 8'd0};
     end
   end
 
@@ -489,9 +493,9 @@ module bk_home_in_req
   always_comb begin
     evt = '0;
     if (hold_valid && state == ST_HEAD && hold_done) begin
-      evt.rd_shared = 4'(hold.op == BKH_REQ_RD_SHARED);
-      evt.rd_own = 4'(hold.op == BKH_REQ_RD_OWN);
-      evt.upgrades = 4'(hold.op == BKH_REQ_UPGRADE);
+      evt.rd_shared = 4'(flit.op == BKH_REQ_RD_SHARED);
+      evt.rd_own = 4'(flit.op == BKH_REQ_RD_OWN);
+      evt.upgrades = 4'(flit.op == BKH_REQ_UPGRADE);
       evt.writebacks = 4'(is_writeback);
     end else if (hold_valid && state == ST_HEAD && alloc_valid && alloc_ready) begin
       evt.writebacks = 4'd1;

@@ -61,36 +61,37 @@ module bk_home_in_srsp
     logic                    error;
   } header_t;
 
-  state_e                       state;
-  logic                         hold_valid;
-  srsp_flit_t                   hold;
-  logic                         hold_done;
+  state_e                               state;
+  logic                                 hold_valid;
+  srsp_flit_t                           hold;
+  bk_home_srsp_flit_t                   flit;
+  logic                                 hold_done;
 
-  logic                         is_snoop;
-  logic                         agent_bad;
-  logic                         fields_bad;
-  logic                         has_data;
-  logic                         head_error;
-  bkh_err_e                     head_code;
-  header_t                      first;
-  header_t                      flit_header;
-  logic                         message_error;
-  logic       [BKH_SECTORS-1:0] remaining;
-  logic                         half;
-  logic       [            1:0] sector;
-  logic                         final_flit;
-  logic                         data_bad;
-  bkh_srsp_t                    current;
-  bkh_srsp_t                    head_srsp;
+  logic                                 is_snoop;
+  logic                                 agent_bad;
+  logic                                 fields_bad;
+  logic                                 has_data;
+  logic                                 head_error;
+  bkh_err_e                             head_code;
+  header_t                              first;
+  header_t                              flit_header;
+  logic                                 message_error;
+  logic               [BKH_SECTORS-1:0] remaining;
+  logic                                 half;
+  logic               [            1:0] sector;
+  logic                                 final_flit;
+  logic                                 data_bad;
+  bkh_srsp_t                            current;
+  bkh_srsp_t                            head_srsp;
 
-  logic                         srsp_push;
-  bkh_srsp_t                    srsp_next;
-  logic                         srsp_room;
-  logic                         ack_push;
-  bkh_ack_t                     ack_next;
-  logic                         ack_room;
-  logic                         err_new;
-  bkh_err_e                     err_code;
+  logic                                 srsp_push;
+  bkh_srsp_t                            srsp_next;
+  logic                                 srsp_room;
+  logic                                 ack_push;
+  bkh_ack_t                             ack_next;
+  logic                                 ack_room;
+  logic                                 err_new;
+  bkh_err_e                             err_code;
 
   // flit register
   assign agt_srsp_ready = enable && (!hold_valid || hold_done);
@@ -107,42 +108,45 @@ module bk_home_in_srsp
     if (agt_srsp_ready && agt_srsp_valid) hold <= agt_srsp;
   end
 
+  // the flit type may be the cache's own, with the same layout
+  assign flit = bk_home_srsp_flit_t'(hold);
+
   // header checks; a response with inconsistent fields counts as I without data
-  assign is_snoop = hold.op == BKH_SRSP_SNOOP;
-  assign agent_bad = hold.agent != BKH_AGENT_W'(AGENT);
-  assign fields_bad = (((hold.kept_s | hold.datamask | hold.wbpend) & ~hold.mask) != '0)
-      || ((hold.datamask & hold.wbpend) != '0) || (hold.datamask == '0 && !hold.last);
-  assign has_data = is_snoop && !fields_bad && (hold.datamask != '0);
+  assign is_snoop = flit.op == BKH_SRSP_SNOOP;
+  assign agent_bad = flit.agent != BKH_AGENT_W'(AGENT);
+  assign fields_bad = (((flit.kept_s | flit.datamask | flit.wbpend) & ~flit.mask) != '0)
+      || ((flit.datamask & flit.wbpend) != '0) || (flit.datamask == '0 && !flit.last);
+  assign has_data = is_snoop && !fields_bad && (flit.datamask != '0);
 
   always_comb begin
     head_code = BKH_ERR_NONE;
     if (agent_bad) head_code = BKH_ERR_AGENT;
     else if (is_snoop && fields_bad) head_code = BKH_ERR_FLIT;
-    else if (!is_snoop && !hold.last) head_code = BKH_ERR_FLIT;
+    else if (!is_snoop && !flit.last) head_code = BKH_ERR_FLIT;
   end
 
   assign head_error = head_code != BKH_ERR_NONE;
 
   always_comb begin
     head_srsp.agent = BKH_AGENT_W'(AGENT);
-    head_srsp.id = hold.id;
-    head_srsp.mask = hold.mask;
-    head_srsp.kept_s = fields_bad ? '0 : hold.kept_s;
-    head_srsp.datamask = fields_bad ? '0 : hold.datamask;
-    head_srsp.wbpend = fields_bad ? '0 : hold.wbpend;
-    head_srsp.error = hold.error;
+    head_srsp.id = flit.id;
+    head_srsp.mask = flit.mask;
+    head_srsp.kept_s = fields_bad ? '0 : flit.kept_s;
+    head_srsp.datamask = fields_bad ? '0 : flit.datamask;
+    head_srsp.wbpend = fields_bad ? '0 : flit.wbpend;
+    head_srsp.error = flit.error;
     head_srsp.slot = '0;
   end
 
   assign flit_header = '{
-          agent: hold.agent,
-          op: hold.op,
-          id: hold.id,
-          mask: hold.mask,
-          kept_s: hold.kept_s,
-          datamask: hold.datamask,
-          wbpend: hold.wbpend,
-          error: hold.error
+          agent: flit.agent,
+          op: flit.op,
+          id: flit.id,
+          mask: flit.mask,
+          kept_s: flit.kept_s,
+          datamask: flit.datamask,
+          wbpend: flit.wbpend,
+          error: flit.error
       };
 
   // data flits, two per sector in ascending order
@@ -154,19 +158,19 @@ module bk_home_in_srsp
   end
 
   assign final_flit = half && (bkh_popcount4(remaining) == 3'd1);
-  assign data_bad = (flit_header != first) || (hold.sector != sector) || (hold.half != half)
-      || (hold.last != final_flit);
+  assign data_bad = (flit_header != first) || (flit.sector != sector) || (flit.half != half)
+      || (flit.last != final_flit);
 
   // a response without data passes the allocation only to give back its reservation
   assign alloc_valid = hold_valid && (state == ST_HEAD) && is_snoop && !free_valid
       && (has_data || srsp_room);
-  assign alloc_mask = has_data ? hold.datamask : '0;
-  assign alloc_release = bkh_popcount4(hold.mask);
+  assign alloc_mask = has_data ? flit.datamask : '0;
+  assign alloc_release = bkh_popcount4(flit.mask);
 
   assign write_valid = hold_valid && (state == ST_DATA) && !data_bad && (!final_flit || srsp_room);
   assign write_half = half;
   assign write_slot = current.slot[sector];
-  assign write_data = hold.data;
+  assign write_data = flit.data;
 
   // a data flit that breaks the message turns it into I without data
   always_comb begin
@@ -181,8 +185,8 @@ module bk_home_in_srsp
       end
     end
     ack_next.agent = BKH_AGENT_W'(AGENT);
-    ack_next.txn   = BKH_TXN_W'(hold.id);
-    ack_next.mask  = hold.mask;
+    ack_next.txn   = BKH_TXN_W'(flit.id);
+    ack_next.mask  = flit.mask;
   end
 
   always_comb begin
@@ -218,14 +222,14 @@ module bk_home_in_srsp
       case (state)
         ST_HEAD: begin
           if (alloc_valid && alloc_ready && has_data) state <= ST_DATA;
-          else if (hold_done && !hold.last) state <= ST_DROP;
+          else if (hold_done && !flit.last) state <= ST_DROP;
         end
         ST_DATA: begin
-          if (hold_done && hold.last) state <= ST_HEAD;
+          if (hold_done && flit.last) state <= ST_HEAD;
           else if (hold_done && data_bad) state <= ST_DROP;
           else if (hold_done && final_flit) state <= ST_HEAD;
         end
-        default: if (hold.last) state <= ST_HEAD;
+        default: if (flit.last) state <= ST_HEAD;
       endcase
     end
   end
@@ -236,7 +240,7 @@ module bk_home_in_srsp
       current <= head_srsp;
       current.slot <= alloc_slot;
       message_error <= agent_bad;
-      remaining <= hold.datamask;
+      remaining <= flit.datamask;
       half <= 1'b0;
     end else if (state == ST_DATA && write_valid && write_ready) begin
       if (half) remaining[sector] <= 1'b0;

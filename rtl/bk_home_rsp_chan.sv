@@ -26,50 +26,51 @@ module bk_home_rsp_chan
 
   localparam int unsigned HALF_BITS = BKH_SECTOR_BITS / 2;
 
-  logic                                             to_data;
-  logic                                             data_push;
-  logic                                             data_room;
-  logic                                             data_waiting;
-  bkh_grant_t                                       data_head;
-  logic                                             data_pop;
-  logic                                             short_push;
-  logic                                             short_room;
-  logic                                             short_waiting;
-  bkh_grant_t                                       short_head;
-  logic                                             short_pop;
+  logic                                                    to_data;
+  logic                                                    data_push;
+  logic                                                    data_room;
+  logic                                                    data_waiting;
+  bkh_grant_t                                              data_head;
+  logic                                                    data_pop;
+  logic                                                    short_push;
+  logic                                                    short_room;
+  logic                                                    short_waiting;
+  bkh_grant_t                                              short_head;
+  logic                                                    short_pop;
 
   // the data message at the head of its queue is read and sent from there
-  logic                                             started;
-  logic       [    BKH_SECTORS-1:0]                 read_left;
-  logic       [    BKH_SECTORS-1:0]                 to_read;
-  logic       [    BKH_SECTORS-1:0]                 read_mask;
-  logic       [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] read_slots;
-  logic                                             read_head_valid;
-  logic       [                1:0]                 read_sector;
-  logic       [                1:0]                 final_sector;
-  logic                                             read_fire;
-  logic                                             pending;
-  logic       [                1:0]                 pending_sector;
-  logic                                             pending_final;
+  logic                                                    started;
+  logic              [    BKH_SECTORS-1:0]                 read_left;
+  logic              [    BKH_SECTORS-1:0]                 to_read;
+  logic              [    BKH_SECTORS-1:0]                 read_mask;
+  logic              [    BKH_SECTORS-1:0][BKH_SLOT_W-1:0] read_slots;
+  logic                                                    read_head_valid;
+  logic              [                1:0]                 read_sector;
+  logic              [                1:0]                 final_sector;
+  logic                                                    read_fire;
+  logic                                                    pending;
+  logic              [                1:0]                 pending_sector;
+  logic                                                    pending_final;
 
   // sector held for its second flit, or for both while the channel waits
-  logic                                             buffer_valid;
-  logic                                             buffer_half;
-  logic       [                1:0]                 buffer_sector;
-  logic       [BKH_SECTOR_BITS-1:0]                 buffer_data;
+  logic                                                    buffer_valid;
+  logic                                                    buffer_half;
+  logic              [                1:0]                 buffer_sector;
+  logic              [BKH_SECTOR_BITS-1:0]                 buffer_data;
 
-  logic                                             data_flit_valid;
-  logic       [                1:0]                 flit_sector;
-  logic                                             flit_half;
-  logic       [      HALF_BITS-1:0]                 flit_data;
-  logic                                             data_fire;
-  logic                                             sending_data;
-  logic                                             prefer_short;
-  logic                                             pick_short;
-  logic                                             locked;
-  logic                                             locked_short;
-  logic                                             unused_fields;
-  logic                                             short_fire;
+  logic                                                    data_flit_valid;
+  logic              [                1:0]                 flit_sector;
+  logic                                                    flit_half;
+  logic              [      HALF_BITS-1:0]                 flit_data;
+  logic                                                    data_fire;
+  logic                                                    sending_data;
+  logic                                                    prefer_short;
+  logic                                                    pick_short;
+  logic                                                    locked;
+  logic                                                    locked_short;
+  logic                                                    unused_fields;
+  bk_home_rsp_flit_t                                       flit;
+  logic                                                    short_fire;
 
   // data grants and one-flit messages queue apart
   assign to_data = (grant.op == BKH_RSP_GRANT) && (grant.datamask != '0);
@@ -199,30 +200,33 @@ module bk_home_rsp_chan
   assign short_pop = short_fire;
 
   always_comb begin
-    rsp = '0;
+    flit = '0;
     if (pick_short) begin
-      rsp.agent = short_head.agent;
-      rsp.op = short_head.op;
-      rsp.txn = short_head.txn;
-      rsp.granted = short_head.granted;
-      rsp.excl = short_head.excl;
-      rsp.datamask = '0;
-      rsp.status = short_head.status;
-      rsp.last = 1'b1;
+      flit.agent = short_head.agent;
+      flit.op = short_head.op;
+      flit.txn = short_head.txn;
+      flit.granted = short_head.granted;
+      flit.excl = short_head.excl;
+      flit.datamask = '0;
+      flit.status = short_head.status;
+      flit.last = 1'b1;
     end else begin
-      rsp.agent = data_head.agent;
-      rsp.op = data_head.op;
-      rsp.txn = data_head.txn;
-      rsp.granted = data_head.granted;
-      rsp.excl = data_head.excl;
-      rsp.datamask = data_head.datamask;
-      rsp.status = data_head.status;
-      rsp.sector = flit_sector;
-      rsp.half = flit_half;
-      rsp.last = flit_half && (flit_sector == final_sector);
-      rsp.data = flit_data;
+      flit.agent = data_head.agent;
+      flit.op = data_head.op;
+      flit.txn = data_head.txn;
+      flit.granted = data_head.granted;
+      flit.excl = data_head.excl;
+      flit.datamask = data_head.datamask;
+      flit.status = data_head.status;
+      flit.sector = flit_sector;
+      flit.half = flit_half;
+      flit.last = flit_half && (flit_sector == final_sector);
+      flit.data = flit_data;
     end
   end
+
+  // the flit type may be the cache's own, with the same layout
+  assign rsp = rsp_flit_t'(flit);
 
   // one-flit messages carry no data
   assign unused_fields = ^{short_head.datamask, short_head.slot, short_head.entry};
