@@ -758,6 +758,22 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - one slot (``BKH_SLOT_W`` bits) given back once every reader has read it, a pulse.
        The tables free the slots of R data, snoop data and good write-backs, and ingress
        those of messages it drops.
+   * - ``mem_alloc_*``, ``in_alloc_*``
+     - memory and ingress, data buffer
+     - up to four slots for the sectors of a mask, given in the cycle of the request;
+       ``in_alloc_release`` gives back a snoop's reservation
+   * - ``mem_write``, ``half_write_*``
+     - memory and ingress, data buffer
+     - a whole sector of an R beat, never refused, and one half-sector flit per half
+   * - ``rsp_read_*``, ``wr_read_*``, ``read_data``
+     - responses and memory, data buffer
+     - one sector read a cycle, data the cycle after the handshake
+   * - ``snoop_valid``, ``snoop_mask``, ``snoop_open``, ``snoop_sent``
+     - top, data buffer
+     - reservation of a slot per snooped sector before a snoop is offered to its agent
+   * - ``in_free_valid``, ``in_free``
+     - ingress, data buffer
+     - up to four slots of a message that ingress dropped
    * - ``evt``, ``err_valid``, ``err``
      - every unit, registers
      - ``bkh_evt_t`` counts and ``bkh_err_t`` records. The counters take requests by kind
