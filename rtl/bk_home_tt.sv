@@ -815,6 +815,13 @@ module bk_home_tt
   );
 
   // events and errors
+  logic [3:0] snoops_sent;
+
+  always_comb begin
+    snoops_sent = '0;
+    for (int a = 0; a < AGENTS; a++) snoops_sent = snoops_sent + 4'(snoop_valid[a] && snoop_ready[a]);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt <= '0;
@@ -822,6 +829,7 @@ module bk_home_tt
       err <= '0;
     end else begin
       evt <= '0;
+      evt.snoops <= snoops_sent;
       evt.back_inv <= 2'(evict_do);
       evt.error_grants <= 2'(error_grant);
       err_valid <= snp_err_valid || ack_error;

@@ -166,6 +166,9 @@ module bk_home_tt_entry
       if (sec_q[s].wb_wait) begin
         view.wb_from[s][sec_q[s].wb_agent] = 1'b1;
       end
+      if (sec_q[s].owner_valid && !open[s] && (sec_q[s].waiters || sec_q[s].handed)) begin
+        view.wb_from[s][sec_q[s].owner] = 1'b1;
+      end
     end
   end
 
@@ -187,7 +190,8 @@ module bk_home_tt_entry
       rec   = sec_q[first].rec;
       err   = sec_q[first].data_err;
       for (int s = 0; s < BKH_SECTORS; s++) begin
-        gc_mask[s] = grant_ready[s] && (sec_q[s].rec == rec) && (sec_q[s].data_err == err);
+        gc_mask[s] = grant_ready[s] && (sec_q[s].rec == rec) && (sec_q[s].req_mask == sec_q[first].req_mask) &&
+          (sec_q[s].data_err == err);
         gc.slot[s] = sec_q[s].slot;
       end
       gc.op = BKH_RSP_GRANT;
@@ -327,6 +331,7 @@ module bk_home_tt_entry
     for (int s = 0; s < BKH_SECTORS; s++) begin
       if (req_valid && (req_entry == ME) && req_serve[s]) begin
         sec_d[s].rec = req_rec;
+        sec_d[s].req_mask = cmd.op.req.mask;
         sec_d[s].grant_need = 1'b1;
         sec_d[s].ack_pend = 1'b0;
         sec_d[s].excl = cmd.excl[s];
@@ -343,6 +348,16 @@ module bk_home_tt_entry
         sec_d[s].have_data = 1'b0;
         sec_d[s].data_err = 1'b0;
         sec_d[s].handed = 1'b0;
+        sec_d[s].owner_valid = 1'b0;
+        // the last owner's write-back came in before this transaction: its data is the
+        // newest and serves the grant, and the sector stays open until its B
+        if (sec_q[s].wback_owed && sec_q[s].slot_valid) begin
+          sec_d[s].have_data = 1'b1;
+          sec_d[s].wb_in = 1'b1;
+          sec_d[s].rd_need = 1'b0;
+          sec_d[s].mem_if_clean = 1'b0;
+          sec_d[s].slot_grant = cmd.need_data[s] && !cmd.flip;
+        end
         if (xfer_valid[s]) begin
           sec_d[s].waiters = 1'b1;
           sec_d[s].head = xfer_head[s];
@@ -445,6 +460,8 @@ module bk_home_tt_entry
       // completion acknowledge
       if (ack_hit[s]) begin
         sec_d[s].ack_pend = 1'b0;
+        sec_d[s].owner_valid = sec_q[s].excl;
+        sec_d[s].owner = sec_q[s].rec[BKH_REC_W-1:BKH_TXN_W];
       end
     end
 
@@ -554,8 +571,10 @@ module bk_home_tt_entry
       wdone_valid && (wdone.entry == ME) |-> valid_q && ((wdone.mask & ~wr_busy_now) == '0));
 
   for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_sector_checks
+    // a sector may only be open with a write-back of its last owner when it is served
     a_serve_free :
-    assert property (@(posedge clk) disable iff (!rst_n) req_here && req_serve[s] |-> !open[s]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_here && req_serve[s] |-> !open[s] || (sec_q[s].wback_owed && !sec_q[s].grant_need && !sec_q[s].ack_pend));
     a_serve_handed :
     assert property (@(posedge clk) disable iff (!rst_n)
         req_here && req_serve[s] && sec_q[s].handed |-> sec_q[s].rec == req_rec);
@@ -567,7 +586,8 @@ module bk_home_tt_entry
     assert property (@(posedge clk) disable iff (!rst_n)
         hp_valid && (hp_entry == ME) && (hp_sector == 2'(s)) |-> view.hand_req[s]);
     a_handed_not_open :
-    assert property (@(posedge clk) disable iff (!rst_n) sec_q[s].handed |-> !open[s]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sec_q[s].handed |-> !open[s] || (sec_q[s].wback_owed && !sec_q[s].grant_need && !sec_q[s].ack_pend));
   end
 `endif
 

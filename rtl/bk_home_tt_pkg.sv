@@ -11,8 +11,14 @@ package bk_home_tt_pkg;
 
   // one sector of an entry
   typedef struct packed {
-    // requester, or the record that the sector was handed to
+    // requester, or the record that the sector was handed to, and the sectors of its
+    // request, which tell requests of one record apart
     logic [BKH_REC_W-1:0]      rec;
+    logic [BKH_SECTORS-1:0]    req_mask;
+    // exclusive holder left by the last transaction, whose write-back the sector takes
+    // until the next transaction starts
+    logic                      owner_valid;
+    logic [BKH_AGENT_W-1:0]    owner;
     logic                      grant_need;
     logic                      ack_pend;
     logic                      excl;
