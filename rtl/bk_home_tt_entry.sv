@@ -125,6 +125,8 @@ module bk_home_tt_entry
   // sector phase
   logic [BKH_SECTORS-1:0] open;
   logic [BKH_SECTORS-1:0] held;
+  logic [BKH_SECTORS-1:0] sector_ready;
+  logic [BKH_SECTORS-1:0] flip_ready;
   logic [BKH_SECTORS-1:0] grant_ready;
   logic [BKH_SECTORS-1:0] wback_ready;
 
@@ -135,11 +137,22 @@ module bk_home_tt_entry
           sec_q[s].wr_need || sec_q[s].wr_busy || sec_q[s].wback_owed || sec_q[s].wback_need ||
           sec_q[s].slot_valid;
       held[s] = open[s] || sec_q[s].waiters || sec_q[s].handed;
-      grant_ready[s] = IS_TXN && sec_q[s].grant_need && (sec_q[s].snp_out == '0) &&
+      sector_ready[s] = IS_TXN && sec_q[s].grant_need && (sec_q[s].snp_out == '0) &&
           !sec_q[s].wb_wait && !sec_q[s].mem_if_clean && !sec_q[s].rd_need && !sec_q[s].rd_busy &&
           (!sec_q[s].need_data || sec_q[s].have_data) &&
           (!sec_q[s].flip || (!sec_q[s].wr_need && !sec_q[s].wr_busy));
       wback_ready[s] = sec_q[s].wback_need;
+    end
+
+    // a no-data upgrade is granted for all its sectors at once, after every snoop and B
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      flip_ready[s] = 1'b1;
+      for (int t = 0; t < BKH_SECTORS; t++) begin
+        if (sec_q[s].req_mask[t] && !(sector_ready[t] && sec_q[t].flip && (sec_q[t].rec == sec_q[s].rec))) begin
+          flip_ready[s] = 1'b0;
+        end
+      end
+      grant_ready[s] = sector_ready[s] && (!sec_q[s].flip || flip_ready[s]);
     end
   end
 

@@ -937,6 +937,7 @@ module tb_home_tt;
     end
     check(done_cycle >= 0, "no-data upgrade granted before the B of the newest data");
     expect_grant(0, 130, 4'b1111, got);
+    check(got.size() == 1, "no-data upgrade granted in parts");
     foreach (got[i]) begin
       check(got[i].datamask == '0 && got[i].excl == got[i].granted, "no-data upgrade grant");
     end
