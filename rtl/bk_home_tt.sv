@@ -144,11 +144,23 @@ module bk_home_tt
   assign errg = req_go ? cmd.error_grant : '0;
   assign waits = req_go ? cmd.wait_sector : '0;
   assign is_bad_req = cmd_valid && (cmd.action == BKH_DO_BAD) && (op.kind == BKH_OP_REQ);
-  assign wb_new = cmd_valid && (cmd.action == BKH_DO_WB_ENTRY);
-  assign wb_cmd = wb_new || (cmd_valid && (cmd.action == BKH_DO_WB_TO));
+  assign wb_cmd = cmd_valid && ((cmd.action == BKH_DO_WB_ENTRY) || (cmd.action == BKH_DO_WB_TO));
   assign wb_error = cmd_valid && (cmd.action == BKH_DO_WB_ERROR);
-  assign wb_new_mask = wb_new ? (cmd.serve & op.wb.mask) : '0;
-  assign wb_to_mask = wb_cmd ? (cmd.wait_sector & op.wb.mask) : '0;
+  // a sector handed to a waiter, or waiting to be, stays with its entry, which takes the
+  // write-back of its last owner and hands the sector over after the B
+  logic [BKH_SECTORS-1:0] wb_redirect;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      wb_redirect[s] = cmd_valid && (cmd.action == BKH_DO_WB_ENTRY) && cmd.serve[s] && op.wb.mask[s] &&
+          (32'(cmd.wait_on[s]) < ENTRIES) && view[ENTRY_IDX_W'(cmd.wait_on[s])].held[s] &&
+          (view[ENTRY_IDX_W'(cmd.wait_on[s])].line[BKH_WLINE_W-1:0] == op.wb.line[BKH_WLINE_W-1:0]);
+    end
+  end
+
+  assign wb_new_mask = (cmd_valid && (cmd.action == BKH_DO_WB_ENTRY)) ? (cmd.serve & op.wb.mask & ~wb_redirect) : '0;
+  assign wb_to_mask = wb_cmd ? ((cmd.wait_sector & op.wb.mask) | wb_redirect) : '0;
+  assign wb_new = wb_new_mask != '0;
   // a bad write-back holds no slots; a refused sector's data is dropped
   assign wb_dropped = (wb_cmd || wb_error) ? (op.wb.mask & ~wb_new_mask & ~wb_to_mask) : '0;
   assign wb_ack_now = wb_error || (cmd_valid && ((cmd.action == BKH_DO_RELEASE) ||
