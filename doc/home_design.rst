@@ -533,8 +533,11 @@ line match.
 
    * - Field
      - Meaning
-   * - ``rec``
-     - Requester (agent, txn), or the record the sector was handed to
+   * - ``rec``, ``req_mask``
+     - Requester (agent, txn) and the sectors of its request, or the record the sector was
+       handed to
+   * - ``owner_valid``, ``owner``
+     - Exclusive holder left by the last transaction, set by its acknowledge
    * - ``grant_need``
      - Grant not yet passed to the response unit
    * - ``ack_pend``
@@ -559,9 +562,10 @@ line match.
      - Wait list of the sector and its hand-over to the oldest waiter
 
 A sector is granted once its snoops are answered, no write-back is awaited, its memory read
-has returned and its data is in (when the grant carries data). A no-data upgrade also waits
-for the B of the newest data. Ready sectors of one requester with the same status go in one
-grant, so the grants of one request are disjoint. Dirty data from a snoop response or a
+has returned and its data is in (when the grant carries data). Ready sectors of one request
+(the same record and request mask) with the same status go in one grant, so the grants of
+one request are disjoint. A no-data upgrade is granted in one grant for all its sectors,
+after every snoop is answered and every write of its newest data has its B. Dirty data from a snoop response or a
 write-back is always written to memory, and the sector stays open until that write has its
 B. A read error gives a grant with status ERR for that sector.
 
@@ -595,6 +599,12 @@ The tables carry out every command in the cycle it arrives.
      - Write-back acknowledge from the queue, write-back data slots given back.
    * - ``BKH_DO_BAD``
      - Error grant for a request, write-back acknowledge for a write-back.
+
+A sector whose transaction has ended but that still has waiters, or has been handed to
+one, stays with its entry, and ``wb_from`` lists its last exclusive owner. A write-back of
+that owner goes to the entry, also when the pipe asks for a new write-back entry, so the
+sector is handed over only after the write's B. When the woken waiter is served before that
+B, the write-back data serves its grant and no memory read is made.
 
 The transaction entry of a served request is ``entry`` when ``use_existing`` is set and that
 entry still holds the line, else an entry allocated for the line by one of the last three
