@@ -113,7 +113,7 @@ module bk_home_dir
   logic         [ WORD_ADDR_W-1:0] d2_word_addr;
   logic         [      SLOT_W-1:0] d2_slot;
   pt_entry_t                       d2_page;
-  logic                            owned_other;
+  logic                            owned;
   logic                            flip_free;
   logic                            release_owner;
   logic                            flip_take;
@@ -316,7 +316,7 @@ module bk_home_dir
       .page_line      (d2_line[3:0]),
       .page_device    (d2_page.device),
       .page_owner     (d2_page.owner),
-      .owned_other    (owned_other),
+      .owned          (owned),
       .flip_free      (flip_free),
       .release_owner  (release_owner),
       .flip_take      (flip_take),
@@ -352,7 +352,7 @@ module bk_home_dir
       .evict_free   (evict_free),
       .wb_free      (wb_free),
       .entry_waiting(entry_waiting),
-      .owned_other  (owned_other),
+      .owned        (owned),
       .flip_free    (flip_free),
       .release_owner(release_owner),
       .flip_take    (flip_take),
