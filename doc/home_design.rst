@@ -488,9 +488,9 @@ Registers and reset
 ``bk_home_regs`` holds the registers of the specification. After the synchronized reset
 it holds ``pt_init`` for ``init_cycles`` cycles and then sets ``init_done``, which opens
 every agent channel, R and B. A page-table clear holds ``pt_init`` again without closing
-the channels. The counters are summed from the ``bkh_evt_t`` of ingress, the tables, the
-memory unit and the snoop handshakes a cycle before they are added, and the high half of a counter is snapshot into CNT_HI when its low half
-is read. The registers take the errors of every ingress channel, the pipe, the tables and
+the channels. The counters are summed from the ``bkh_evt_t`` of ingress, the tables and the
+memory unit a cycle before they are added, and the high half of a counter is snapshot
+into CNT_HI when its low half is read. The registers take the errors of every ingress channel, the pipe, the tables and
 both memory paths, and count each of them.
 
 Tables
@@ -797,9 +797,9 @@ Every group is a valid/ready handshake unless marked as a pulse.
    * - ``evt``, ``err_valid``, ``err``
      - every unit, registers
      - ``bkh_evt_t`` counts and ``bkh_err_t`` records. The counters take requests by kind
-       from ingress, which counts refused requests too, back-invalidations and error
-       grants from the tables, memory accesses from the memory unit, and snoops from the
-       handshakes at the agent ports in the top. The pipe's counts are not used.
+       from ingress, which counts refused requests too, snoops, back-invalidations and
+       error grants from the tables, and memory accesses from the memory unit. The pipe's
+       counts are not used.
    * - ``window_base``, ``window_en``
      - registers, ingress and pipe
      - window base line bits and enable

@@ -69,13 +69,12 @@ module bk_home
   localparam int unsigned ERR_MEM = ERR_TT + 1;
   localparam int unsigned ERR_SOURCES = ERR_MEM + 2;
 
-  // event sources: requests by kind from ingress, evictions and error grants from the tables,
-  // memory accesses from the memory unit, snoops at the agent ports
+  // event sources: requests by kind from ingress, snoops, evictions and error grants from the
+  // tables, memory accesses from the memory unit
   localparam int unsigned EVT_IN = 0;
   localparam int unsigned EVT_TT = 1;
   localparam int unsigned EVT_MEM = 2;
-  localparam int unsigned EVT_SNP = 3;
-  localparam int unsigned EVT_SOURCES = 4;
+  localparam int unsigned EVT_SOURCES = 3;
 
   logic                                                     rst_sync_n;
   logic                                                     init_done;
@@ -340,13 +339,6 @@ module bk_home
     assign agt_snp[a] = snp_t'(snoop[a]);
     assign snoop_ready[a] = agt_snp_ready[a] && snoop_open[a];
     assign snoop_sent[a] = agt_snp_valid[a] && agt_snp_ready[a];
-  end
-
-  always_comb begin
-    evt[EVT_SNP] = '0;
-    for (int a = 0; a < AGENTS; a++) begin
-      evt[EVT_SNP].snoops = evt[EVT_SNP].snoops + 4'(snoop_sent[a]);
-    end
   end
 
   // The pipe counts requests without the refused ones, while the counters take every request
