@@ -488,10 +488,10 @@ Registers and reset
 ``bk_home_regs`` holds the registers of the specification. After the synchronized reset
 it holds ``pt_init`` for ``init_cycles`` cycles and then sets ``init_done``, which opens
 every agent channel, R and B. A page-table clear holds ``pt_init`` again without closing
-the channels. The counters are summed from the ``bkh_evt_t`` of ingress, the tables and the
-memory unit a cycle before they are added, and the high half of a counter is snapshot
-into CNT_HI when its low half is read. The registers take the errors of every ingress channel, the pipe, the tables and
-both memory paths, and count each of them.
+the channels. The counters are summed from the ``bkh_evt_t`` of ingress, the tables and
+the memory unit a cycle before they are added, and the high half of a counter is
+snapshot into CNT_HI when its low half is read. The registers take the errors of every
+ingress channel, the pipe, the tables and both memory paths, and count each of them.
 
 Tables
 ------
