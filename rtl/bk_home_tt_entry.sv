@@ -125,6 +125,8 @@ module bk_home_tt_entry
   // sector phase
   logic [BKH_SECTORS-1:0] open;
   logic [BKH_SECTORS-1:0] held;
+  logic [BKH_SECTORS-1:0] awaited;
+  logic [BKH_SECTORS-1:0] second;
   logic [BKH_SECTORS-1:0] sector_ready;
   logic [BKH_SECTORS-1:0] flip_ready;
   logic [BKH_SECTORS-1:0] grant_ready;
@@ -135,7 +137,7 @@ module bk_home_tt_entry
       open[s] = sec_q[s].grant_need || sec_q[s].ack_pend || (sec_q[s].snp_out != '0) ||
           sec_q[s].mem_if_clean || sec_q[s].rd_need || sec_q[s].rd_busy || sec_q[s].wb_wait ||
           sec_q[s].wr_need || sec_q[s].wr_busy || sec_q[s].wback_owed || sec_q[s].wback_need ||
-          sec_q[s].slot_valid;
+          sec_q[s].slot_valid || sec_q[s].wb2_valid;
       held[s] = open[s] || sec_q[s].waiters || sec_q[s].handed;
       sector_ready[s] = IS_TXN && sec_q[s].grant_need && (sec_q[s].snp_out == '0) &&
           !sec_q[s].wb_wait && !sec_q[s].mem_if_clean && !sec_q[s].rd_need && !sec_q[s].rd_busy &&
@@ -179,7 +181,7 @@ module bk_home_tt_entry
       if (sec_q[s].wb_wait) begin
         view.wb_from[s][sec_q[s].wb_agent] = 1'b1;
       end
-      if (sec_q[s].owner_valid && !open[s] && (sec_q[s].waiters || sec_q[s].handed)) begin
+      if (sec_q[s].owner_valid && !sec_q[s].grant_need && !sec_q[s].ack_pend && !sec_q[s].wb2_valid) begin
         view.wb_from[s][sec_q[s].owner] = 1'b1;
       end
     end
@@ -238,7 +240,9 @@ module bk_home_tt_entry
     rc.entry = ME;
     rc.line = line_q;
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      rc.mask[s] = sec_q[s].rd_need;
+      // a read waits for every write of the sector and for its slot
+      rc.mask[s] = sec_q[s].rd_need && !sec_q[s].wr_need && !sec_q[s].wr_busy && !sec_q[s].wb2_valid &&
+          !sec_q[s].slot_valid;
       need[s] = sec_q[s].wr_need;
     end
     // one write per write-back, so that its acknowledge follows a single B
@@ -364,7 +368,7 @@ module bk_home_tt_entry
         sec_d[s].owner_valid = 1'b0;
         // the last owner's write-back came in before this transaction: its data is the
         // newest and serves the grant, and the sector stays open until its B
-        if (sec_q[s].wback_owed && sec_q[s].slot_valid) begin
+        if (sec_q[s].wback_owed && sec_q[s].slot_valid && !sec_q[s].wb2_valid) begin
           sec_d[s].have_data = 1'b1;
           sec_d[s].wb_in = 1'b1;
           sec_d[s].rd_need = 1'b0;
@@ -379,25 +383,35 @@ module bk_home_tt_entry
       end
     end
 
-    // write-back data
+    // write-back data; one that finds a write of the sector still going waits for it
     for (int s = 0; s < BKH_SECTORS; s++) begin
+      awaited[s] = (sec_d[s].wb_wait && (sec_d[s].wb_agent == wbd.agent)) || sec_d[s].snp_out[wbd.agent];
+      second[s]  = sec_d[s].slot_valid || sec_d[s].wr_need || sec_d[s].wr_busy || sec_d[s].wback_owed;
       if ((wbd_alloc && (wbd_entry == ME) && wbd_new_mask[s]) ||
           (wbd_to_mask[s] && (wbd_to_entry[s] == ME))) begin
-        if ((sec_d[s].wb_wait && (sec_d[s].wb_agent == wbd.agent)) || sec_d[s].snp_out[wbd.agent]) begin
+        if (awaited[s]) begin
           sec_d[s].wb_wait = 1'b0;
           sec_d[s].wb_in = 1'b1;
           sec_d[s].mem_if_clean = 1'b0;
-          sec_d[s].slot_grant = IS_TXN && sec_d[s].need_data && !sec_d[s].flip && sec_d[s].grant_need;
-        end else begin
-          sec_d[s].slot_grant = 1'b0;
         end
-        sec_d[s].slot = wbd.slot[s];
-        sec_d[s].slot_valid = 1'b1;
-        sec_d[s].slot_write = 1'b1;
-        sec_d[s].have_data = 1'b1;
-        sec_d[s].wr_need = 1'b1;
-        sec_d[s].wback_owed = 1'b1;
-        sec_d[s].wback_rec = bkh_tt_rec(wbd.agent, wbd.txn);
+        if (second[s]) begin
+          sec_d[s].wb2_valid = 1'b1;
+          sec_d[s].wb2_slot  = wbd.slot[s];
+          sec_d[s].wb2_rec   = bkh_tt_rec(wbd.agent, wbd.txn);
+          if (awaited[s] && sec_d[s].need_data && sec_d[s].grant_need && !sec_d[s].have_data) begin
+            sec_d[s].rd_need = 1'b1;
+          end
+        end else begin
+          sec_d[s].slot_grant = awaited[s] && IS_TXN && sec_d[s].need_data && !sec_d[s].flip &&
+              sec_d[s].grant_need;
+          sec_d[s].slot = wbd.slot[s];
+          sec_d[s].slot_valid = 1'b1;
+          sec_d[s].slot_write = 1'b1;
+          sec_d[s].have_data = 1'b1;
+          sec_d[s].wr_need = 1'b1;
+          sec_d[s].wback_owed = 1'b1;
+          sec_d[s].wback_rec = bkh_tt_rec(wbd.agent, wbd.txn);
+        end
       end
     end
 
@@ -519,6 +533,19 @@ module bk_home_tt_entry
         rel_slot[s] = sec_d[s].slot;
         sec_d[s].slot_valid = 1'b0;
       end
+
+      // the second write-back starts once the first write and its slot are done
+      if (sec_d[s].wb2_valid && !sec_d[s].slot_valid && !sec_d[s].wr_need && !sec_d[s].wr_busy &&
+          !sec_d[s].wback_owed && !sec_d[s].wback_need) begin
+        sec_d[s].wb2_valid = 1'b0;
+        sec_d[s].slot = sec_d[s].wb2_slot;
+        sec_d[s].slot_valid = 1'b1;
+        sec_d[s].slot_write = 1'b1;
+        sec_d[s].slot_grant = 1'b0;
+        sec_d[s].wr_need = 1'b1;
+        sec_d[s].wback_owed = 1'b1;
+        sec_d[s].wback_rec = sec_d[s].wb2_rec;
+      end
     end
   end
 
@@ -546,8 +573,6 @@ module bk_home_tt_entry
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
       slot_set[s] = (rdata_valid && (rdata.entry == ME) && (rdata.sector == 2'(s))) ||
-          (wbd_alloc && (wbd_entry == ME) && wbd_new_mask[s]) ||
-          (wbd_to_mask[s] && (wbd_to_entry[s] == ME)) ||
           (snpa_valid && (snpa.entry == ME) && snpa.mask[s] && snpa.datamask[s]) ||
           (snpb_valid && (snpb.entry == ME) && snpb.mask[s] && snpb.datamask[s]);
     end
@@ -591,6 +616,10 @@ module bk_home_tt_entry
     a_serve_handed :
     assert property (@(posedge clk) disable iff (!rst_n)
         req_here && req_serve[s] && sec_q[s].handed |-> sec_q[s].rec == req_rec);
+    a_second_write_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((wbd_alloc && (wbd_entry == ME) && wbd_new_mask[s]) || (wbd_to_mask[s] && (wbd_to_entry[s] == ME)))
+        |-> !sec_q[s].wb2_valid);
     a_slot_single :
     assert property (@(posedge clk) disable iff (!rst_n) slot_set[s] |-> !sec_q[s].slot_valid);
     a_one_snoop_per_agent :

@@ -44,6 +44,10 @@ package bk_home_tt_pkg;
     logic                      wback_owed;
     logic                      wback_need;
     logic [BKH_REC_W-1:0]      wback_rec;
+    // a write-back that came while the sector still had a write of its own
+    logic                      wb2_valid;
+    logic [BKH_SLOT_W-1:0]     wb2_slot;
+    logic [BKH_REC_W-1:0]      wb2_rec;
     // wait list of the sector and the hand-over to its oldest waiter
     logic                      handed;
     logic                      waiters;
