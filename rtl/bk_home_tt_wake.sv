@@ -218,6 +218,58 @@ module bk_home_tt_wake
     way_to_entry = way_push && !way_hit && !way_room;
   end
 
+  // a record is on the entry and way lists once; a second wait of it adds its sectors to a
+  // small table that is merged into its wake
+  localparam int unsigned EXTRA = 16;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [BKH_REC_W-1:0]   rec;
+    logic [BKH_SECTORS-1:0] mask;
+  } extra_t;
+
+  logic [RECS-1:0] in_list;
+  extra_t extra_q[EXTRA];
+  logic list_push_any;
+  bkh_tt_waiter_t push_request;
+  logic merge;
+  logic extra_hit;
+  logic [$clog2(EXTRA)-1:0] extra_hit_index;
+  logic extra_room;
+  logic [$clog2(EXTRA)-1:0] extra_free_index;
+
+  function automatic logic [BKH_SECTORS-1:0] extra_mask(input logic [BKH_REC_W-1:0] record);
+    logic [BKH_SECTORS-1:0] mask;
+    mask = '0;
+    for (int x = 0; x < EXTRA; x++) begin
+      if (extra_q[x].valid && (extra_q[x].rec == record)) mask = mask | extra_q[x].mask;
+    end
+    return mask;
+  endfunction
+
+  assign list_push_any = ent_push || way_push || direct_spill;
+
+  always_comb begin
+    push_request = ent_waiter;
+    if (direct_spill) push_request = direct_waiter;
+    if (way_push) push_request = way_waiter;
+    merge = list_push_any && in_list[rec_index(push_request.rec)];
+    extra_hit = 1'b0;
+    extra_hit_index = '0;
+    extra_room = 1'b0;
+    extra_free_index = '0;
+    for (int x = EXTRA - 1; x >= 0; x--) begin
+      if (extra_q[x].valid && (extra_q[x].rec == push_request.rec)) begin
+        extra_hit = 1'b1;
+        extra_hit_index = $clog2(EXTRA)'(x);
+      end
+      if (!extra_q[x].valid) begin
+        extra_room = 1'b1;
+        extra_free_index = $clog2(EXTRA)'(x);
+      end
+    end
+  end
+
   // launch pick
   logic [3:0] src_req;
   logic [3:0] src_grant;
@@ -246,7 +298,7 @@ module bk_home_tt_wake
 
   assign src_req[SRC_DIRECT] = room && direct_out_valid;
   assign src_req[SRC_SECTOR] = room && hc_valid && !sector_blocked;
-  assign src_req[SRC_WAY] = room && way_cand;
+  assign src_req[SRC_WAY] = room && way_cand && !list_push_any;
   assign src_req[SRC_ENTRY] = room && ent_valid && avail && !entry_pushing &&
       !(stage_valid && (stage_src == SRC_ENTRY));
   assign launch = src_req != '0;
@@ -275,8 +327,14 @@ module bk_home_tt_wake
         launch_waiter.rec  = hc_head;
         launch_waiter.mask = BKH_SECTORS'(1) << hc_sector;
       end
-      src_grant[SRC_WAY]: launch_waiter = way_q[way_cand_index].head;
-      src_grant[SRC_ENTRY]: launch_waiter = ent_head;
+      src_grant[SRC_WAY]: begin
+        launch_waiter = way_q[way_cand_index].head;
+        launch_waiter.mask = launch_waiter.mask | extra_mask(launch_waiter.rec);
+      end
+      src_grant[SRC_ENTRY]: begin
+        launch_waiter = ent_head;
+        launch_waiter.mask = launch_waiter.mask | extra_mask(launch_waiter.rec);
+      end
       default: launch_waiter = '0;
     endcase
   end
@@ -312,6 +370,32 @@ module bk_home_tt_wake
       end else if (src_grant[SRC_ENTRY]) begin
         stage_src <= SRC_ENTRY;
         stage_single <= ent_tail == ent_head.rec;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_list <= '0;
+      for (int x = 0; x < EXTRA; x++) extra_q[x].valid <= 1'b0;
+    end else begin
+      if (src_grant[SRC_WAY] || src_grant[SRC_ENTRY]) begin
+        in_list[rec_index(launch_waiter.rec)] <= 1'b0;
+        for (int x = 0; x < EXTRA; x++) begin
+          if (extra_q[x].valid && (extra_q[x].rec == launch_waiter.rec)) extra_q[x].valid <= 1'b0;
+        end
+      end
+      if (list_push_any && !merge) begin
+        in_list[rec_index(push_request.rec)] <= 1'b1;
+      end
+      if (merge) begin
+        if (extra_hit) begin
+          extra_q[extra_hit_index].mask <= extra_q[extra_hit_index].mask | push_request.mask;
+        end else begin
+          extra_q[extra_free_index].valid <= 1'b1;
+          extra_q[extra_free_index].rec   <= push_request.rec;
+          extra_q[extra_free_index].mask  <= push_request.mask;
+        end
       end
     end
   end
@@ -365,8 +449,8 @@ module bk_home_tt_wake
 
   assign ent_pop = stage_valid && (stage_src == SRC_ENTRY);
   assign way_pop = stage_valid && (stage_src == SRC_WAY);
-  assign push_entry = entry_pushing;
-  assign push_way = way_push && (way_hit || way_room);
+  assign push_entry = entry_pushing && !merge;
+  assign push_way = way_push && (way_hit || way_room) && !merge;
   assign push_way_index = way_hit ? way_hit_index : way_free_index;
 
   always_comb begin
@@ -559,6 +643,8 @@ module bk_home_tt_wake
   assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_inflight) == $countones(entry_woken));
   a_way_slot :
   assert property (@(posedge clk) disable iff (!rst_n) way_push |-> way_hit || way_room);
+  a_extra_room :
+  assert property (@(posedge clk) disable iff (!rst_n) merge |-> extra_hit || extra_room);
   a_one_list_push :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ent_push, way_push, direct_push}));
   a_launch_onehot :
