@@ -158,8 +158,22 @@ module bk_home_tt
     end
   end
 
-  assign wb_new_mask = (cmd_valid && (cmd.action == BKH_DO_WB_ENTRY)) ? (cmd.serve & op.wb.mask & ~wb_redirect) : '0;
-  assign wb_to_mask = wb_cmd ? ((cmd.wait_sector & op.wb.mask) | wb_redirect) : '0;
+  // an entry that ended after the pipe read the match cannot take the data, so those sectors
+  // go to a new write-back entry; one write-back entry is kept out of free_wbs for this
+  logic [BKH_SECTORS-1:0] wb_to_live;
+  logic [BKH_SECTORS-1:0] wb_orphan;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      wb_to_live[s] = (32'(cmd.wait_on[s]) < ENTRIES) && view[ENTRY_IDX_W'(cmd.wait_on[s])].valid &&
+          (view[ENTRY_IDX_W'(cmd.wait_on[s])].line[BKH_WLINE_W-1:0] == op.wb.line[BKH_WLINE_W-1:0]);
+      wb_orphan[s] = wb_cmd && cmd.wait_sector[s] && op.wb.mask[s] && !wb_to_live[s];
+    end
+  end
+
+  assign wb_new_mask = ((cmd_valid && (cmd.action == BKH_DO_WB_ENTRY)) ? (cmd.serve & op.wb.mask & ~wb_redirect) :
+      '0) | wb_orphan;
+  assign wb_to_mask = wb_cmd ? (((cmd.wait_sector & op.wb.mask) & ~wb_orphan) | wb_redirect) : '0;
   assign wb_new = wb_new_mask != '0;
   // a bad write-back holds no slots; a refused sector's data is dropped
   assign wb_dropped = (wb_cmd || wb_error) ? (op.wb.mask & ~wb_new_mask & ~wb_to_mask) : '0;
@@ -376,7 +390,7 @@ module bk_home_tt
       wb_count <= wb_count_next;
       free_txns <= txn_count_next;
       free_evicts <= evict_count_next;
-      free_wbs <= wb_count_next;
+      free_wbs <= (wb_count_next != '0) ? wb_count_next - BKH_ENTRY_W'(1) : '0;
     end
   end
 

@@ -626,7 +626,7 @@ module bk_home_tt_entry
     assert property (@(posedge clk) disable iff (!rst_n) (sec_q[s].snp_sent & ~sec_q[s].snp_out) == '0);
     a_pop_has_waiters :
     assert property (@(posedge clk) disable iff (!rst_n)
-        hp_valid && (hp_entry == ME) && (hp_sector == 2'(s)) |-> view.hand_req[s]);
+        hp_valid && (hp_entry == ME) && (hp_sector == 2'(s)) |-> sec_q[s].waiters && !sec_q[s].handed);
     a_handed_not_open :
     assert property (@(posedge clk) disable iff (!rst_n)
         sec_q[s].handed |-> !open[s] || (sec_q[s].wback_owed && !sec_q[s].grant_need && !sec_q[s].ack_pend));
