@@ -558,6 +558,9 @@ line match.
      - Memory write of dirty data to send, write sent and waiting for its B
    * - ``wback_owed``, ``wback_need``, ``wback_rec``
      - Write-back acknowledge owed after the B, and its record
+   * - ``wb2_valid``, ``wb2_slot``, ``wb2_rec``
+     - Write-back that came while the sector's own write was still going, written after
+       that write's B
    * - ``handed``, ``waiters``, ``head``, ``tail``
      - Wait list of the sector and its hand-over to the oldest waiter
 
@@ -604,7 +607,12 @@ A sector whose transaction has ended but that still has waiters, or has been han
 one, stays with its entry, and ``wb_from`` lists its last exclusive owner. A write-back of
 that owner goes to the entry, also when the pipe asks for a new write-back entry, so the
 sector is handed over only after the write's B. When the woken waiter is served before that
-B, the write-back data serves its grant and no memory read is made.
+B, the write-back data serves its grant and no memory read is made. A write-back that finds
+the sector's own write still going is kept in the second write slot and written after that
+write's B, because AXI does not order two writes of one sector. A memory read of a sector
+waits until no write of it is left. A write-back for an entry that ended after the pipe
+read the line match goes to a new write-back entry, and one write-back entry is left out of
+``free_wbs`` for this.
 
 The transaction entry of a served request is ``entry`` when ``use_existing`` is set and that
 entry still holds the line, else an entry allocated for the line by one of the last three
@@ -629,7 +637,9 @@ the line's transaction entry, else the rest of the wait list moves to the servin
 error grant for a handed sector passes the sector to the next waiter.
 
 Requests that wait for a transaction entry or for a way are kept on one entry list and on
-per-set way lists, linked through a fifth link array. A woken request that is told to wait
+per-set way lists, linked through a fifth link array. A record is on these lists at most
+once. When a second woken request of the same record is told to wait, its sectors are kept
+in a table of 16 and added to the wake mask of the record's node. A woken request that is told to wait
 again goes back to the front of its list. A way list is opened for a set on its first
 waiter. There are at most (``txns`` + ``evicts`` + ``wbs``) / ``sf_ways`` of them, because
 every way of such a set holds an entry. Every entry that ends in the set gives the head of

@@ -179,3 +179,21 @@ These items are open in release 1.0. Figures name the make target that measured 
        255 cycles first and takes it if acknowledges close the record meanwhile, because
        the agent's acknowledge can arrive after its next request on the other channel.
        The specification does not yet describe this wait.
+   * - bk_home tables, per-record arrays
+     - The write-back part counts (3 bits per agent and write-back id) and the list flags
+       (one bit per record) are flops. Both stay under 4,096 bits with 9 agents, but not
+       with the 16 agents that the package allows, where they must move behind the RAM
+       wrapper.
+   * - bk_home tables, acknowledge check
+     - An acknowledge for a record whose last answer was an error grant is taken without
+       an error, whatever its sectors, because error grants hold no entry.
+   * - bk_home tables, eviction sectors
+     - An eviction entry holds only the victim's sectors that have holders. The pipe takes
+       all four as held when it forwards the eviction to younger operations, so a request
+       for a free sector of the victim in those cycles is woken at once and goes through
+       the pipe again.
+   * - bk_home tables, timing
+     - The tables have not been through synthesis yet. The line match (256 compares of 20
+       bits and OR trees), the per-agent snoop picks over 224 entries and the search for the
+       entry that handed a sector to a woken request are the deepest paths expected.
+
