@@ -155,9 +155,14 @@ A request is decided sector by sector, over its mask or, for a woken request, ov
 sectors it was woken for. A sector is blocked when an entry holds it or when it has been
 handed to another record. A blocked sector puts the request on the wait list of the
 sector's holder (``wait_on``). An open sector of an owned line gets an error grant, whoever
-asks, except for the sectors of the no-data upgrade that marked the line. So does every
-open sector of a no-data upgrade from an agent whose flip record covers another page. The
-other open sectors are served.
+asks. So does every open sector of a no-data upgrade from an agent whose flip record
+covers another page. The other open sectors are served.
+
+A no-data upgrade is decided for all four sectors of its line at once, because its grant
+must follow the snoops of every sector and the line is marked in the flip record when it
+is served. When a sector is blocked it serves nothing and waits on its lowest blocked
+sector only, so that it is never on two wait lists. A woken no-data upgrade is decided
+over all four sectors again, whatever sectors its woken record names.
 
 .. list-table::
    :header-rows: 1
@@ -226,6 +231,9 @@ A write-back is decided per sector of its mask.
      - Command
    * - held, and ``wb_from`` lists the agent
      - ``wait_sector`` and ``wait_on``, the data goes to that entry
+   * - held, and the agent is its exclusive holder
+     - the same; the holder is the agent's own transaction, granted and not yet
+       acknowledged
    * - not held, and the agent is its exclusive holder
      - ``serve``, a new write-back entry holds the sector until B
    * - otherwise
@@ -488,10 +496,10 @@ Registers and reset
 ``bk_home_regs`` holds the registers of the specification. After the synchronized reset
 it holds ``pt_init`` for ``init_cycles`` cycles and then sets ``init_done``, which opens
 every agent channel, R and B. A page-table clear holds ``pt_init`` again without closing
-the channels. The counters are summed from the ``bkh_evt_t`` of ingress, the tables and the
-memory unit a cycle before they are added, and the high half of a counter is snapshot into CNT_HI when its low half
-is read. The registers take the errors of every ingress channel, the pipe, the tables and
-both memory paths, and count each of them.
+the channels. The counters are summed from the ``bkh_evt_t`` of ingress, the tables and
+the memory unit a cycle before they are added, and the high half of a counter is
+snapshot into CNT_HI when its low half is read. The registers take the errors of every
+ingress channel, the pipe, the tables and both memory paths, and count each of them.
 
 Tables
 ------
@@ -543,8 +551,11 @@ line match.
 
    * - Field
      - Meaning
-   * - ``rec``
-     - Requester (agent, txn), or the record the sector was handed to
+   * - ``rec``, ``req_mask``
+     - Requester (agent, txn) and the sectors of its request, or the record the sector was
+       handed to
+   * - ``owner_valid``, ``owner``
+     - Exclusive holder left by the last transaction, set by its acknowledge
    * - ``grant_need``
      - Grant not yet passed to the response unit
    * - ``ack_pend``
@@ -565,13 +576,17 @@ line match.
      - Memory write of dirty data to send, write sent and waiting for its B
    * - ``wback_owed``, ``wback_need``, ``wback_rec``
      - Write-back acknowledge owed after the B, and its record
+   * - ``wb2_valid``, ``wb2_slot``, ``wb2_rec``
+     - Write-back that came while the sector's own write was still going, written after
+       that write's B
    * - ``handed``, ``waiters``, ``head``, ``tail``
      - Wait list of the sector and its hand-over to the oldest waiter
 
 A sector is granted once its snoops are answered, no write-back is awaited, its memory read
-has returned and its data is in (when the grant carries data). A no-data upgrade also waits
-for the B of the newest data. Ready sectors of one requester with the same status go in one
-grant, so the grants of one request are disjoint. Dirty data from a snoop response or a
+has returned and its data is in (when the grant carries data). Ready sectors of one request
+(the same record and request mask) with the same status go in one grant, so the grants of
+one request are disjoint. A no-data upgrade is granted in one grant for all its sectors,
+after every snoop is answered and every write of its newest data has its B. Dirty data from a snoop response or a
 write-back is always written to memory, and the sector stays open until that write has its
 B. A read error gives a grant with status ERR for that sector.
 
@@ -606,6 +621,17 @@ The tables carry out every command in the cycle it arrives.
    * - ``BKH_DO_BAD``
      - Error grant for a request, write-back acknowledge for a write-back.
 
+A sector whose transaction has ended but that still has waiters, or has been handed to
+one, stays with its entry, and ``wb_from`` lists its last exclusive owner. A write-back of
+that owner goes to the entry, also when the pipe asks for a new write-back entry, so the
+sector is handed over only after the write's B. When the woken waiter is served before that
+B, the write-back data serves its grant and no memory read is made. A write-back that finds
+the sector's own write still going is kept in the second write slot and written after that
+write's B, because AXI does not order two writes of one sector. A memory read of a sector
+waits until no write of it is left. A write-back for an entry that ended after the pipe
+read the line match goes to a new write-back entry, and one write-back entry is left out of
+``free_wbs`` for this.
+
 The transaction entry of a served request is ``entry`` when ``use_existing`` is set and that
 entry still holds the line, else an entry allocated for the line by one of the last three
 commands, else a new entry. This covers a line whose entry was allocated or freed after the
@@ -629,7 +655,9 @@ the line's transaction entry, else the rest of the wait list moves to the servin
 error grant for a handed sector passes the sector to the next waiter.
 
 Requests that wait for a transaction entry or for a way are kept on one entry list and on
-per-set way lists, linked through a fifth link array. A woken request that is told to wait
+per-set way lists, linked through a fifth link array. A record is on these lists at most
+once. When a second woken request of the same record is told to wait, its sectors are kept
+in a table of 16 and added to the wake mask of the record's node. A woken request that is told to wait
 again goes back to the front of its list. A way list is opened for a set on its first
 waiter. There are at most (``txns`` + ``evicts`` + ``wbs``) / ``sf_ways`` of them, because
 every way of such a set holds an entry. Every entry that ends in the set gives the head of
@@ -768,12 +796,28 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - one slot (``BKH_SLOT_W`` bits) given back once every reader has read it, a pulse.
        The tables free the slots of R data, snoop data and good write-backs, and ingress
        those of messages it drops.
+   * - ``mem_alloc_*``, ``in_alloc_*``
+     - memory and ingress, data buffer
+     - up to four slots for the sectors of a mask, given in the cycle of the request;
+       ``in_alloc_release`` gives back a snoop's reservation
+   * - ``mem_write``, ``half_write_*``
+     - memory and ingress, data buffer
+     - a whole sector of an R beat, never refused, and one half-sector flit per half
+   * - ``rsp_read_*``, ``wr_read_*``, ``read_data``
+     - responses and memory, data buffer
+     - one sector read a cycle, data the cycle after the handshake
+   * - ``snoop_valid``, ``snoop_mask``, ``snoop_open``, ``snoop_sent``
+     - top, data buffer
+     - reservation of a slot per snooped sector before a snoop is offered to its agent
+   * - ``in_free_valid``, ``in_free``
+     - ingress, data buffer
+     - up to four slots of a message that ingress dropped
    * - ``evt``, ``err_valid``, ``err``
      - every unit, registers
      - ``bkh_evt_t`` counts and ``bkh_err_t`` records. The counters take requests by kind
        from ingress, which counts refused requests too, snoops, back-invalidations and
-       error grants from the tables, and memory accesses from the memory unit. The
-       pipe's counts are not used.
+       error grants from the tables, and memory accesses from the memory unit. The pipe's
+       counts are not used.
    * - ``window_base``, ``window_en``
      - registers, ingress and pipe
      - window base line bits and enable

@@ -144,11 +144,37 @@ module bk_home_tt
   assign errg = req_go ? cmd.error_grant : '0;
   assign waits = req_go ? cmd.wait_sector : '0;
   assign is_bad_req = cmd_valid && (cmd.action == BKH_DO_BAD) && (op.kind == BKH_OP_REQ);
-  assign wb_new = cmd_valid && (cmd.action == BKH_DO_WB_ENTRY);
-  assign wb_cmd = wb_new || (cmd_valid && (cmd.action == BKH_DO_WB_TO));
+  assign wb_cmd = cmd_valid && ((cmd.action == BKH_DO_WB_ENTRY) || (cmd.action == BKH_DO_WB_TO));
   assign wb_error = cmd_valid && (cmd.action == BKH_DO_WB_ERROR);
-  assign wb_new_mask = wb_new ? (cmd.serve & op.wb.mask) : '0;
-  assign wb_to_mask = wb_cmd ? (cmd.wait_sector & op.wb.mask) : '0;
+  // a sector handed to a waiter, or waiting to be, stays with its entry, which takes the
+  // write-back of its last owner and hands the sector over after the B
+  logic [BKH_SECTORS-1:0] wb_redirect;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      wb_redirect[s] = cmd_valid && (cmd.action == BKH_DO_WB_ENTRY) && cmd.serve[s] && op.wb.mask[s] &&
+          (32'(cmd.wait_on[s]) < ENTRIES) && view[ENTRY_IDX_W'(cmd.wait_on[s])].held[s] &&
+          (view[ENTRY_IDX_W'(cmd.wait_on[s])].line[BKH_WLINE_W-1:0] == op.wb.line[BKH_WLINE_W-1:0]);
+    end
+  end
+
+  // an entry that ended after the pipe read the match cannot take the data, so those sectors
+  // go to a new write-back entry; one write-back entry is kept out of free_wbs for this
+  logic [BKH_SECTORS-1:0] wb_to_live;
+  logic [BKH_SECTORS-1:0] wb_orphan;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      wb_to_live[s] = (32'(cmd.wait_on[s]) < ENTRIES) && view[ENTRY_IDX_W'(cmd.wait_on[s])].valid &&
+          (view[ENTRY_IDX_W'(cmd.wait_on[s])].line[BKH_WLINE_W-1:0] == op.wb.line[BKH_WLINE_W-1:0]);
+      wb_orphan[s] = wb_cmd && cmd.wait_sector[s] && op.wb.mask[s] && !wb_to_live[s];
+    end
+  end
+
+  assign wb_new_mask = ((cmd_valid && (cmd.action == BKH_DO_WB_ENTRY)) ? (cmd.serve & op.wb.mask & ~wb_redirect) :
+      '0) | wb_orphan;
+  assign wb_to_mask = wb_cmd ? (((cmd.wait_sector & op.wb.mask) & ~wb_orphan) | wb_redirect) : '0;
+  assign wb_new = wb_new_mask != '0;
   // a bad write-back holds no slots; a refused sector's data is dropped
   assign wb_dropped = (wb_cmd || wb_error) ? (op.wb.mask & ~wb_new_mask & ~wb_to_mask) : '0;
   assign wb_ack_now = wb_error || (cmd_valid && ((cmd.action == BKH_DO_RELEASE) ||
@@ -364,7 +390,7 @@ module bk_home_tt
       wb_count <= wb_count_next;
       free_txns <= txn_count_next;
       free_evicts <= evict_count_next;
-      free_wbs <= wb_count_next;
+      free_wbs <= (wb_count_next != '0) ? wb_count_next - BKH_ENTRY_W'(1) : '0;
     end
   end
 
@@ -815,6 +841,13 @@ module bk_home_tt
   );
 
   // events and errors
+  logic [3:0] snoops_sent;
+
+  always_comb begin
+    snoops_sent = '0;
+    for (int a = 0; a < AGENTS; a++) snoops_sent = snoops_sent + 4'(snoop_valid[a] && snoop_ready[a]);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt <= '0;
@@ -822,6 +855,7 @@ module bk_home_tt
       err <= '0;
     end else begin
       evt <= '0;
+      evt.snoops <= snoops_sent;
       evt.back_inv <= 2'(evict_do);
       evt.error_grants <= 2'(error_grant);
       err_valid <= snp_err_valid || ack_error;

@@ -125,6 +125,10 @@ module bk_home_tt_entry
   // sector phase
   logic [BKH_SECTORS-1:0] open;
   logic [BKH_SECTORS-1:0] held;
+  logic [BKH_SECTORS-1:0] awaited;
+  logic [BKH_SECTORS-1:0] second;
+  logic [BKH_SECTORS-1:0] sector_ready;
+  logic [BKH_SECTORS-1:0] flip_ready;
   logic [BKH_SECTORS-1:0] grant_ready;
   logic [BKH_SECTORS-1:0] wback_ready;
 
@@ -133,13 +137,24 @@ module bk_home_tt_entry
       open[s] = sec_q[s].grant_need || sec_q[s].ack_pend || (sec_q[s].snp_out != '0) ||
           sec_q[s].mem_if_clean || sec_q[s].rd_need || sec_q[s].rd_busy || sec_q[s].wb_wait ||
           sec_q[s].wr_need || sec_q[s].wr_busy || sec_q[s].wback_owed || sec_q[s].wback_need ||
-          sec_q[s].slot_valid;
+          sec_q[s].slot_valid || sec_q[s].wb2_valid;
       held[s] = open[s] || sec_q[s].waiters || sec_q[s].handed;
-      grant_ready[s] = IS_TXN && sec_q[s].grant_need && (sec_q[s].snp_out == '0) &&
+      sector_ready[s] = IS_TXN && sec_q[s].grant_need && (sec_q[s].snp_out == '0) &&
           !sec_q[s].wb_wait && !sec_q[s].mem_if_clean && !sec_q[s].rd_need && !sec_q[s].rd_busy &&
           (!sec_q[s].need_data || sec_q[s].have_data) &&
           (!sec_q[s].flip || (!sec_q[s].wr_need && !sec_q[s].wr_busy));
       wback_ready[s] = sec_q[s].wback_need;
+    end
+
+    // a no-data upgrade is granted for all its sectors at once, after every snoop and B
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      flip_ready[s] = 1'b1;
+      for (int t = 0; t < BKH_SECTORS; t++) begin
+        if (sec_q[s].req_mask[t] && !(sector_ready[t] && sec_q[t].flip && (sec_q[t].rec == sec_q[s].rec))) begin
+          flip_ready[s] = 1'b0;
+        end
+      end
+      grant_ready[s] = sector_ready[s] && (!sec_q[s].flip || flip_ready[s]);
     end
   end
 
@@ -166,6 +181,9 @@ module bk_home_tt_entry
       if (sec_q[s].wb_wait) begin
         view.wb_from[s][sec_q[s].wb_agent] = 1'b1;
       end
+      if (sec_q[s].owner_valid && !sec_q[s].grant_need && !sec_q[s].ack_pend && !sec_q[s].wb2_valid) begin
+        view.wb_from[s][sec_q[s].owner] = 1'b1;
+      end
     end
   end
 
@@ -187,7 +205,8 @@ module bk_home_tt_entry
       rec   = sec_q[first].rec;
       err   = sec_q[first].data_err;
       for (int s = 0; s < BKH_SECTORS; s++) begin
-        gc_mask[s] = grant_ready[s] && (sec_q[s].rec == rec) && (sec_q[s].data_err == err);
+        gc_mask[s] = grant_ready[s] && (sec_q[s].rec == rec) && (sec_q[s].req_mask == sec_q[first].req_mask) &&
+          (sec_q[s].data_err == err);
         gc.slot[s] = sec_q[s].slot;
       end
       gc.op = BKH_RSP_GRANT;
@@ -221,7 +240,9 @@ module bk_home_tt_entry
     rc.entry = ME;
     rc.line = line_q;
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      rc.mask[s] = sec_q[s].rd_need;
+      // a read waits for every write of the sector and for its slot
+      rc.mask[s] = sec_q[s].rd_need && !sec_q[s].wr_need && !sec_q[s].wr_busy && !sec_q[s].wb2_valid &&
+          !sec_q[s].slot_valid;
       need[s] = sec_q[s].wr_need;
     end
     // one write per write-back, so that its acknowledge follows a single B
@@ -327,6 +348,7 @@ module bk_home_tt_entry
     for (int s = 0; s < BKH_SECTORS; s++) begin
       if (req_valid && (req_entry == ME) && req_serve[s]) begin
         sec_d[s].rec = req_rec;
+        sec_d[s].req_mask = cmd.op.req.mask;
         sec_d[s].grant_need = 1'b1;
         sec_d[s].ack_pend = 1'b0;
         sec_d[s].excl = cmd.excl[s];
@@ -343,6 +365,16 @@ module bk_home_tt_entry
         sec_d[s].have_data = 1'b0;
         sec_d[s].data_err = 1'b0;
         sec_d[s].handed = 1'b0;
+        sec_d[s].owner_valid = 1'b0;
+        // the last owner's write-back came in before this transaction: its data is the
+        // newest and serves the grant, and the sector stays open until its B
+        if (sec_q[s].wback_owed && sec_q[s].slot_valid && !sec_q[s].wb2_valid) begin
+          sec_d[s].have_data = 1'b1;
+          sec_d[s].wb_in = 1'b1;
+          sec_d[s].rd_need = 1'b0;
+          sec_d[s].mem_if_clean = 1'b0;
+          sec_d[s].slot_grant = cmd.need_data[s] && !cmd.flip;
+        end
         if (xfer_valid[s]) begin
           sec_d[s].waiters = 1'b1;
           sec_d[s].head = xfer_head[s];
@@ -351,25 +383,35 @@ module bk_home_tt_entry
       end
     end
 
-    // write-back data
+    // write-back data; one that finds a write of the sector still going waits for it
     for (int s = 0; s < BKH_SECTORS; s++) begin
+      awaited[s] = (sec_d[s].wb_wait && (sec_d[s].wb_agent == wbd.agent)) || sec_d[s].snp_out[wbd.agent];
+      second[s]  = sec_d[s].slot_valid || sec_d[s].wr_need || sec_d[s].wr_busy || sec_d[s].wback_owed;
       if ((wbd_alloc && (wbd_entry == ME) && wbd_new_mask[s]) ||
           (wbd_to_mask[s] && (wbd_to_entry[s] == ME))) begin
-        if ((sec_d[s].wb_wait && (sec_d[s].wb_agent == wbd.agent)) || sec_d[s].snp_out[wbd.agent]) begin
+        if (awaited[s]) begin
           sec_d[s].wb_wait = 1'b0;
           sec_d[s].wb_in = 1'b1;
           sec_d[s].mem_if_clean = 1'b0;
-          sec_d[s].slot_grant = IS_TXN && sec_d[s].need_data && !sec_d[s].flip && sec_d[s].grant_need;
-        end else begin
-          sec_d[s].slot_grant = 1'b0;
         end
-        sec_d[s].slot = wbd.slot[s];
-        sec_d[s].slot_valid = 1'b1;
-        sec_d[s].slot_write = 1'b1;
-        sec_d[s].have_data = 1'b1;
-        sec_d[s].wr_need = 1'b1;
-        sec_d[s].wback_owed = 1'b1;
-        sec_d[s].wback_rec = bkh_tt_rec(wbd.agent, wbd.txn);
+        if (second[s]) begin
+          sec_d[s].wb2_valid = 1'b1;
+          sec_d[s].wb2_slot  = wbd.slot[s];
+          sec_d[s].wb2_rec   = bkh_tt_rec(wbd.agent, wbd.txn);
+          if (awaited[s] && sec_d[s].need_data && sec_d[s].grant_need && !sec_d[s].have_data) begin
+            sec_d[s].rd_need = 1'b1;
+          end
+        end else begin
+          sec_d[s].slot_grant = awaited[s] && IS_TXN && sec_d[s].need_data && !sec_d[s].flip &&
+              sec_d[s].grant_need;
+          sec_d[s].slot = wbd.slot[s];
+          sec_d[s].slot_valid = 1'b1;
+          sec_d[s].slot_write = 1'b1;
+          sec_d[s].have_data = 1'b1;
+          sec_d[s].wr_need = 1'b1;
+          sec_d[s].wback_owed = 1'b1;
+          sec_d[s].wback_rec = bkh_tt_rec(wbd.agent, wbd.txn);
+        end
       end
     end
 
@@ -445,6 +487,8 @@ module bk_home_tt_entry
       // completion acknowledge
       if (ack_hit[s]) begin
         sec_d[s].ack_pend = 1'b0;
+        sec_d[s].owner_valid = sec_q[s].excl;
+        sec_d[s].owner = sec_q[s].rec[BKH_REC_W-1:BKH_TXN_W];
       end
     end
 
@@ -489,6 +533,19 @@ module bk_home_tt_entry
         rel_slot[s] = sec_d[s].slot;
         sec_d[s].slot_valid = 1'b0;
       end
+
+      // the second write-back starts once the first write and its slot are done
+      if (sec_d[s].wb2_valid && !sec_d[s].slot_valid && !sec_d[s].wr_need && !sec_d[s].wr_busy &&
+          !sec_d[s].wback_owed && !sec_d[s].wback_need) begin
+        sec_d[s].wb2_valid = 1'b0;
+        sec_d[s].slot = sec_d[s].wb2_slot;
+        sec_d[s].slot_valid = 1'b1;
+        sec_d[s].slot_write = 1'b1;
+        sec_d[s].slot_grant = 1'b0;
+        sec_d[s].wr_need = 1'b1;
+        sec_d[s].wback_owed = 1'b1;
+        sec_d[s].wback_rec = sec_d[s].wb2_rec;
+      end
     end
   end
 
@@ -516,8 +573,6 @@ module bk_home_tt_entry
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
       slot_set[s] = (rdata_valid && (rdata.entry == ME) && (rdata.sector == 2'(s))) ||
-          (wbd_alloc && (wbd_entry == ME) && wbd_new_mask[s]) ||
-          (wbd_to_mask[s] && (wbd_to_entry[s] == ME)) ||
           (snpa_valid && (snpa.entry == ME) && snpa.mask[s] && snpa.datamask[s]) ||
           (snpb_valid && (snpb.entry == ME) && snpb.mask[s] && snpb.datamask[s]);
     end
@@ -554,20 +609,27 @@ module bk_home_tt_entry
       wdone_valid && (wdone.entry == ME) |-> valid_q && ((wdone.mask & ~wr_busy_now) == '0));
 
   for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_sector_checks
+    // a sector may only be open with a write-back of its last owner when it is served
     a_serve_free :
-    assert property (@(posedge clk) disable iff (!rst_n) req_here && req_serve[s] |-> !open[s]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_here && req_serve[s] |-> !open[s] || (sec_q[s].wback_owed && !sec_q[s].grant_need && !sec_q[s].ack_pend));
     a_serve_handed :
     assert property (@(posedge clk) disable iff (!rst_n)
         req_here && req_serve[s] && sec_q[s].handed |-> sec_q[s].rec == req_rec);
+    a_second_write_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((wbd_alloc && (wbd_entry == ME) && wbd_new_mask[s]) || (wbd_to_mask[s] && (wbd_to_entry[s] == ME)))
+        |-> !sec_q[s].wb2_valid);
     a_slot_single :
     assert property (@(posedge clk) disable iff (!rst_n) slot_set[s] |-> !sec_q[s].slot_valid);
     a_one_snoop_per_agent :
     assert property (@(posedge clk) disable iff (!rst_n) (sec_q[s].snp_sent & ~sec_q[s].snp_out) == '0);
     a_pop_has_waiters :
     assert property (@(posedge clk) disable iff (!rst_n)
-        hp_valid && (hp_entry == ME) && (hp_sector == 2'(s)) |-> view.hand_req[s]);
+        hp_valid && (hp_entry == ME) && (hp_sector == 2'(s)) |-> sec_q[s].waiters && !sec_q[s].handed);
     a_handed_not_open :
-    assert property (@(posedge clk) disable iff (!rst_n) sec_q[s].handed |-> !open[s]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sec_q[s].handed |-> !open[s] || (sec_q[s].wback_owed && !sec_q[s].grant_need && !sec_q[s].ack_pend));
   end
 `endif
 
