@@ -30,6 +30,8 @@ typedef struct {
   uint8_t read_err;
   uint8_t touched;
   uint8_t mem_writes;
+  // agent + 1 that a no-data upgrade granted the sector to, until its release
+  uint8_t flip_owner;
 } sector_t;
 
 typedef struct {
@@ -290,12 +292,14 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
               agent, txn, request->line, sector);
   } else {
     line_t *owner = &lines[request->line];
-    int64_t oldest = now;
-    for (int sector = 0; sector < SECTORS; sector++)
-      if ((granted >> sector & 1) && request->accepted[sector] < oldest) oldest = request->accepted[sector];
-    check(!(owner->owner >= 0 && owner->owner != agent && !owner->releasing && owner->owned_at < oldest),
-          "agent %d txn %d line %05x granted while in device bias on agent %d", agent, txn, request->line,
-          owner->owner);
+    // a no-data upgrade is served sector by sector, so a sector is the flipping agent's from its own grant
+    for (int sector = 0; sector < SECTORS; sector++) {
+      int flip_owner = sector_of(request->line, sector)->flip_owner - 1;
+      if (granted >> sector & 1)
+        check(!(flip_owner >= 0 && flip_owner != agent && !owner->releasing),
+              "agent %d txn %d line %05x sector %d granted while in device bias on agent %d", agent, txn,
+              request->line, sector, flip_owner);
+    }
     check(request->bad != 1, "agent %d txn %d: a refused request granted with status OK", agent, txn);
     check((excl & ~granted) == 0 && (datamask & ~granted) == 0,
           "agent %d txn %d grant %x with excl %x datamask %x", agent, txn, granted, excl, datamask);
@@ -339,6 +343,7 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
                 "agent %d flip of line %05x sector %d granted while agent %d holds it in %s", agent,
                 request->line, sector, other, state_name(state_of(entry, other)));
         entry->unacked |= 1u << agent;
+        entry->flip_owner = (uint8_t)(agent + 1);
         continue;
       }
       set_state(entry, agent, excl >> sector & 1 ? ST_E : ST_S);
@@ -440,6 +445,7 @@ int bkh_ref_wb_ack(int agent, int txn) {
     owner->owner = -1;
     owner->releasing = 0;
     owner->released_at = now;
+    for (int sector = 0; sector < SECTORS; sector++) sector_of(request->line, sector)->flip_owner = 0;
     request->live = 0;
     complete(agent, txn, request, 0);
     return (int)(errors - before);
@@ -479,12 +485,12 @@ int bkh_ref_snoop(int agent, int op, int id, int line, int mask) {
         "agent %d snoop id %d reused while outstanding (line %05x)", agent, id, line);
   check(snoops_out[agent] < snoop_limit, "agent %d has %d snoops outstanding, one more sent", agent,
         snoops_out[agent]);
-  check(lines[window_line].owner < 0, "snoop of agent %d to line %05x, in device bias on agent %d", agent,
-        window_line, lines[window_line].owner);
   for (int sector = 0; sector < SECTORS; sector++) {
     if (!(mask >> sector & 1)) continue;
     sector_t *entry = sector_of(window_line, sector);
     uint16_t bit = 1u << agent;
+    check(!entry->flip_owner, "snoop of agent %d to line %05x sector %d, in device bias on agent %d", agent,
+          window_line, sector, entry->flip_owner - 1);
     stat_snoop_sectors++;
     check((entry->may_hold | entry->wb_flight | entry->wb_late) & bit,
           "snoop of agent %d to line %05x sector %d, which it never held since its last answer", agent,
