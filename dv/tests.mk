@@ -415,3 +415,9 @@ home_system_bench_LIST := dv/home/system_fake.f
 home_system_bench_C_FILES = $(TB_C_FILES)
 home_system_bench_ARGS := +test=home_system +cycles=20000
 home_system_bench_SEED := 152
+
+# two agents flip the same pages, which software must not do; every request must still be answered
+HOME_TESTS += home_flip_clash
+home_flip_clash_TOP := tb_home
+home_flip_clash_ARGS := +test=flip_clash +cycles=20000
+home_flip_clash_SEED := 124

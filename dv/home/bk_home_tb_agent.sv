@@ -489,6 +489,8 @@ module bk_home_tb_agent
       void'(drop_clean(line, pick_sectors((with_state(line, ST_S) | with_state(line, ST_E)) & free)));
       return;
     end
+    // a flip takes a page of the agent's own flip range when it has one
+    if (k.flip_lines > 0) line = window_line(k.flip_base + $urandom_range(k.flip_lines - 1));
     void'(start_flip(line));
   endfunction
 

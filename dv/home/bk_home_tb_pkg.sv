@@ -160,6 +160,8 @@ package bk_home_tb_pkg;
     int      snp_stall;
     int      req_gap;
     int      flip_hold;
+    longint  flip_base;
+    int      flip_lines;
   } agent_knobs_t;
 
   agent_knobs_t knobs[AGENTS_MAX];
@@ -267,6 +269,8 @@ package bk_home_tb_pkg;
     k.snp_stall = 0;
     k.req_gap = 0;
     k.flip_hold = 200;
+    k.flip_base = 0;
+    k.flip_lines = 0;
     return k;
   endfunction
 

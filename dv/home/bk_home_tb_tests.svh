@@ -387,8 +387,9 @@
     expect_that(hits > 0, "no round found the victim's back-invalidation open");
   endtask
 
-  // flips both ways with other agents on the same pages
-  task automatic test_flip(input int cycles);
+  // flips both ways with other agents on the same pages; with clash set the two flipping agents share
+  // their pages, which software must not do and the home must still answer
+  task automatic test_flip(input int cycles, input bit clash);
     int error_grants = 0;
     int flips = 0;
     for (int a = 0; a < AGENTS; a++) begin
@@ -397,6 +398,8 @@
       knobs[a].flip_hold = 300;
       knobs[a].rsp_stall = 10;
       knobs[a].snp_stall = 10;
+      knobs[a].flip_base = clash ? 4096 : 4096 + 32 * a;
+      knobs[a].flip_lines = clash ? 64 : 32;
     end
     repeat (cycles / 2) @(posedge clk);
     release_backpressure();
@@ -407,7 +410,7 @@
     end
     figure("flip_done", real'(flips));
     figure("flip_error_grants", real'(error_grants));
-    expect_that(flips >= 2, $sformatf("%0d flips done", flips));
+    expect_that(flips >= 2 || clash, $sformatf("%0d flips done", flips));
     expect_that(error_grants > 0, "no error grant to another agent");
   endtask
 
@@ -613,7 +616,11 @@
       "h5": test_h5();
       "flip": begin
         expected_errors = -1;
-        test_flip(cycles);
+        test_flip(cycles, 0);
+      end
+      "flip_clash": begin
+        expected_errors = -1;
+        test_flip(cycles, 1);
       end
       "errors": test_errors();
       "reset": begin
