@@ -97,57 +97,45 @@
     assign home_srsp[port] = '0;
   end
 
-  // bk_home keeps its own flit and AXI types, whose layout is the cache's, and the bench casts at the
-  // boundary, because the design does not elaborate with the cache's types as its type parameters
-  bk_home_pkg::bk_home_req_flit_t  home_req_cast  [HOME_AGENTS];
-  bk_home_pkg::bk_home_rsp_flit_t  home_rsp_cast  [HOME_AGENTS];
-  bk_home_pkg::bk_home_snp_t       home_snp_cast  [HOME_AGENTS];
-  bk_home_pkg::bk_home_srsp_flit_t home_srsp_cast [HOME_AGENTS];
-  bk_home_pkg::bk_home_axi_ax_t    home_ar_cast;
-  bk_home_pkg::bk_home_axi_ax_t    home_aw_cast;
-  bk_home_pkg::bk_home_axi_w_t     home_w_cast;
-
-  for (genvar port = 0; port < HOME_AGENTS; port++) begin : g_home_cast
-    assign home_req_cast[port] = bk_home_pkg::bk_home_req_flit_t'(home_req[port]);
-    assign home_rsp[port] = bk_hrsp_flit_t'(home_rsp_cast[port]);
-    assign home_snp[port] = bk_snp_t'(home_snp_cast[port]);
-    assign home_srsp_cast[port] = bk_home_pkg::bk_home_srsp_flit_t'(home_srsp[port]);
-  end
-  assign home_ar = bk_axi_ax_t'(home_ar_cast);
-  assign home_aw = bk_axi_ax_t'(home_aw_cast);
-  assign home_w = bk_axi_w_t'(home_w_cast);
-
   bk_home #(
-      .CFG(HOME_CFG)
+      .CFG        (HOME_CFG),
+      .req_flit_t (bk_hreq_flit_t),
+      .rsp_flit_t (bk_hrsp_flit_t),
+      .snp_t      (bk_snp_t),
+      .srsp_flit_t(bk_srsp_flit_t),
+      .axi_ax_t   (bk_axi_ax_t),
+      .axi_w_t    (bk_axi_w_t),
+      .axi_r_t    (bk_axi_r_t),
+      .axi_b_t    (bk_axi_b_t)
   ) u_home (
       .clk           (clk),
       .rst_n         (rst_n),
       .agt_req_valid (home_req_valid),
-      .agt_req       (home_req_cast),
+      .agt_req       (home_req),
       .agt_req_ready (home_req_ready),
       .agt_rsp_valid (home_rsp_valid),
-      .agt_rsp       (home_rsp_cast),
+      .agt_rsp       (home_rsp),
       .agt_rsp_ready (home_rsp_ready),
       .agt_snp_valid (home_snp_valid),
-      .agt_snp       (home_snp_cast),
+      .agt_snp       (home_snp),
       .agt_snp_ready (home_snp_ready),
       .agt_srsp_valid(home_srsp_valid),
-      .agt_srsp      (home_srsp_cast),
+      .agt_srsp      (home_srsp),
       .agt_srsp_ready(home_srsp_ready),
       .axi_ar_valid  (home_ar_valid),
-      .axi_ar        (home_ar_cast),
+      .axi_ar        (home_ar),
       .axi_ar_ready  (home_ar_ready),
       .axi_r_valid   (home_r_valid),
-      .axi_r         (bk_home_pkg::bk_home_axi_r_t'(home_r)),
+      .axi_r         (home_r),
       .axi_r_ready   (home_r_ready),
       .axi_aw_valid  (home_aw_valid),
-      .axi_aw        (home_aw_cast),
+      .axi_aw        (home_aw),
       .axi_aw_ready  (home_aw_ready),
       .axi_w_valid   (home_w_valid),
-      .axi_w         (home_w_cast),
+      .axi_w         (home_w),
       .axi_w_ready   (home_w_ready),
       .axi_b_valid   (home_b_valid),
-      .axi_b         (bk_home_pkg::bk_home_axi_b_t'(home_b)),
+      .axi_b         (home_b),
       .axi_b_ready   (home_b_ready),
       .apb_psel      (home_psel),
       .apb_penable   (home_penable),
