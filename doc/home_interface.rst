@@ -431,9 +431,10 @@ these ways:
    * - held by a transaction that has had ``wbpend`` from the agent for the sector
      - The data goes to that entry, which waits for it.
    * - held by the agent's own transaction after its grant (the agent evicted the line
-       before or after sending the acknowledge)
+       before or after sending the acknowledge), or by another agent's error grant while
+       the filter lists the agent as exclusive holder
      - The data goes to that transaction and is written to memory. The transaction ends
-       when both the acknowledge and the B are in.
+       when both its acknowledge and the B are in.
    * - anything else
      - error 5, the whole write-back is dropped and acknowledged
 
@@ -482,12 +483,12 @@ a flip of that agent in progress.
   as owner in device bias and the record is free again.
 * A request of another agent for an owned line is answered with an error grant, without a
   snoop or a memory access. So is a request of the owner itself, which the cache never
-  sends. The request takes its turn on each sector like any other: a held sector makes it
-  wait, and the error grant for the sector is sent when the request is decided with the
-  sector free. An error grant sent earlier could reach the agent before a snoop of the same
-  sector that is still on its way, which the agent must never see before its acknowledge.
-  A request decided before the line enters the flip record is served normally, and the
-  no-data upgrade then snoops it.
+  sends. The request takes its turn on each sector like any other, and its error grant is
+  a transaction of its own, which holds the sector in a transaction entry from the
+  decision to its acknowledge. An agent that dropped a sector silently is still listed in
+  the filter, so the no-data upgrade that follows may snoop it, and that snoop must not
+  reach it before the acknowledge of its error grant. A request decided before the line
+  enters the flip record is served normally, and the no-data upgrade then snoops it.
 * A release of an owned line is acknowledged at once and returns the line to host bias:
   the record marks it released, and after the 16th release the page entry returns to
   host bias and the record is free. After an error grant stopped a flip to device bias,
@@ -516,8 +517,8 @@ bk_home keeps every host obligation of the cache specification for window addres
        writes, and waiters are served only after that.
    * - no snoop for a granted sector before its acknowledge
      - The sector is held until the acknowledge, and an eviction takes only a line with no
-       open entry. An error grant is sent only for a sector that nothing holds, and its
-       requester is not listed in the filter.
+       open entry. An error grant for an owned line holds its sector until its
+       acknowledge like any transaction.
    * - snoop responses, acknowledges and write-backs taken whatever else it waits for
      - `Flow control`_
    * - an upgrade grant carries data for every sector the agent lost
