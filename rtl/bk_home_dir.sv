@@ -114,6 +114,7 @@ module bk_home_dir
   logic         [      SLOT_W-1:0] d2_slot;
   pt_entry_t                       d2_page;
   logic                            owned;
+  logic                            self_owned;
   logic                            flip_free;
   logic                            release_owner;
   logic                            flip_take;
@@ -317,6 +318,7 @@ module bk_home_dir
       .page_device    (d2_page.device),
       .page_owner     (d2_page.owner),
       .owned          (owned),
+      .self_owned     (self_owned),
       .flip_free      (flip_free),
       .release_owner  (release_owner),
       .flip_take      (flip_take),
@@ -353,6 +355,7 @@ module bk_home_dir
       .wb_free      (wb_free),
       .entry_waiting(entry_waiting),
       .owned        (owned),
+      .self_owned   (self_owned),
       .flip_free    (flip_free),
       .release_owner(release_owner),
       .flip_take    (flip_take),

@@ -22,6 +22,7 @@ module bk_home_dir_decide
 
     // page bias and flip records
     input  logic owned,
+    input  logic self_owned,
     input  logic flip_free,
     input  logic release_owner,
     output logic flip_take,
@@ -201,12 +202,7 @@ module bk_home_dir_decide
 
   // request: wait, refuse or serve each sector
   always_comb begin
-    // a no-data upgrade takes its whole line at once, whatever sectors its woken record names
-    if (is_flip) begin
-      considered = '1;
-    end else begin
-      considered = op.woken ? (op.req.mask & op.wake_mask) : op.req.mask;
-    end
+    considered = op.woken ? (op.req.mask & op.wake_mask) : op.req.mask;
     for (int s = 0; s < SECTORS; s++) begin
       blocked[s] = match.busy[s] || (match.handed[s] && match.handed_rec[s] != rec);
       others[s] = current[s] & ~me;
@@ -215,13 +211,10 @@ module bk_home_dir_decide
     end
     waiting = considered & blocked;
     open_sectors = considered & ~blocked;
-    if (is_flip && (|waiting)) begin
-      // it queues on one blocked sector at a time, so that it is never on two wait lists
-      waiting = waiting & (~waiting + SECTORS'(1));
-      open_sectors = '0;
-    end
-    refused = (owned || (is_flip && !flip_free)) ? open_sectors : '0;
-    served  = open_sectors & ~refused;
+    // a woken no-data upgrade goes on with the line that its first sectors took
+    refused = ((owned && !(is_flip && op.woken && self_owned)) || (is_flip && !flip_free)) ?
+        open_sectors : '0;
+    served = open_sectors & ~refused;
   end
 
   // way and entries
@@ -344,6 +337,15 @@ module bk_home_dir_decide
       end
       if (!is_flip) begin
         row_out.plru = plru_touched;
+      end
+    end
+    // a refused requester is not left in the filter, so that no snoop reaches it before its acknowledge
+    if (is_req && !hold && hit && (|refused)) begin
+      for (int s = 0; s < SECTORS; s++) begin
+        if (refused[s]) begin
+          row_out.way[hit_way].sharers[s] = current[s] & ~me;
+          row_out.way[hit_way].excl[s] = current_excl[s] && ((current[s] & ~me) != '0);
+        end
       end
     end else if (((is_wb && wb_taken) || is_snpres) && !is_bad && hit) begin
       for (int s = 0; s < SECTORS; s++) begin

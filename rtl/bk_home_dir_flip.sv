@@ -17,6 +17,7 @@ module bk_home_dir_flip
 
     // line state for the decision
     output logic owned,
+    output logic self_owned,
     output logic flip_free,
     output logic release_owner,
 
@@ -90,6 +91,7 @@ module bk_home_dir_flip
   assign own_to_host = own.busy && own.direction == TO_HOST && own.page == page;
   assign own_aborting = own_to_device && (own.lines & line_bit) != '0;
   assign flip_free = !own.busy || own_to_device;
+  assign self_owned = own_aborting || (page_device && page_owner == agent);
   assign release_owner = (page_device && page_owner == agent && (!own.busy || own_to_host)) ||
       own_aborting;
 
@@ -100,7 +102,9 @@ module bk_home_dir_flip
     page_set = 1'b0;
     page_set_device = 1'b0;
     page_set_owner = agent;
-    if (flip_take) begin
+    if (flip_take && page_device) begin
+      // a late sector of a flip that has already given the page to its agent
+    end else if (flip_take) begin
       lines_next = (own_to_device ? own.lines : '0) | line_bit;
       own_next.busy = !(&lines_next);
       own_next.direction = TO_DEVICE;

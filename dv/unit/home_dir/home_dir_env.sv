@@ -576,6 +576,7 @@ module home_dir_env
       mask_t blocked;
       mask_t open_sectors;
       mask_t waiting;
+      bit self_owned;
       mask_t refused;
       mask_t served;
       bit is_flip;
@@ -594,19 +595,18 @@ module home_dir_env
       rec = {op.req.agent, op.req.txn};
       is_flip = op.req.op == BKH_REQ_UPGRADE && op.req.nodata;
       is_shared = op.req.op == BKH_REQ_RD_SHARED;
-      considered = (op.woken && !is_flip) ? (op.req.mask & op.wake_mask) : op.req.mask;
+      considered = op.woken ? (op.req.mask & op.wake_mask) : op.req.mask;
       for (int s = 0; s < BKH_SECTORS; s++) begin
         blocked[s] = m.busy[s] || (m.handed[s] && m.handed_rec[s] != rec);
       end
       open_sectors = considered & ~blocked;
       waiting = considered & blocked;
-      // a no-data upgrade is decided for its whole line, and waits on its lowest blocked sector
-      if (is_flip && waiting != '0) begin
-        waiting = waiting & (~waiting + mask_t'(1));
-        open_sectors = '0;
-      end
       flip_refused = is_flip && flip_busy[agent] && !(!flip_to_host[agent] && flip_page[agent] == page_of(line));
-      refused = (line_owned(agent, line, is_flip) || flip_refused) ? open_sectors : '0;
+      // a woken no-data upgrade goes on with a line that its own first sectors took
+      self_owned = (flip_busy[agent] && !flip_to_host[agent] && flip_page[agent] == page_of(line) &&
+                    flip_lines[agent][line[3:0]]) || (device_page(page_of(line)) && page_owner[page_of(line)] == agent);
+      refused = ((line_owned(agent, line, is_flip) && !(is_flip && op.woken && self_owned)) || flip_refused) ?
+          open_sectors : '0;
       served = open_sectors & ~refused;
 
       need_way = way < 0 && served != '0 && !is_flip;
@@ -835,6 +835,26 @@ module home_dir_env
       return;
     end
     if (want.action != BKH_DO_REQ || want.wait_way || want.wait_entry) return;
+    if (way >= 0) begin
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        if (want.error_grant[s]) begin
+          ref_sharers[set][way][s] &= ~me;
+          if (ref_sharers[set][way][s] == '0) ref_excl[set][way][s] = 1'b0;
+        end
+      end
+    end
+    if (want.flip && device_page(page)) begin
+      // a late sector of a flip that has given the page to its agent
+      if (way >= 0) begin
+        for (int s = 0; s < BKH_SECTORS; s++) begin
+          if (want.serve[s]) begin
+            ref_sharers[set][way][s] = '0;
+            ref_excl[set][way][s] = 1'b0;
+          end
+        end
+      end
+      return;
+    end
     if (want.flip) begin
       if (!flip_busy[agent]) flip_lines[agent] = '0;
       flip_busy[agent] = 1'b1;
