@@ -155,14 +155,14 @@ A request is decided sector by sector, over its mask or, for a woken request, ov
 sectors it was woken for. A sector is blocked when an entry holds it or when it has been
 handed to another record. A blocked sector puts the request on the wait list of the
 sector's holder (``wait_on``). An open sector of an owned line gets an error grant, whoever
-asks. So does every open sector of a no-data upgrade from an agent whose flip record
-covers another page. The other open sectors are served.
+asks, and the requester leaves the filter for that sector so that no later snoop reaches
+it before its acknowledge. So does every open sector of a no-data upgrade from an agent
+whose flip record covers another page. The other open sectors are served.
 
-A no-data upgrade is decided for all four sectors of its line at once, because its grant
-must follow the snoops of every sector and the line is marked in the flip record when it
-is served. When a sector is blocked it serves nothing and waits on its lowest blocked
-sector only, so that it is never on two wait lists. A woken no-data upgrade is decided
-over all four sectors again, whatever sectors its woken record names.
+A no-data upgrade is served sector by sector like any request, and its line is marked in
+the flip record at its first served sector. Its sectors that had to wait come back as a
+woken no-data upgrade of the agent that now owns the line, through its own record or the
+page entry, and are served rather than refused.
 
 .. list-table::
    :header-rows: 1
