@@ -713,6 +713,7 @@ module bk_home_tt
         .req_alloc   (txn_alloc),
         .req_entry   (txn_entry),
         .req_serve   (serve),
+        .req_refused (errg),
         .req_rec     (cmd_rec),
         .cmd         (cmd),
         .xfer_valid  (xfer_valid),

@@ -13,6 +13,7 @@ module bk_home_tt_entry
     input logic                                          req_alloc,
     input logic         [BKH_ENTRY_W-1:0]                req_entry,
     input logic         [BKH_SECTORS-1:0]                req_serve,
+    input logic         [BKH_SECTORS-1:0]                req_refused,
     input logic         [  BKH_REC_W-1:0]                req_rec,
     // an entry takes the fields of its own sectors from the command and the messages
     /* verilator lint_off UNUSEDSIGNAL */
@@ -380,6 +381,13 @@ module bk_home_tt_entry
           sec_d[s].head = xfer_head[s];
           sec_d[s].tail = xfer_tail[s];
         end
+      end
+    end
+
+    // sectors of a request answered with an error grant are no longer awaited by its others
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      if ((req_refused != '0) && (req_entry == ME) && (sec_d[s].rec == req_rec) && sec_d[s].grant_need) begin
+        sec_d[s].req_mask = sec_d[s].req_mask & ~req_refused;
       end
     end
 
