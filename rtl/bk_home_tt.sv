@@ -316,8 +316,10 @@ module bk_home_tt
       logic [ENTRY_IDX_W-1:0] holder;
       logic holder_ok;
       holder = ENTRY_IDX_W'(cmd.wait_on[s]);
+      // a request never waits behind a sector handed to itself
       holder_ok = (32'(cmd.wait_on[s]) < ENTRIES) && view[holder].held[s] &&
-          (view[holder].line[BKH_WLINE_W-1:0] == op.req.line[BKH_WLINE_W-1:0]);
+          (view[holder].line[BKH_WLINE_W-1:0] == op.req.line[BKH_WLINE_W-1:0]) &&
+          !(view[holder].handed[s] && (view[holder].rec[s] == cmd_rec));
       app_valid[s] = waits[s] && holder_ok;
       app_link[s] = view[holder].waiters[s];
       app_tail[s] = view[holder].tail[s];

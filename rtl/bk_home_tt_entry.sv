@@ -168,7 +168,8 @@ module bk_home_tt_entry
     view.idle = valid_q && (held == '0);
     for (int s = 0; s < BKH_SECTORS; s++) begin
       view.open[s] = valid_q && open[s];
-      view.busy[s] = valid_q && (open[s] || (sec_q[s].waiters && !sec_q[s].handed));
+      // a handed sector belongs to its waiter even while its last owner's write is going
+      view.busy[s] = valid_q && !sec_q[s].handed && (open[s] || sec_q[s].waiters);
       view.held[s] = valid_q && held[s];
       view.handed[s] = valid_q && sec_q[s].handed;
       view.hand_req[s] = valid_q && !open[s] && sec_q[s].waiters && !sec_q[s].handed;
