@@ -937,10 +937,10 @@ module bk_tb_tests
   `include "bk_tb_tests_race.svh"
   `include "bk_tb_tests_progress.svh"
   `include "bk_tb_tests_cover.svh"
+  `include "bk_tb_tests_bound.svh"
 `ifdef BK_TB_HOME
   `include "bk_home_tb_system.svh"
 `endif
-  `include "bk_tb_tests_bound.svh"
 
   // one method a test: Verilator inlines every task a process calls, and the tests inlined into the
   // selection below made one function too large to compile
@@ -1325,13 +1325,13 @@ module bk_tb_tests
       "cov_snoop_evict": test_list::cov_snoop_evict();
       "cov_flip_storm": test_list::cov_flip_storm();
       "cov_device_snoop": test_list::cov_device_snoop();
-`ifdef BK_TB_HOME
-      "home_system": test_home_system();
-`endif
       "snoop_burst": test_list::snoop_burst();
       "store_holdback": test_list::store_holdback();
       "merge_bound": test_list::merge_bound();
       "bound_throttle": test_list::bound_throttle();
+`ifdef BK_TB_HOME
+      "home_system": test_home_system();
+`endif
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
