@@ -217,4 +217,30 @@ These items are open in release 1.0. Figures name the make target that measured 
      - The tables have not been through synthesis yet. The line match (256 compares of 20
        bits and OR trees), the per-agent snoop picks over 224 entries and the search for the
        entry that handed a sector to a woken request are the deepest paths expected.
-
+   * - ``home_flip`` and ``home_flip_clash`` fail
+     - A no-data upgrade whose sectors are held by other agents' read-own transactions is
+       granted those sectors after their snoop data is written, but the sector that no agent
+       holds is never granted, so the flip never ends (``make test TESTS=home_flip``, no flip
+       done in 20,000 cycles). The same happens when two agents flip the same page. Both tests
+       are listed in ``dv/known_failing.txt``.
+   * - ``home_perf_rd`` fails
+     - Once the filter is full and every new line evicts one, eight agents reading at random
+       get 0.50 sectors per cycle (``make test TESTS=home_perf_rd``) against the 0.8 of the
+       bk_home specification. The same bench gets 1.00 before the filter is full, so each read
+       then costs two directory operations, the request and the eviction's snoop outcome. The
+       test is listed in ``dv/known_failing.txt``.
+   * - ``home_system`` fails
+     - With bk_home as the home of the window lines behind a router per instance, the two
+       caches stop completing engine requests after about 15,000 cycles, host-line requests
+       included, with every channel idle and one granted window sector never acknowledged by
+       its cache. Which block stops first is not known yet. The same bench with the
+       behavioural home of ``dv/home/fake`` passes (``home_system_bench``). The test is listed
+       in ``dv/known_failing.txt``.
+   * - bk_home bench under Verilator
+     - ``home_bench`` built by Verilator reports that a response held by the behavioural home
+       changed before its ready, which the default simulator does not report for the same
+       run. The cause is not found, so the bk_home tests are not yet part of the coverage run.
+   * - bk_home completion bound
+     - The bench checks every request sector against the specification's bound with its own
+       open requests per agent (64), which gives about 4,000,000 cycles. The bound is far above
+       anything a run reaches, so a hang shows as open work at the end of the drain instead.

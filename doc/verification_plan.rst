@@ -880,8 +880,12 @@ Tests
        be snooped from the new owner
    * - ``home_flip``
      - ``tb_home``
-     - flips both ways by two agents on four pages with seven other agents on the same
-       lines, write-backs and holders in flight, error grants to the other agents
+     - flips both ways by two agents, each on two pages of its own, with seven other agents
+       on the same lines, write-backs and holders in flight, error grants to the other agents
+   * - ``home_flip_clash``
+     - ``tb_home``
+     - the same with both flipping agents on the same four pages, which software must not do;
+       every request must still be answered
    * - ``home_errors``
      - ``tb_home``
      - wrong agent field, address outside the window, unmatched snoop response and
@@ -903,7 +907,9 @@ Tests
      - two ``bk_cache`` instances with bk_home as the home of the window lines (a router per
        instance sends them to agent ports 0 and 1, the rest to the host model): sharing and
        transfers on 512 window lines, scatter-adds on four lines, a flip of a window page to
-       device bias and back, all read beats checked against the cache's reference model
+       device bias and back, all read beats checked against the cache's reference model, and
+       a maintenance flush of the window before the final sweep, so that every dirty window
+       sector reaches memory through bk_home
    * - ``home_bench``, ``home_system_bench``
      - ``tb_home``, ``tb_top``
      - ``home_basic`` and ``home_system`` on the behavioural home
@@ -912,3 +918,51 @@ Every test ends by draining all traffic, checking the model's end state, and com
 home's counters (requests by kind, snoops, memory reads and writes, error grants) and its
 ERR_COUNT with what the bench saw. A test fails when its own checks or the model's count is
 zero.
+
+Figures
+~~~~~~~
+
+Each figure is printed by its test as a ``FIGURE`` line (``make test TESTS=<test>``). The
+targets are those of the bk_home interface specification, Performance section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 18 32
+
+   * - Figure
+     - Target
+     - Result
+     - Test
+   * - request to AR, no snoop
+     - at most 8
+     - 8 cycles
+     - ``home_latency``
+   * - R beat to first grant flit
+     - at most 4
+     - 4 cycles
+     - ``home_latency``
+   * - request to snoop
+     - at most 8
+     - 7 cycles
+     - ``home_latency``
+   * - random read-shared rate, filter full
+     - at least 0.8
+     - 0.50 sectors per cycle (fails)
+     - ``home_perf_rd``
+   * - back-invalidations per read, filter full
+     - 1 (every miss evicts)
+     - 1.00 (default), 0.996 (small)
+     - ``home_perf_rd``, ``home_h3``
+   * - snoops per request, sharing
+     - reported
+     - 1.30
+     - ``home_basic``
+   * - snoops open at one agent at most
+     - at most 8
+     - 8
+     - ``home_h2``
+   * - worst request latency
+     - bound 4,075,336
+     - 754 cycles (``home_basic``), 1,042 (``home_h4``)
+     - ``home_basic``, ``home_h4``
+
