@@ -213,6 +213,16 @@ These items are open in release 1.0. Figures name the make target that measured 
        all four as held when it forwards the eviction to younger operations, so a request
        for a free sector of the victim in those cycles is woken at once and goes through
        the pipe again.
+   * - bk_home directory pipe, timing
+     - The pipe has not been through synthesis yet. The decision in D2 (about 30 logic
+       levels from the forwarded row to the new row) and the path from the D0 pick through
+       ``match_line`` into the tables' line compare are the deepest paths expected.
+   * - bk_home directory pipe, counts
+     - The pipe still drives request and write-back counts on its ``evt`` output, which the
+       top leaves unconnected because ingress counts requests, refused ones included.
+   * - bk_home reduced configuration
+     - With ``BKH_CFG_SMALL`` the page table has 256 entries indexed by the low 8 bits of
+       the page, so pages 256 apart share their bias entry.
    * - bk_home tables, timing
      - The tables have not been through synthesis yet. The line match (256 compares of 20
        bits and OR trees), the per-agent snoop picks over 224 entries and the search for the
