@@ -238,7 +238,7 @@ module bk_home_tt
     txn_entry = hint_ok ? cmd.entry : (hist_ok ? hist_pick : new_txn);
   end
 
-  assign txn_alloc_valid = (serve != '0) && txn_alloc;
+  assign txn_alloc_valid = ((serve | errg) != '0) && txn_alloc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,13 +294,9 @@ module bk_home_tt
       xfer_tail[s]  = view[ENTRY_IDX_W'(from_entry[s])].tail[s];
       hclr_valid[s] = 1'b0;
       hclr_keep[s]  = 1'b0;
-      if (from_found[s] && serve[s] && (from_entry[s] != txn_entry)) begin
+      if (from_found[s] && (serve[s] || errg[s]) && (from_entry[s] != txn_entry)) begin
         xfer_valid[s] = view[ENTRY_IDX_W'(from_entry[s])].waiters[s];
         hclr_valid[s] = 1'b1;
-      end
-      if (from_found[s] && errg[s]) begin
-        hclr_valid[s] = 1'b1;
-        hclr_keep[s]  = 1'b1;
       end
     end
   end
@@ -413,7 +409,7 @@ module bk_home_tt
 
   assign ack_ready = 1'b1;
   assign ack_known = (32'(ack.agent) < AGENTS) && (32'(ack.txn) < BKH_REQ_IDS);
-  assign ack_row_write = serve != '0;
+  assign ack_row_write = (serve | errg) != '0;
   assign cmd_rec_index = rec_index(op.req.agent, op.req.txn);
   assign ack_rec_index = rec_index(ack.agent, ack.txn);
 
@@ -440,9 +436,9 @@ module bk_home_tt
       ack_q_valid <= ack_valid;
       ack_q_known <= ack_known;
       ack_q_err   <= ack_known && err_answered[ack_rec_index];
-      if ((errg != '0) || is_bad_req) begin
+      if (is_bad_req) begin
         err_answered[cmd_rec_index] <= 1'b1;
-      end else if (serve != '0) begin
+      end else if ((serve | errg) != '0) begin
         err_answered[cmd_rec_index] <= 1'b0;
       end
     end
@@ -558,10 +554,10 @@ module bk_home_tt
   logic error_grant;
 
   always_comb begin
-    now_valid = wb_ack_now || is_bad_req || (errg != '0);
+    now_valid = wb_ack_now || is_bad_req;
     now_wback = wb_ack_now;
     now.rec   = cmd_rec;
-    now.mask  = is_bad_req ? req_mask : errg;
+    now.mask  = is_bad_req ? req_mask : '0;
   end
 
   bk_home_tt_resp #(
@@ -711,11 +707,11 @@ module bk_home_tt
     ) u_entry (
         .clk         (clk),
         .rst_n       (rst_n),
-        .req_valid   (serve != '0),
+        .req_valid   ((serve | errg) != '0),
         .req_alloc   (txn_alloc),
         .req_entry   (txn_entry),
         .req_serve   (serve),
-        .req_refused (errg),
+        .req_error   (errg),
         .req_rec     (cmd_rec),
         .cmd         (cmd),
         .xfer_valid  (xfer_valid),
@@ -908,10 +904,6 @@ module bk_home_tt
   assert property (@(posedge clk) disable iff (!rst_n) (alloc_bits & ~free_q) == '0);
   a_count_txn :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(txn_count) == $countones(txn_pool));
-  a_woken_handed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      is_req && op.woken && !cmd.wait_entry && !cmd.wait_way |->
-      ((serve & ~from_found & op.wake_mask) == '0) || 1'b1);
 `endif
 
 endmodule

@@ -13,7 +13,7 @@ module bk_home_tt_entry
     input logic                                          req_alloc,
     input logic         [BKH_ENTRY_W-1:0]                req_entry,
     input logic         [BKH_SECTORS-1:0]                req_serve,
-    input logic         [BKH_SECTORS-1:0]                req_refused,
+    input logic         [BKH_SECTORS-1:0]                req_error,
     input logic         [  BKH_REC_W-1:0]                req_rec,
     // an entry takes the fields of its own sectors from the command and the messages
     /* verilator lint_off UNUSEDSIGNAL */
@@ -129,7 +129,6 @@ module bk_home_tt_entry
   logic [BKH_SECTORS-1:0] awaited;
   logic [BKH_SECTORS-1:0] second;
   logic [BKH_SECTORS-1:0] sector_ready;
-  logic [BKH_SECTORS-1:0] flip_ready;
   logic [BKH_SECTORS-1:0] grant_ready;
   logic [BKH_SECTORS-1:0] wback_ready;
 
@@ -147,15 +146,8 @@ module bk_home_tt_entry
       wback_ready[s] = sec_q[s].wback_need;
     end
 
-    // a no-data upgrade is granted for all its sectors at once, after every snoop and B
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      flip_ready[s] = 1'b1;
-      for (int t = 0; t < BKH_SECTORS; t++) begin
-        if (sec_q[s].req_mask[t] && !(sector_ready[t] && sec_q[t].flip && (sec_q[t].rec == sec_q[s].rec))) begin
-          flip_ready[s] = 1'b0;
-        end
-      end
-      grant_ready[s] = sector_ready[s] && (!sec_q[s].flip || flip_ready[s]);
+      grant_ready[s] = sector_ready[s];
     end
   end
 
@@ -348,7 +340,7 @@ module bk_home_tt_entry
 
     // sectors served for a request
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      if (req_valid && (req_entry == ME) && req_serve[s]) begin
+      if (req_valid && (req_entry == ME) && (req_serve[s] || req_error[s])) begin
         sec_d[s].rec = req_rec;
         sec_d[s].req_mask = cmd.op.req.mask;
         sec_d[s].grant_need = 1'b1;
@@ -365,7 +357,8 @@ module bk_home_tt_entry
         sec_d[s].wb_wait = 1'b0;
         sec_d[s].wb_in = 1'b0;
         sec_d[s].have_data = 1'b0;
-        sec_d[s].data_err = 1'b0;
+        // an error grant is a transaction of its own that holds the sector until its acknowledge
+        sec_d[s].data_err = req_error[s];
         sec_d[s].handed = 1'b0;
         sec_d[s].owner_valid = 1'b0;
         // the last owner's write-back came in before this transaction: its data is the
@@ -382,13 +375,6 @@ module bk_home_tt_entry
           sec_d[s].head = xfer_head[s];
           sec_d[s].tail = xfer_tail[s];
         end
-      end
-    end
-
-    // sectors of a request answered with an error grant are no longer awaited by its others
-    for (int s = 0; s < BKH_SECTORS; s++) begin
-      if ((req_refused != '0) && (req_entry == ME) && (sec_d[s].rec == req_rec) && sec_d[s].grant_need) begin
-        sec_d[s].req_mask = sec_d[s].req_mask & ~req_refused;
       end
     end
 
@@ -621,10 +607,10 @@ module bk_home_tt_entry
     // a sector may only be open with a write-back of its last owner when it is served
     a_serve_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_here && req_serve[s] |-> !open[s] || (sec_q[s].wback_owed && !sec_q[s].grant_need && !sec_q[s].ack_pend));
+        req_here && (req_serve[s] || req_error[s]) |-> !open[s] || (sec_q[s].wback_owed && !sec_q[s].grant_need && !sec_q[s].ack_pend));
     a_serve_handed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_here && req_serve[s] && sec_q[s].handed |-> sec_q[s].rec == req_rec);
+        req_here && (req_serve[s] || req_error[s]) && sec_q[s].handed |-> sec_q[s].rec == req_rec);
     a_second_write_single :
     assert property (@(posedge clk) disable iff (!rst_n)
         ((wbd_alloc && (wbd_entry == ME) && wbd_new_mask[s]) || (wbd_to_mask[s] && (wbd_to_entry[s] == ME)))

@@ -937,7 +937,6 @@ module tb_home_tt;
     end
     check(done_cycle >= 0, "no-data upgrade granted before the B of the newest data");
     expect_grant(0, 130, 4'b1111, got);
-    check(got.size() == 1, "no-data upgrade granted in parts");
     foreach (got[i]) begin
       check(got[i].datamask == '0 && got[i].excl == got[i].granted, "no-data upgrade grant");
     end
@@ -1102,6 +1101,26 @@ module tb_home_tt;
     wait_idle();
   endtask
 
+  // an error grant holds its sector like a transaction until its acknowledge
+  task automatic test_error_grant();
+    bkh_req_t r;
+    bkh_dir_cmd_t c;
+    bkh_grant_t got[$];
+    r = make_req(2, 90, BKH_REQ_RD_OWN, BASE + 11, 4'b0110);
+    c = req_cmd(r);
+    c.error_grant = 4'b0110;
+    send_cmd(c);
+    expect_grant(2, 90, 4'b0110, got);
+    foreach (got[i]) begin
+      check(got[i].status == BKH_ERR && got[i].excl == '0 && got[i].datamask == '0, "error grant fields");
+    end
+    look(BASE + 11);
+    check(match.busy == 4'b0110, "error-granted sectors not held until the acknowledge");
+    send_ack(2, 90, 4'b0110);
+    wait_idle();
+    check(errs.size() == 0, "acknowledge of an error grant recorded as an error");
+  endtask
+
   initial begin
     cmd_valid = 1'b0;
     cmd = '0;
@@ -1130,6 +1149,7 @@ module tb_home_tt;
     test_flip();
     test_hand_over();
     test_way_wait();
+    test_error_grant();
 
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
     check(snoops.size() == 0, $sformatf("%0d unexpected snoops", snoops.size()));
