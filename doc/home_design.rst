@@ -585,8 +585,8 @@ line match.
 A sector is granted once its snoops are answered, no write-back is awaited, its memory read
 has returned and its data is in (when the grant carries data). Ready sectors of one request
 (the same record and request mask) with the same status go in one grant, so the grants of
-one request are disjoint. A no-data upgrade is granted in one grant for all its sectors,
-after every snoop is answered and every write of its newest data has its B. Dirty data from a snoop response or a
+one request are disjoint. A no-data upgrade is granted sector by sector, each after its
+snoops are answered and every write of its newest data has its B. Dirty data from a snoop response or a
 write-back is always written to memory, and the sector stays open until that write has its
 B. A read error gives a grant with status ERR for that sector.
 
@@ -603,8 +603,9 @@ The tables carry out every command in the cycle it arrives.
      - Work in the tables
    * - ``BKH_DO_REQ``
      - ``wait_entry`` or ``wait_way`` put the record on the entry list or on the way list of
-       ``set`` and nothing else is done. Otherwise the ``serve`` sectors start in the line's
-       transaction entry, ``error_grant`` sectors are answered from the queue, and each
+       ``set`` and nothing else is done. Otherwise the ``serve`` and ``error_grant`` sectors start in
+       the line's transaction entry, an error-granted sector as a transaction of its own
+       that is granted with status ERR at once and held until its acknowledge, and each
        ``wait_sector`` sector joins the wait list of ``wait_on``. With ``evict`` set, the
        victim sectors that have holders start in a new eviction entry.
    * - ``BKH_DO_WB_ENTRY``, ``BKH_DO_WB_TO``
@@ -693,7 +694,7 @@ Acknowledges and slots
 The acknowledge map holds, per record, the transaction entry of its last served command and
 is read when an acknowledge arrives, so the acknowledge reaches its entry one cycle later. An
 acknowledge for sectors that no entry awaits records ``BKH_ERR_ACK_MATCH``, unless the
-record's last answer was an error grant. Every write-back record (agent, id below 128) has a count of its
+record's last answer was the error grant of a bad request, which holds no entry. Every write-back record (agent, id below 128) has a count of its
 sectors still waiting for their B, which decides the part that acknowledges. A data slot
 is given back once its readers are done:
 the response unit (``grant_done``) for granted data and the memory write (``wdone``) for

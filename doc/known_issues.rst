@@ -206,8 +206,8 @@ These items are open in release 1.0. Figures name the make target that measured 
        with the 16 agents that the package allows, where they must move behind the RAM
        wrapper.
    * - bk_home tables, acknowledge check
-     - An acknowledge for a record whose last answer was an error grant is taken without
-       an error, whatever its sectors, because error grants hold no entry.
+     - An acknowledge for a record whose last answer was the error grant of a bad request
+       is taken without an error, whatever its sectors, because such a grant holds no entry.
    * - bk_home tables, eviction sectors
      - An eviction entry holds only the victim's sectors that have holders. The pipe takes
        all four as held when it forwards the eviction to younger operations, so a request
