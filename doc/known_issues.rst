@@ -227,12 +227,6 @@ These items are open in release 1.0. Figures name the make target that measured 
      - The tables have not been through synthesis yet. The line match (256 compares of 20
        bits and OR trees), the per-agent snoop picks over 224 entries and the search for the
        entry that handed a sector to a woken request are the deepest paths expected.
-   * - ``home_flip`` and ``home_flip_clash`` fail
-     - A no-data upgrade whose sectors are held by other agents' read-own transactions is
-       granted those sectors after their snoop data is written, but the sector that no agent
-       holds is never granted, so the flip never ends (``make test TESTS=home_flip``, no flip
-       done in 20,000 cycles). The same happens when two agents flip the same page. Both tests
-       are listed in ``dv/known_failing.txt``.
    * - ``home_perf_rd`` fails
      - Once the filter is full and every new line evicts one, eight agents reading at random
        get 0.50 sectors per cycle (``make test TESTS=home_perf_rd``) against the 0.8 of the
@@ -243,7 +237,8 @@ These items are open in release 1.0. Figures name the make target that measured 
      - With bk_home as the home of the window lines behind a router per instance, the two
        caches stop completing engine requests after about 15,000 cycles, host-line requests
        included, with every channel idle and one granted window sector never acknowledged by
-       its cache. Which block stops first is not known yet. The same bench with the
+       its cache (``make test TESTS=home_system``, 6,000 cycles of traffic, stopped at 22,000).
+       Which block stops first is not known yet. The same bench with the
        behavioural home of ``dv/home/fake`` passes (``home_system_bench``). The test is listed
        in ``dv/known_failing.txt``.
    * - bk_home bench under Verilator

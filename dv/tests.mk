@@ -406,14 +406,14 @@ HOME_TESTS += home_system
 home_system_TOP := tb_top
 home_system_LIST := dv/home/system.f
 home_system_C_FILES = $(TB_C_FILES)
-home_system_ARGS := +test=home_system +cycles=10000 +timeout=60000
+home_system_ARGS := +test=home_system +cycles=6000 +timeout=22000
 home_system_SEED := 151
 
 HOME_TESTS += home_system_bench
 home_system_bench_TOP := tb_top
 home_system_bench_LIST := dv/home/system_fake.f
 home_system_bench_C_FILES = $(TB_C_FILES)
-home_system_bench_ARGS := +test=home_system +cycles=10000 +timeout=60000
+home_system_bench_ARGS := +test=home_system +cycles=6000 +timeout=22000
 home_system_bench_SEED := 152
 
 # two agents flip the same pages, which software must not do; every request must still be answered

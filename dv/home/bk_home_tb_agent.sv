@@ -68,7 +68,6 @@ module bk_home_tb_agent
   // miss entries and write-back tracker
   bit         mshr_live[MSHRS];
   line_addr_t mshr_line[MSHRS];
-  bit         mshr_bad[MSHRS];
   bit         wbt_live[WB_IDS];
   bit         wbt_raw[WB_IDS];
   line_addr_t wbt_line[WB_IDS];
@@ -222,7 +221,6 @@ module bk_home_tb_agent
       if (txn < 0) return 0;
       mshr_live[txn] = 1;
       mshr_line[txn] = line;
-      mshr_bad[txn] = raw;
       mshrs_used++;
       lines[line].txn = txn;
     end
@@ -285,10 +283,6 @@ module bk_home_tb_agent
     for (int s = 0; s < 4; s++) versions[s] = version;
     push_data_req(req_header(BKH_REQ_WRITEBACK, id, line, mask), versions, 1);
     return 1;
-  endfunction
-
-  function automatic void raw_flit(input bk_home_req_flit_t flit);
-    push_req(flit, 1);
   endfunction
 
   function automatic void raw_srsp(input bk_home_srsp_flit_t flit);
@@ -422,7 +416,6 @@ module bk_home_tb_agent
         if (txn < 0) return 0;
         mshr_live[txn] = 1;
         mshr_line[txn] = line;
-        mshr_bad[txn] = 1;
         mshrs_used++;
         lines[line].txn = txn;
         lines[line].pending |= command.mask;

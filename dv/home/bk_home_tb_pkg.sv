@@ -70,10 +70,6 @@ package bk_home_tb_pkg;
     input int line,
     input int mask
   );
-  import "DPI-C" function int bkh_ref_writeback_refused(
-    input int agent,
-    input int txn
-  );
   import "DPI-C" function int bkh_ref_wb_ack(
     input int agent,
     input int txn
@@ -108,19 +104,6 @@ package bk_home_tb_pkg;
     input int agent,
     input int line,
     input int sector
-  );
-  import "DPI-C" function int bkh_ref_version(
-    input int line,
-    input int sector
-  );
-  import "DPI-C" function int bkh_ref_memory_version(
-    input int line,
-    input int sector
-  );
-  import "DPI-C" function int bkh_ref_owner(input int line);
-  import "DPI-C" function void bkh_ref_forget(
-    input int agent,
-    input int txn
   );
   import "DPI-C" function int bkh_ref_final();
   import "DPI-C" function void bkh_ref_reset();

@@ -219,7 +219,6 @@ module bk_home
   endfunction
 
   function automatic void mem_read(input txn_c t, input int sector);
-    write_t unused;
     for (int id = 0; id < 128; id++)
       if (!read_live[id]) begin
         axi_ax_t ar = '0;

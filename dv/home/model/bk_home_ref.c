@@ -29,7 +29,6 @@ typedef struct {
   uint8_t lost;
   uint8_t read_err;
   uint8_t touched;
-  uint8_t mem_writes;
   // agent + 1 that a no-data upgrade granted the sector to, until its release
   uint8_t flip_owner;
 } sector_t;
@@ -285,11 +284,14 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
     stat_error_grants++;
     check(excl == 0 && datamask == 0, "agent %d txn %d error grant with excl %x datamask %x", agent, txn,
           excl, datamask);
+    // the sectors of an error grant stay invalid at the agent, an S copy under an upgrade included
     for (int sector = 0; sector < SECTORS; sector++)
-      if (granted >> sector & 1)
+      if (granted >> sector & 1) {
         check(error_grant_allowed(agent, request, sector),
               "agent %d txn %d line %05x sector %d: error grant with no error, bad request or device owner",
               agent, txn, request->line, sector);
+        set_state(sector_of(request->line, sector), agent, ST_I);
+      }
   } else {
     line_t *owner = &lines[request->line];
     // a no-data upgrade is served sector by sector, so a sector is the flipping agent's from its own grant
@@ -469,11 +471,6 @@ int bkh_ref_wb_ack(int agent, int txn) {
   return (int)(errors - before);
 }
 
-// a write-back that the home must refuse; its data never reaches memory
-int bkh_ref_writeback_refused(int agent, int txn) {
-  writebacks[agent][txn & (WB_IDS - 1)].live = 0;
-  return 0;
-}
 
 int bkh_ref_snoop(int agent, int op, int id, int line, int mask) {
   long before = errors;
@@ -585,14 +582,9 @@ int bkh_ref_dev_write(int agent, int line, int sector) {
   return (int)entry->latest;
 }
 
-int bkh_ref_version(int line, int sector) { return (int)sector_of((uint32_t)line, sector)->latest; }
 
-int bkh_ref_memory_version(int line, int sector) { return (int)sector_of((uint32_t)line, sector)->mem; }
 
-int bkh_ref_owner(int line) { return lines[line & LINE_MASK].owner; }
 
-// a request that the home answers without a transaction of its own
-void bkh_ref_forget(int agent, int txn) { requests[agent][txn].live = 0; }
 
 // end of test: nothing outstanding, and memory holds every sector that no agent holds dirty
 int bkh_ref_final(void) {
