@@ -9,6 +9,7 @@ include tools/tools.mk
 
 # design builds
 CACHE_LIST := rtl/bk_cache.f
+HOME_LIST := rtl/bk_home.f
 PRIMS_LIST := rtl/bk_prims.f
 MACRO_MODELS := $(wildcard rtl/asap7/*.sv)
 PRIM_BUILDS := bk_rst_sync bk_rr_arb,N=4 bk_fifo,DEPTH=3 bk_fifo,DEPTH=8 \
@@ -24,6 +25,7 @@ SLANG_LINT := slang -q -Werror
 
 # tests: every dv/unit/<name>/test.f, and the top-level tests of dv/tests.mk
 TOP_TESTS :=
+HOME_TESTS :=
 include dv/tests.mk
 TB_C_FILES ?= $(if $(wildcard dv/tb/c_files.txt),$(shell grep -v '^#' dv/tb/c_files.txt))
 
@@ -64,9 +66,11 @@ test_row = $(1)$(TAB)$(2)$(TAB)$(3)$(TAB)$(4)$(TAB)$(or $($(1)_SEED),1)$(TAB)$(o
   SIM_INIT,$(or $($(1)_SEED),1))) $($(1)_ARGS)
 unit_c_files = $(wildcard dv/unit/$(1)/*.c) $(if $(wildcard dv/unit/$(1)/c_files.txt),$(shell \
   grep -v '^#' dv/unit/$(1)/c_files.txt))
+HOME_C_FILES := $(wildcard dv/home/model/*.c)
 MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/test.f,$(call \
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
-  test_row,$(t),tb_top,$(or $($(t)_LIST),dv/tb/tb.f),$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))
+  test_row,$(t),tb_top,$(or $($(t)_LIST),dv/tb/tb.f),$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))$(foreach t,$(HOME_TESTS),$(call \
+  test_row,$(t),$($(t)_TOP),$(or $($(t)_LIST),dv/home/tb.f),$(or $($(t)_C_FILES),$(HOME_C_FILES)))$(NEWLINE))
 
 .PHONY: tools lint test elab coverage model formal synth layout eqcheck eqcheck-design eqcheck-routed gls clean
 
@@ -88,6 +92,8 @@ lint:
 	$(SLANG_LINT) -f $(CACHE_LIST) --top bk_cache
 	$(VERILATOR_LINT) -f $(CACHE_LIST) syn/bk_cache_reduced.sv --top-module bk_cache_reduced | { grep -v '^- ' || true; }
 	$(SLANG_LINT) -f $(CACHE_LIST) syn/bk_cache_reduced.sv --top bk_cache_reduced
+	$(VERILATOR_LINT) -f $(HOME_LIST) --top-module bk_home | { grep -v '^- ' || true; }
+	$(SLANG_LINT) -f $(HOME_LIST) --top bk_home
 
 test:
 	$(shell mkdir -p $(BUILD)/test/$(SIM))$(file >$(BUILD)/test/$(SIM)/manifest.tsv,$(MANIFEST))
@@ -121,6 +127,7 @@ elab:
 	$(foreach build,$(PRIM_BUILDS),$(call ELAB_CMD,$(call top_of,$(build)),$(PRIMS_LIST),$(call \
 	  params_of,$(build)))$(NEWLINE))
 	$(call ELAB_CMD,bk_cache,$(CACHE_LIST))
+	$(call ELAB_CMD,bk_home,$(HOME_LIST))
 
 # line and branch coverage of every unit and top-level test under Verilator: the unit benches build side
 # by side on one thread each, then the top-level bench on JOBS threads

@@ -163,3 +163,70 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - reduced configuration
      - With ``BK_CFG_SMALL`` the pages of the window alias in the bias table, and a flip
        parks only requests to the exact page it flips.
+   * - bk_home channel flow control
+     - The specification lets ``agt_req_ready`` fall only in reset, initialization and while
+       a write-back has no data-buffer room, and ``agt_srsp_ready`` only in reset and
+       initialization. In the RTL both can also fall for a few cycles while a flit waits for
+       the slot allocation port, which serves one message a cycle over every agent, for a
+       data-buffer write port, which R beats take first, or for room in the two-entry queues
+       toward the directory pipe and the tables. None of these waits depends on a message of
+       an agent.
+   * - bk_home memory error agent
+     - Errors 7 and 8 are recorded with agent 0, not with the agent whose request or
+       write-back the access served, because the memory requests from the tables
+       (``bkh_mem_rd_t``, ``bkh_mem_wr_t``) carry no agent.
+   * - bk_home reuse of an id
+     - The specification drops a request whose ``txn`` names an open record of another line
+       or with one of its sectors open (error 10). Ingress holds such a request for up to
+       255 cycles first and takes it if acknowledges close the record meanwhile, because
+       the agent's acknowledge can arrive after its next request on the other channel.
+       The specification does not yet describe this wait.
+   * - bk_home tables, per-record arrays
+     - The write-back part counts (3 bits per agent and write-back id) and the list flags
+       (one bit per record) are flops. Both stay under 4,096 bits with 9 agents, but not
+       with the 16 agents that the package allows, where they must move behind the RAM
+       wrapper.
+   * - bk_home tables, acknowledge check
+     - An acknowledge for a record whose last answer was the error grant of a bad request
+       is taken without an error, whatever its sectors, because such a grant holds no entry.
+   * - bk_home tables, eviction sectors
+     - An eviction entry holds only the victim's sectors that have holders. The pipe takes
+       all four as held when it forwards the eviction to younger operations, so a request
+       for a free sector of the victim in those cycles is woken at once and goes through
+       the pipe again.
+   * - bk_home directory pipe, timing
+     - The pipe has not been through synthesis yet. The decision in D2 (about 30 logic
+       levels from the forwarded row to the new row) and the path from the D0 pick through
+       ``match_line`` into the tables' line compare are the deepest paths expected.
+   * - bk_home directory pipe, counts
+     - The pipe still drives request and write-back counts on its ``evt`` output, which the
+       top leaves unconnected because ingress counts requests, refused ones included.
+   * - bk_home reduced configuration
+     - With ``BKH_CFG_SMALL`` the page table has 256 entries indexed by the low 8 bits of
+       the page, so pages 256 apart share their bias entry.
+   * - bk_home tables, timing
+     - The tables have not been through synthesis yet. The line match (256 compares of 20
+       bits and OR trees), the per-agent snoop picks over 224 entries and the search for the
+       entry that handed a sector to a woken request are the deepest paths expected.
+   * - ``home_perf_rd`` fails
+     - Once the filter is full and every new line evicts one, eight agents reading at random
+       get 0.50 sectors per cycle (``make test TESTS=home_perf_rd``) against the 0.8 of the
+       bk_home specification. The same bench gets 1.00 before the filter is full, so each read
+       then costs two directory operations, the request and the eviction's snoop outcome. The
+       test is listed in ``dv/known_failing.txt``.
+   * - ``home_system`` fails
+     - With bk_home as the home of the window lines behind a router per instance, the two
+       caches stop completing engine requests after about 15,000 cycles, host-line requests
+       included, with every channel idle and one granted window sector never acknowledged by
+       its cache (``make test TESTS=home_system``, 6,000 cycles of traffic, stopped at 22,000).
+       Which block stops first is not known yet. The same bench with the
+       behavioural home of ``dv/home/fake`` passes (``home_system_bench``). The test is listed
+       in ``dv/known_failing.txt``.
+   * - bk_home bench under Verilator
+     - ``home_bench`` built by Verilator reports that a response held by the behavioural home
+       changed before its ready, which the default simulator does not report for the same
+       run. The cause is not found, so the bk_home tests are not yet part of the coverage run.
+   * - bk_home completion bound
+     - The bench checks every request sector against the specification's bound with its own
+       open requests per agent (64), which gives about 4,000,000 cycles. The bound is far above
+       anything a run reaches, so a hang shows as open work at the end of the drain instead.

@@ -938,6 +938,9 @@ module bk_tb_tests
   `include "bk_tb_tests_progress.svh"
   `include "bk_tb_tests_cover.svh"
   `include "bk_tb_tests_bound.svh"
+`ifdef BK_TB_HOME
+  `include "bk_home_tb_system.svh"
+`endif
 
   // one method a test: Verilator inlines every task a process calls, and the tests inlined into the
   // selection below made one function too large to compile
@@ -1326,6 +1329,9 @@ module bk_tb_tests
       "store_holdback": test_list::store_holdback();
       "merge_bound": test_list::merge_bound();
       "bound_throttle": test_list::bound_throttle();
+`ifdef BK_TB_HOME
+      "home_system": test_home_system();
+`endif
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
