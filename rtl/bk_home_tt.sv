@@ -276,7 +276,6 @@ module bk_home_tt
   logic [BKH_SECTORS-1:0][BKH_REC_W-1:0] xfer_head;
   logic [BKH_SECTORS-1:0][BKH_REC_W-1:0] xfer_tail;
   logic [BKH_SECTORS-1:0] hclr_valid;
-  logic [BKH_SECTORS-1:0] hclr_keep;
 
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
@@ -293,7 +292,6 @@ module bk_home_tt
       xfer_head[s]  = view[ENTRY_IDX_W'(from_entry[s])].head[s];
       xfer_tail[s]  = view[ENTRY_IDX_W'(from_entry[s])].tail[s];
       hclr_valid[s] = 1'b0;
-      hclr_keep[s]  = 1'b0;
       if (from_found[s] && (serve[s] || errg[s]) && (from_entry[s] != txn_entry)) begin
         xfer_valid[s] = view[ENTRY_IDX_W'(from_entry[s])].waiters[s];
         hclr_valid[s] = 1'b1;
@@ -392,8 +390,8 @@ module bk_home_tt
     end
   end
 
-  // completion acknowledges: record to entry, one cycle; a record whose last answer was an
-  // error grant has no entry, and its acknowledge is taken without one
+  // completion acknowledges: record to entry, one cycle; the error grant of a bad request has
+  // no entry, and its acknowledge is taken without one
   logic ack_row_write;
   logic [BKH_ENTRY_W-1:0] ack_entry;
   logic ack_known;
@@ -764,7 +762,6 @@ module bk_home_tt
         .hp_last     (hp_last),
         .hclr_valid  (hclr_valid),
         .hclr_entry  (from_entry),
-        .hclr_keep   (hclr_keep),
         .app_valid   (app_valid),
         .app_entry   (cmd.wait_on),
         .app_rec     (cmd_rec),

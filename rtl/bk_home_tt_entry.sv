@@ -88,7 +88,6 @@ module bk_home_tt_entry
     input logic                                    hp_last,
     input logic [BKH_SECTORS-1:0]                  hclr_valid,
     input logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] hclr_entry,
-    input logic [BKH_SECTORS-1:0]                  hclr_keep,
     input logic [BKH_SECTORS-1:0]                  app_valid,
     input logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] app_entry,
     input logic [  BKH_REC_W-1:0]                  app_rec,
@@ -498,12 +497,10 @@ module bk_home_tt_entry
     end
 
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      // hand-over ended by an error grant, or the list moved to the entry that serves it
+      // the list moved to the entry that serves the handed sector
       if (hclr_valid[s] && (hclr_entry[s] == ME)) begin
-        sec_d[s].handed = 1'b0;
-        if (!hclr_keep[s]) begin
-          sec_d[s].waiters = 1'b0;
-        end
+        sec_d[s].handed  = 1'b0;
+        sec_d[s].waiters = 1'b0;
       end
 
       // join a wait list
