@@ -227,4 +227,11 @@ These items are open in release 1.0. Figures name the make target that measured 
      - The tables have not been through synthesis yet. The line match (256 compares of 20
        bits and OR trees), the per-agent snoop picks over 224 entries and the search for the
        entry that handed a sector to a woken request are the deepest paths expected.
+   * - bk_home read rate
+     - ``make test TESTS=home_perf_rd`` measures 0.50 sectors per cycle against the 0.8 of
+       the requirements. In the 20,000-cycle window a new request was always waiting, yet
+       the pipe sent 10,007 commands, none of them a wait, and ``free_evicts`` was zero in
+       9,054 cycles. Eviction entries that live about 190 cycles, or a pick that holds
+       every operation while no eviction entry is free, would each explain it. The cause
+       has not been found yet.
 
