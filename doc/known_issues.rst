@@ -229,9 +229,9 @@ These items are open in release 1.0. Figures name the make target that measured 
        entry that handed a sector to a woken request are the deepest paths expected.
    * - bk_home read rate
      - ``make test TESTS=home_perf_rd`` measures 0.50 sectors per cycle against the 0.8 of
-       the requirements. In the 20,000-cycle window a new request was always waiting, yet
-       the pipe sent 10,007 commands, none of them a wait, and ``free_evicts`` was zero in
-       9,054 cycles. Eviction entries that live about 190 cycles, or a pick that holds
-       every operation while no eviction entry is free, would each explain it. The cause
-       has not been found yet.
-
+       the requirements. In the 20,000-cycle window a new request was always waiting, every
+       read evicted a line with a holder (10,007 eviction entries for 10,007 commands), and
+       ``free_evicts`` was zero in 9,054 cycles, so the pipe held new requests back for
+       lack of an eviction entry. With 32 eviction entries this rate means an eviction
+       lives about 64 cycles, most of it the snoop-invalidate round trip to the agent. The
+       0.8 target needs either a shorter round trip or more eviction entries.
