@@ -211,9 +211,11 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - ``home_perf_rd`` fails
      - Once the filter is full and every new line evicts one, eight agents reading at random
        get 0.50 sectors per cycle (``make test TESTS=home_perf_rd``) against the 0.8 of the
-       bk_home specification. The same bench gets 1.00 before the filter is full, so each read
-       then costs two directory operations, the request and the eviction's snoop outcome. The
-       test is listed in ``dv/known_failing.txt``.
+       bk_home specification. The same bench gets 1.00 before the filter is full. In the measured window every read evicted a
+       line with a holder, and no eviction entry was free in 9,054 of 20,000 cycles, so the pipe
+       held new requests back. With 32 eviction entries this rate means an eviction lives about
+       64 cycles, most of it the snoop-invalidate round trip. The 0.8 target needs a shorter
+       round trip or more eviction entries. The test is listed in ``dv/known_failing.txt``.
    * - ``home_system`` fails
      - With bk_home as the home of the window lines behind a router per instance, the two
        caches stop completing engine requests after about 15,000 cycles, host-line requests
