@@ -1072,3 +1072,234 @@ testbench with every ready input high unless stated otherwise.
      - one operation per cycle
      - at most one directory operation per request and one per snoop outcome, and none for
        an eviction on the request's path
+
+Protocol model
+--------------
+
+The home's rules are checked with a Murphi model (``model/bk_home.m``), run with rumur by
+``make model`` like the cache's models. The model's home follows this document. Three
+agents, which behave as the cache specification describes, share two lines that fall in one
+filter set of one way, so every new line evicts the other. Each line has one sector, and
+the page is made of both lines. Every agent has its own request, response, snoop and
+snoop-response channel, each a FIFO one message deep, and nothing is ordered across
+channels. Memory completes each write at its B, writes in any order, and answers a read
+with its contents when the R beat returns, so a read passes any write whose B has not
+come.
+
+Agents cache one line at a time. They send read-shared, read-own and upgrade, store into E
+and M sectors, drop clean lines silently, evict dirty lines with a write-back that their
+tracker holds until its acknowledge, and acknowledge a grant in a later step, so a line can
+be evicted before or after its acknowledge. Snoops are answered at once from the stable
+state, with ``wbpend`` for a sector in the tracker. A flip sends a no-data upgrade for each
+line, stores to device memory through its own AXI writes in device bias, and releases each
+line once its writes have their B.
+
+The start state picks one of two runs, and one execution covers both. In the eviction run
+all three agents act, at most two of them with a request or write-back open at once. In
+the flip run two agents act, one of which may flip the page while the other requests its
+lines. The home decides each message in one step and sends its grants, snoops and
+acknowledges as soon as they are ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Property
+     - Kind
+     - Meaning
+   * - single writer or many readers
+     - invariant
+     - Per sector, at most one agent holds E or M or owns the page in device bias, and then
+       no agent holds S.
+   * - every read returns the last written value
+     - invariant and assertions
+     - Every S, E and M copy is current. Every grant with data carries the last written
+       value when it is installed, and a device-bias read finds it in memory.
+   * - dirty data written back exactly once or still held
+     - invariant
+     - At most one current dirty copy of a sector exists (M, a write-back or snoop data on
+       its way, a memory write not yet completed, a device write). When memory is stale,
+       exactly one exists.
+   * - no lost wake-up
+     - invariants
+     - A sector with waiters is held by an entry, and way waiters wait for a line that has
+       an open entry.
+   * - every request completes
+     - liveness, full size only
+     - From every state a state is reachable in which every agent has no request, no
+       acknowledge and no write-back open and no flip in progress.
+   * - no deadlock
+     - rumur check
+     - Every state has a rule that changes it.
+   * - unexpected messages
+     - assertions
+     - A grant for an unrequested sector, a snoop of a sector whose acknowledge is owed or of
+       a device-bias line, an acknowledge, snoop response or write-back that matches
+       nothing, a second snoop of one sector to one agent, mixed grants for one no-data
+       upgrade, a release of a line the agent does not own, and the like.
+
+Data is tracked as in the cache's models, one bit per copy that says whether it holds the
+last written value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 16 44
+
+   * - Size
+     - States
+     - Rules fired
+     - Run time
+   * - full (``make model``)
+     - 657,812
+     - 2,545,748
+     - 365 s on 4 threads, liveness included
+   * - CI (two agents)
+     - 267,860
+     - not recorded
+     - 176 s on 2 threads with liveness, before the CI size left it out
+
+No property fails at either size. The times were taken on a shared machine with a load
+average near 50, while other runs were going, so they are upper bounds.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+* More than one sector per line. Several sectors in one snoop, the sector-by-sector wait
+  lists of one line (H2, H4) and write-backs split between a write-back entry and a
+  transaction are not checked. An earlier two-sector version ran past 1.6 million states
+  without an error, but did not finish.
+* Channels deeper than one message, and a third agent with a request open while two
+  others have theirs.
+* More than one set or way, the pseudo-LRU choice, and the limits of the transaction,
+  eviction and write-back tables, so entry waiters are not checked. Way waiters are.
+* The snoop id pool, which never runs out with two lines, and the data buffer.
+* Two agents flipping one page at once, which software must not do.
+* Requests of more than one sector, reset, registers and every error except the error
+  grant for a line owned in device bias.
+
+Decisions
+~~~~~~~~~
+
+The model found five faults in the first version of this document and of the model, which
+the rules here now prevent.
+
+* An error grant was sent at once while a snoop of the same sector, from an eviction or the
+  flip that took the line, was on its way to the same agent. Error grants now take their
+  turn on the sector and are transactions that hold it until their acknowledge.
+* The acknowledge of an error grant was matched to the same agent's next request for the
+  sector, which had already been granted. A request whose ``txn`` still has acknowledges
+  on their way is now held until they arrive.
+* An agent that had dropped a sector silently was still listed, and the flip's snoop
+  reached it after its error grant and before its acknowledge (the reason error grants
+  hold the sector).
+* The owner's write-back arrived while another agent's error grant held the sector, which
+  snoops nobody. The error grant's transaction now takes the data.
+* A no-data upgrade of the last line, woken after the page entry had been written, opened
+  a new flip record. The record now takes only a line that the agent does not own yet.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each rule below is a constant in ``bk_home.m``. Turning it off and running the CI size on
+one thread gives the counterexample, which is kept as a test input in ``dv/tests/cases``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 36 26 18
+
+   * - Rule turned off
+     - Failure
+     - Rule adopted
+     - Test input
+   * - ``RULE_WB_HOLDS``
+     - A write-back entry frees its sector as soon as its write is sent. Another agent's
+       read-shared reads memory before the write's B and is granted the old value (H1).
+     - A write-back holds its sectors until the B.
+     - ``home_wb_holds_sector.case``
+   * - ``RULE_DIRTY_TO_MEMORY``
+     - Dirty data from a snoop-shared is forwarded in the grant but not written. Both agents
+       hold clean S copies and memory is stale.
+     - Dirty snoop data is always written to memory.
+     - ``home_dirty_to_memory.case``
+   * - ``RULE_WBPEND_WAIT``
+     - A back-invalidation ends on a ``wbpend`` response. The announced write-back then
+       finds no entry that waits for it and is dropped.
+     - After ``wbpend`` the entry waits for the write-back and writes its data.
+     - ``home_wbpend_wait.case``
+   * - ``RULE_FLIP_WAITS_WRITES``
+     - A no-data upgrade is granted while the write of the dirty data its snoop returned has
+       no B, and the new owner reads the old value in device bias.
+     - The no-data grant waits until no write of the sector is outstanding.
+     - ``home_flip_waits_writes.case``
+   * - ``RULE_ERROR_GRANT``
+     - A read-shared for a line owned in device bias is served, and the line has two
+       writers.
+     - Requests for an owned line get error grants.
+     - ``home_error_grant.case``
+   * - ``RULE_WAKE_NEXT``
+     - The oldest waiter of a sector, woken when an eviction ends, waits for a way and
+       leaves the sector free. The next waiter is never woken.
+     - A woken waiter that does not take its sector wakes the next one.
+     - ``home_wake_next.case``
+   * - ``RULE_UPGRADE_DATA``
+     - An upgrade waits behind a way waiter while a back-invalidation takes the
+       requester's S copy, and is then granted without data.
+     - An upgrade carries data for a sector on which the filter does not list the
+       requester when it is decided.
+     - ``home_upgrade_lost_copy.case``
+
+Test input format
+~~~~~~~~~~~~~~~~~
+
+A case file in ``dv/tests/cases/home_*.case`` lists the events at the ports of bk_home in
+order, one per line, as ``<who> <action> <field>=<value> ...``. Lines A and B fall in one
+filter set, and agents are numbered as in the model. The events up to the failing point are
+those of the counterexample, and the events after it follow the protocol with the rule in
+place. ``expect`` lines name what bk_home must send at that point and ``check`` lines what
+must hold. A line that starts with ``#`` is a comment.
+
+The replay test uses ``BKH_CFG_SMALL``. It places A and B in one set and first fills the
+set's other way with a line whose grant the testbench leaves unacknowledged, so that the
+way of A or B is the only one a new line can take. Memory holds the same value in every
+sector at the start, and every store writes a new value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Line
+     - Meaning
+   * - ``config agents=N filter_ways=1``
+     - the size the case assumes
+   * - ``agent request agent=A op=OP line=L sector=S`` or ``sectors=S``
+     - agent A puts a request on its channel (``rd_shared``, ``rd_own``, ``upgrade``,
+       ``upgrade_nodata``, ``writeback``, ``release``), where it stays until a ``home
+       take``
+   * - ``agent store``, ``agent evict``, ``agent flip``
+     - a store into an E or M sector, the line leaving the agent (clean sectors silently,
+       dirty ones by the write-back that follows), a flip of the page started by software
+   * - ``agent compack agent=A line=L sector=S``
+     - the agent's acknowledge, put on its snoop-response channel
+   * - ``agent snoop_response agent=A line=L sector=S state=i|s data=0|1 wbpend=0|1``
+     - the agent's answer to the snoop, put on its snoop-response channel
+   * - ``home take agent=A``, ``home take_srsp agent=A``
+     - bk_home is given the first message of the agent's request or snoop-response
+       channel
+   * - ``memory read_data line=L sector=S``
+     - the R beat of the sector, carrying what memory holds at that moment
+   * - ``memory write_response line=L sector=S``
+     - memory performs the write of the sector and returns its B
+   * - ``expect read``, ``expect write``
+     - an AR or AW for the sector
+   * - ``expect snoop agent=A op=inv|shared line=L sector=S``
+     - a snoop of that sector
+   * - ``expect grant agent=A line=L sector=S excl=0|1 data=0|1 status=ok|err``
+     - a grant of that sector
+   * - ``expect wb_ack agent=A line=L``
+     - the write-back acknowledge
+   * - ``check no_read``, ``check no_grant``, ``check no_error``
+     - no AR for the sector, no grant of it, and no error recorded, up to the next event
+   * - ``check grant ... value=last``, ``check memory ... value=last``, ``check bias``
+     - the grant's data or memory holds the last value written, the agent's bias
+   * - ``check done``
+     - every request has completed

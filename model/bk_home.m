@@ -29,7 +29,6 @@ const
   RULE_UPGRADE_DATA: true;
   RULE_ERROR_GRANT: true;
   RULE_WAKE_NEXT: true;
-  RULE_FLIP_OWN_FIRST: true;
 
 type
   Agent: scalarset(NUM_AGENTS);
@@ -398,7 +397,7 @@ end;
 function line_open(l: Line): boolean;
 begin
   return exists s: Sector do
-    home[l][s].kind != K_NONE | wait[l][s].count > 0 | writes_out(l, s)
+    home[l][s].kind != K_NONE | wait[l][s].count > 0
   end;
 end;
 
@@ -603,7 +602,7 @@ begin
 
   -- the flip record takes the line at the first served sector, unless the page entry or
   -- the record already has it
-  if op = OP_NODATA & RULE_FLIP_OWN_FIRST & !owns(a, l) then
+  if op = OP_NODATA & !owns(a, l) then
     record_active[a] := true;
     record_to_host[a] := false;
     record_lines[a][l] := true;
@@ -611,13 +610,6 @@ begin
 
   for s: Sector do
     if free[s] then serve(a, op, l, s); end;
-  end;
-
-  if op = OP_NODATA & !RULE_FLIP_OWN_FIRST & !owns(a, l)
-     & forall s: Sector do home[l][s].kind = K_TXN & home[l][s].req = a end then
-    record_active[a] := true;
-    record_to_host[a] := false;
-    record_lines[a][l] := true;
   end;
 
   -- all lines of the page taken: the page entry records the owner
