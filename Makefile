@@ -105,7 +105,7 @@ test:
 MUTANTS_TABLE ?= dv/mutants/mutants.tsv
 # the mutated design is elaborated on its own, because some testbenches are too large for slang, and
 # the simulator then checks that the testbench builds, because it builds as it runs
-MUTANTS_CHECK ?= slang -q --top bk_cache -f rtl/bk_cache.f$(if $(SIM_BUILD_CHECK), && $(SIM_BUILD_CHECK))
+MUTANTS_CHECK ?= slang -q --top bk_cache -f rtl/bk_cache.f && slang -q --top bk_home -f rtl/bk_home.f$(if $(SIM_BUILD_CHECK), && $(SIM_BUILD_CHECK))
 UNITS ?=
 
 .PHONY: mutants mutant-proofs
