@@ -366,6 +366,12 @@ home_h5_TOP := tb_home_small
 home_h5_ARGS := +test=h5
 home_h5_SEED := 115
 
+# counterexamples of the protocol model, every home_*.case file
+HOME_TESTS += home_cases
+home_cases_TOP := tb_home_small
+home_cases_ARGS := +test=cases +root=$(CURDIR) +cases=$(shell ls $(CURDIR)/dv/tests/cases | grep '^home_.*\.case$$' | paste -sd, -)
+home_cases_SEED := 116
+
 # flips, errors and reset
 HOME_TESTS += home_flip
 home_flip_TOP := tb_home

@@ -629,6 +629,7 @@
         test_reset();
       end
       "latency": test_latency();
+      "cases": test_cases();
       "perf_rd": test_read_rate(8192, warmup, window, 8, 0.8);
       default: $fatal(1, "no test named %s", test_name);
     endcase

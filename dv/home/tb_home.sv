@@ -185,5 +185,6 @@ module tb_home
   end
 
   `include "bk_home_tb_tests.svh"
+  `include "bk_home_tb_cases.svh"
 
 endmodule
