@@ -3,6 +3,7 @@
   string case_seen[$];
   bit    case_recording;
   logic [BKH_LINE_W-1:0] case_txn_line[AGENTS][int];
+  logic [BKH_LINE_W-1:0] case_snoop_line[AGENTS][int];
 
   typedef string case_words_t[$];
 
@@ -71,6 +72,15 @@
                                             line, s, agt_rsp[a].excl[s], agt_rsp[a].datamask[s],
                                             agt_rsp[a].status == BKH_ERR ? "err" : "ok"));
       end
+      if (agt_snp_valid[a] && agt_snp_ready[a]) case_snoop_line[a][int'(agt_snp[a].id)] = agt_snp[a].line;
+      if (agt_srsp_valid[a] && agt_srsp_ready[a] && agt_srsp[a].last && agt_srsp[a].op == BKH_SRSP_SNOOP)
+        for (int s = 0; s < 4; s++)
+          if (agt_srsp[a].mask[s])
+            case_seen.push_back($sformatf("snoop_response agent=%0d line=%s sector=%0d state=%s data=%0d wbpend=%0d",
+                                          a, case_snoop_line[a].exists(int'(agt_srsp[a].id)) ?
+                                          case_line_name(case_base, case_snoop_line[a][int'(agt_srsp[a].id)]) : "?",
+                                          s, agt_srsp[a].kept_s[s] ? "s" : "i", agt_srsp[a].datamask[s],
+                                          agt_srsp[a].wbpend[s]));
       if (agt_snp_valid[a] && agt_snp_ready[a])
         for (int s = 0; s < 4; s++)
           if (agt_snp[a].mask[s])
@@ -152,6 +162,7 @@
     int failures_before = test_failures;
     int no_error = 0;
     command_t held[2][$];
+    bit flipping[2] = '{0, 0};
 
     file = $fopen({root, "/dv/tests/cases/", name}, "r");
     if (file == 0) begin
@@ -172,6 +183,7 @@
     case_base = 64 * (index + 1);
     case_seen.delete();
     foreach (case_txn_line[a]) case_txn_line[a].delete();
+    foreach (case_snoop_line[a]) case_snoop_line[a].delete();
     case_flips = 0;
     foreach (lines[n]) if (lines[n][0] == "agent" && lines[n].size() > 1 && lines[n][1] == "flip") case_flips = 1;
     case_recording = 1;
@@ -218,13 +230,25 @@
           case (what)
             "request": begin
               bkh_req_op_e op = case_op(case_field(words, "op"), known);
-              // sent when the case's home takes it, so the home sees the requests in the case's order
+              // a request is sent when the case's home takes it, so the home sees the case's order;
+              // a write-back leaves at once, and the no-data upgrades of a flip come with the flip
               command_t command;
-              command.kind = op == BKH_REQ_WRITEBACK ? CMD_WRITEBACK : CMD_REQUEST;
+              command.kind = CMD_REQUEST;
               command.op = op;
               command.line = line;
               command.mask = 4'b0001 << sector.atoi();
-              held[agent].push_back(command);
+              if (op == BKH_REQ_WRITEBACK) begin
+                order(agent, CMD_WRITEBACK, line, command.mask);
+                // the agent's channel holds a write-back that a snoop must find still pending
+                for (int later = n + 1; later < lines.size(); later++) begin
+                  if (lines[later][0] == "home" && lines[later][1] == "take" &&
+                      case_field(lines[later], "agent").atoi() == agent) break;
+                  if (lines[later][1] == "snoop_response" && case_field(lines[later], "wbpend") == "1" &&
+                      case_field(lines[later], "agent").atoi() == agent)
+                    knobs[agent].req_gap = 100;
+                end
+              end
+              else if (!(flipping[agent] && case_field(words, "op") == "upgrade_nodata")) held[agent].push_back(command);
             end
             "evict": begin
               // a write-back that follows carries the eviction, a clean line is dropped
@@ -232,19 +256,41 @@
               if (!writeback) order(agent, CMD_DROP, line, 4'b1111);
             end
             "flip": begin
-              if (case_field(words, "bias") == "device") order(agent, CMD_FLIP, case_line(case_base, "A"));
-              else known = 0;
+              command_t command;
+              command.kind = CMD_FLIP;
+              command.line = case_line(case_base, "A");
+              command.mask = 4'hf;
+              command.op = BKH_REQ_UPGRADE;
+              if (case_field(words, "bias") == "device") begin
+                held[agent].push_back(command);
+                flipping[agent] = 1;
+              end else known = 0;
             end
-            // the bench agent stores, acknowledges and answers snoops from its own state
-            "store", "compack", "snoop_response": ;
+            // the bench agent stores, acknowledges and answers snoops from its own state, and its
+            // answer must be the case's
+            "store", "compack": ;
+            "snoop_response":
+              expected.push_back($sformatf("snoop_response agent=%0d line=%s sector=%s state=%s data=%s wbpend=%s", agent,
+                                           line_name, sector, case_field(words, "state"), case_field(words, "data"),
+                                           case_field(words, "wbpend")));
             default: known = 0;
           endcase
         // the home takes messages, and memory answers, in their own time
         "home": begin
           known = what == "take" || what == "take_srsp";
-          if (what == "take" && held[agent].size() > 0) begin
+          if (what == "take" && knobs[agent].req_gap != 0) begin
+            knobs[agent].req_gap = 0;
+            for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+              @(posedge clk);
+              if (agt_req_valid[agent] && agt_req_ready[agent] && agt_req[agent].last) break;
+            end
+          end else if (what == "take" && held[agent].size() > 0) begin
             command_t command = held[agent].pop_front();
             order(agent, command.kind, command.line, command.mask, command.op);
+            for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+              @(posedge clk);
+              if (agt_req_valid[agent] && agt_req_ready[agent] && agt_req[agent].last) break;
+            end
           end
         end
         "memory": known = what == "read_data" || what == "write_response";
