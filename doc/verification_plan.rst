@@ -878,6 +878,15 @@ Tests
      - a read of the victim line by its holder and a read-own by an agent that never held
        it while the back-invalidation waits for a slow snoop response; a later reader must
        be snooped from the new owner
+   * - ``home_cases``
+     - ``tb_home_small``
+     - replays every counterexample of the home protocol model (``dv/tests/cases/home_*.case``,
+       read at run time) after a reset, and fails on a line it cannot replay. Each request is
+       sent when the case's home takes it, and every expected snoop, memory read or write,
+       grant (data, exclusivity, status) and write-back acknowledge, and the bench agents'
+       snoop answers, must be seen once. The cases' single way is reproduced by a third
+       agent whose stalled grant keeps the other way of the set open. Data values are left
+       to the reference model.
    * - ``home_flip``
      - ``tb_home``
      - flips both ways by two agents, each on two pages of its own, with seven other agents
