@@ -34,8 +34,10 @@
     return "";
   endfunction
 
-  // lines A and B share filter set 0 of the case; the filler takes the second way of tb_home_small
-  // a flip takes the 16-line page of B, so A then moves into that page
+  // The cases run on a filter of one way. tb_home_small has two, so A, B and a filler line F
+  // are placed in one set and F is kept in the second way. A flip takes a whole 16-line page,
+  // which holds no two lines of a set, so in a flip case A is moved into B's page and no
+  // longer shares B's set (neither flip case needs that collision).
   bit case_flips;
 
   function automatic logic [BKH_LINE_W-1:0] case_line(input int base, input string name);
@@ -188,7 +190,7 @@
     foreach (lines[n]) if (lines[n][0] == "agent" && lines[n].size() > 1 && lines[n][1] == "flip") case_flips = 1;
     case_recording = 1;
 
-    // reads pass slow writes, and data comes late enough for the case's other requests to be taken
+    // slow memory, so the case's other requests are taken while a read or write is open
     mem_knobs = plain_memory();
     mem_knobs.read_min = 40;
     mem_knobs.read_max = 40;
@@ -359,6 +361,7 @@
       expect_that(count == 0, $sformatf("case %s: ERR_COUNT %0d (status %h)", name, count, status));
     end
 
+    expect_that(expected.size() > 0, $sformatf("case %s: nothing expected", name));
     foreach (case_seen[i]) $display("%s: %s left over '%s'", test_name, name, case_seen[i]);
     $display("%s: %s %0d checks, %0s", test_name, name, test_checks - checks_before,
              test_failures == failures_before ? "pass" : "FAIL");
@@ -378,7 +381,7 @@
       end else name = {name, string'(list[i])};
     expect_that(names.size() > 0, "no case file given");
     foreach (names[i]) replay_case(root, names[i], i);
-    // the error grant and the dropped write-back cases leave errors behind
+    // error grants are counted in ERR_COUNT, and every reset clears the counters
     expected_errors = -1;
     check_counters = 0;
   endtask
