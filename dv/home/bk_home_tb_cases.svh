@@ -64,7 +64,8 @@
       if (agt_req_valid[a] && agt_req_ready[a] && agt_req[a].last)
         case_txn_line[a][int'(agt_req[a].txn)] = agt_req[a].line;
       if (agt_rsp_valid[a] && agt_rsp_ready[a] && agt_rsp[a].last) begin
-        string line = case_txn_line[a].exists(int'(agt_rsp[a].txn)) ?
+        string line;
+        line = case_txn_line[a].exists(int'(agt_rsp[a].txn)) ?
             case_line_name(case_base, case_txn_line[a][int'(agt_rsp[a].txn)]) : "?";
         if (agt_rsp[a].op == BKH_RSP_WB_ACK) case_seen.push_back($sformatf("wb_ack agent=%0d line=%s", a, line));
         else
