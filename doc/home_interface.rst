@@ -1096,8 +1096,8 @@ line once its writes have their B.
 
 The start state picks one of two runs, and one execution covers both. In the eviction run
 all three agents act, at most two of them with a request or write-back open at once. In
-the flip run two agents act, one of which may flip the page while the other requests its
-lines. The home decides each message in one step and sends its grants, snoops and
+the flip run two agents act, and either may flip the page while the other requests its
+lines, one flip at a time. The home decides each message in one step and sends its grants, snoops and
 acknowledges as soon as they are ready.
 
 .. list-table::
@@ -1152,14 +1152,15 @@ last written value.
    * - full (``make model``)
      - 657,812
      - 2,545,748
-     - 365 s on 4 threads, liveness included
-   * - CI (two agents)
-     - 267,860
-     - not recorded
-     - 176 s on 2 threads with liveness, before the CI size left it out
+     - 276 s on 8 threads, liveness included
+   * - CI (``make model MODEL_SIZE=ci``, two agents)
+     - 272,329
+     - 928,690
+     - 62 s on 2 threads, no liveness check
 
 No property fails at either size. The times were taken on a shared machine with a load
-average near 50, while other runs were going, so they are upper bounds.
+average near 60, so they are upper bounds. The CI size leaves out the liveness check
+because it roughly doubles the run time.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -1241,6 +1242,12 @@ one thread gives the counterexample, which is kept as a test input in ``dv/tests
        leaves the sector free. The next waiter is never woken.
      - A woken waiter that does not take its sector wakes the next one.
      - ``home_wake_next.case``
+   * - ``RULE_WRITE_ORDER``
+     - A read-own requester stores and writes the sector back before the write of the
+       dirty data its snoop returned has its B. The two writes complete out of order and
+       memory keeps the older value.
+     - A write of a sector starts only after the B of the previous one.
+     - ``home_write_order.case``
    * - ``RULE_UPGRADE_DATA``
      - An upgrade waits behind a way waiter while a back-invalidation takes the
        requester's S copy, and is then granted without data.
@@ -1297,8 +1304,9 @@ sector at the start, and every store writes a new value.
      - a grant of that sector
    * - ``expect wb_ack agent=A line=L``
      - the write-back acknowledge
-   * - ``check no_read``, ``check no_grant``, ``check no_error``
-     - no AR for the sector, no grant of it, and no error recorded, up to the next event
+   * - ``check no_read``, ``check no_write``, ``check no_grant``, ``check no_error``
+     - no AR or AW for the sector, no grant of it, and no error recorded, up to the next
+       event
    * - ``check grant ... value=last``, ``check memory ... value=last``, ``check bias``
      - the grant's data or memory holds the last value written, the agent's bias
    * - ``check done``

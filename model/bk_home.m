@@ -1433,11 +1433,13 @@ ruleset l: Line; s: Sector; i: 0..1 do
       q: QueuedWrite;
   begin
     w := writes[l][s][i];
-    if i = 0 & writes[l][s][1].valid then
-      writes[l][s][0] := writes[l][s][1];
-    else
-      undefine writes[l][s][0];
-      writes[l][s][0].valid := false;
+    if i = 0 then
+      if writes[l][s][1].valid then
+        writes[l][s][0] := writes[l][s][1];
+      else
+        undefine writes[l][s][0];
+        writes[l][s][0].valid := false;
+      end;
     end;
     undefine writes[l][s][1];
     writes[l][s][1].valid := false;
