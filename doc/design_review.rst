@@ -319,6 +319,63 @@ sectors, but not once the other snoops return data (G6).
      - none yet, listed in the known issues
      - no test yet
 
+bk_home
+-------
+
+The plan of bk_home was reviewed against the requirements and the cache's host port before
+its design started, hunting faults in ordinary operation, at limits and mode changes, and
+against the budgets. Each case below was fixed in the plan and is covered by a directed test
+on the standalone bench of bk_home.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 12 28 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Agent 0 writes back dirty sector 0 of line L with no transaction open on it, and agent
+       1's read-shared of the sector finds no holder and reads memory before the write's B.
+       AXI does not order the read after the write, so agent 1 gets the old value. A no-data
+       upgrade granted before that B goes wrong the same way.
+     - data corruption
+     - A write-back takes a write-back entry that holds its sectors until B. The line match
+       covers it, and the waiters are woken after the B.
+     - ``home_h1``
+   * - H2
+     - Agents 1 and 2 ask for different sectors of one line, and both need a snoop of agent 0.
+       Two outstanding snoops to agent 0 with one id would be matched to the wrong sectors.
+     - data corruption, hang
+     - Per-agent snoop id pools within the cache's limit of eight, mapped back to entries, and
+       one snoop per sector and agent at a time.
+     - ``home_h2``
+   * - H3
+     - A filter of 16,384 entries in 8-way sets fills after about 20,000 cycles of reads, and
+       then every miss waits for a back-invalidation round trip, about 0.6 sectors per cycle
+       against the 0.8 budget.
+     - budget miss
+     - The filter doubled to 4096 sets of 8 ways, the new line takes its way at once and its
+       read starts, the victim moves into an eviction entry of its own, and AXI read ids are
+       freed by the last beat.
+     - ``home_h3``, ``home_perf_rd`` (fails, see the known issues)
+   * - H4
+     - Under scatter-adds from every agent a waiter for sector 0 of a hot line waits until the
+       line's entry ends, which never happens while other sectors keep it open.
+     - hang
+     - Per-sector wait lists, the oldest waiter of a sector woken when that sector's
+       transaction ends.
+     - ``home_h4``
+   * - H5
+     - A back-invalidation of victim line V is running, and agent 2's read-own of V finds no
+       entry and is granted, then loses its ownership when the back-invalidation completes.
+     - data corruption
+     - The back-invalidation is a transaction on V in an eviction entry, and requests for V
+       wait until it ends.
+     - ``home_h5``
+
 Reading of the scatter-add target
 ---------------------------------
 
