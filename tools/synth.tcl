@@ -56,15 +56,23 @@ synthesize -stages $out_dir/stages
 
 # worst path and register count per unit, by its endpoints and cell names, and the arbitration stage from
 # the port unit into T1
-proc report_units {out_dir} {
-  set tag_t1 {g_pipe*u_tag_pipe.t1_* g_pipe*u_tag_pipe.u_tags.*}
-  set units {u_port u_port.* u_tag_pipe g_pipe*u_tag_pipe.* u_data u_data.* u_mshr u_mshr.* u_host u_host.*
-             u_evict u_evict.* u_mem u_mem.* u_maint u_maint.* u_regs u_regs.*}
+proc report_units {out_dir top} {
+  if {$top eq "bk_home"} {
+    set units {u_in u_in.* u_dir u_dir.* u_tt u_tt.* u_db u_db.* u_mem u_mem.* u_rsp u_rsp.* u_regs u_regs.*}
+  } else {
+    set units {u_port u_port.* u_tag_pipe g_pipe*u_tag_pipe.* u_data u_data.* u_mshr u_mshr.* u_host u_host.*
+               u_evict u_evict.* u_mem u_mem.* u_maint u_maint.* u_regs u_regs.*}
+  }
   set groups {}
   foreach {name pattern} $units {
     lappend groups $name [list -to [get_cells -quiet $pattern]]
   }
-  lappend groups arbitration [list -from [get_cells -quiet u_port.*] -to [get_cells -quiet $tag_t1]]
+  if {$top eq "bk_home"} {
+    lappend groups pick_to_match [list -from [get_cells -quiet u_dir.*] -to [get_cells -quiet u_tt.*]]
+  } else {
+    set tag_t1 {g_pipe*u_tag_pipe.t1_* g_pipe*u_tag_pipe.u_tags.*}
+    lappend groups arbitration [list -from [get_cells -quiet u_port.*] -to [get_cells -quiet $tag_t1]]
+  }
 
   # registers by the unit whose instance name they begin with
   set total 0
@@ -88,6 +96,7 @@ proc report_units {out_dir} {
     incr total
   }
   set registers(arbitration) "-"
+  set registers(pick_to_match) "-"
 
   set summary [list [format "%-12s %10s %10s  %s" group slack registers endpoint]]
   set paths {}
@@ -137,6 +146,6 @@ foreach line [split [read $handle] "\n"] {
 close $handle
 close $macros
 
-if {$top eq "bk_cache"} {
-  report_units $out_dir
+if {$top eq "bk_cache" || $top eq "bk_home"} {
+  report_units $out_dir $top
 }
