@@ -72,7 +72,7 @@ MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/t
   test_row,$(t),tb_top,$(or $($(t)_LIST),dv/tb/tb.f),$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))$(foreach t,$(HOME_TESTS),$(call \
   test_row,$(t),$($(t)_TOP),$(or $($(t)_LIST),dv/home/tb.f),$(or $($(t)_C_FILES),$(HOME_C_FILES)))$(NEWLINE))
 
-.PHONY: tools lint test elab coverage model formal synth layout eqcheck eqcheck-design eqcheck-routed gls clean
+.PHONY: synth-home tools lint test elab coverage model formal synth layout eqcheck eqcheck-design eqcheck-routed gls clean
 
 tools:
 	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format yosys sby python3 gcc g++; do \
@@ -202,6 +202,14 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $(SYNTH_DIR)
 	cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/macros.rpt
+
+# synthesis of bk_home alone, with the same script and constraints
+HOME_SYNTH_DIR := $(BUILD)/synth_home
+
+synth-home:
+	@mkdir -p $(HOME_SYNTH_DIR)
+	$(SYNTH_CMD) $(HOME_LIST) syn/bk_cache.sdc $(HOME_SYNTH_DIR) bk_home
+	cat $(HOME_SYNTH_DIR)/results.rpt $(HOME_SYNTH_DIR)/macros.rpt $(HOME_SYNTH_DIR)/units.rpt
 
 $(SYNTH_DIR)/libraries.txt: $(SYNTH_INPUTS)
 	@mkdir -p $(SYNTH_DIR)
