@@ -9,6 +9,7 @@ include tools/tools.mk
 
 # design builds
 CACHE_LIST := rtl/bk_cache.f
+HOME_LIST := rtl/bk_home.f
 PRIMS_LIST := rtl/bk_prims.f
 MACRO_MODELS := $(wildcard rtl/asap7/*.sv)
 PRIM_BUILDS := bk_rst_sync bk_rr_arb,N=4 bk_fifo,DEPTH=3 bk_fifo,DEPTH=8 \
@@ -24,6 +25,7 @@ SLANG_LINT := slang -q -Werror
 
 # tests: every dv/unit/<name>/test.f, and the top-level tests of dv/tests.mk
 TOP_TESTS :=
+HOME_TESTS :=
 include dv/tests.mk
 TB_C_FILES ?= $(if $(wildcard dv/tb/c_files.txt),$(shell grep -v '^#' dv/tb/c_files.txt))
 
@@ -64,11 +66,13 @@ test_row = $(1)$(TAB)$(2)$(TAB)$(3)$(TAB)$(4)$(TAB)$(or $($(1)_SEED),1)$(TAB)$(o
   SIM_INIT,$(or $($(1)_SEED),1))) $($(1)_ARGS)
 unit_c_files = $(wildcard dv/unit/$(1)/*.c) $(if $(wildcard dv/unit/$(1)/c_files.txt),$(shell \
   grep -v '^#' dv/unit/$(1)/c_files.txt))
+HOME_C_FILES := $(wildcard dv/home/model/*.c)
 MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/test.f,$(call \
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
-  test_row,$(t),tb_top,dv/tb/tb.f,$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))
+  test_row,$(t),tb_top,$(or $($(t)_LIST),dv/tb/tb.f),$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))$(foreach t,$(HOME_TESTS),$(call \
+  test_row,$(t),$($(t)_TOP),$(or $($(t)_LIST),dv/home/tb.f),$(or $($(t)_C_FILES),$(HOME_C_FILES)))$(NEWLINE))
 
-.PHONY: tools lint test elab coverage model formal synth layout eqcheck eqcheck-design eqcheck-routed gls clean
+.PHONY: synth-home tools lint test elab coverage model formal synth layout eqcheck eqcheck-design eqcheck-routed gls clean
 
 tools:
 	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format yosys sby python3 gcc g++; do \
@@ -88,6 +92,8 @@ lint:
 	$(SLANG_LINT) -f $(CACHE_LIST) --top bk_cache
 	$(VERILATOR_LINT) -f $(CACHE_LIST) syn/bk_cache_reduced.sv --top-module bk_cache_reduced | { grep -v '^- ' || true; }
 	$(SLANG_LINT) -f $(CACHE_LIST) syn/bk_cache_reduced.sv --top bk_cache_reduced
+	$(VERILATOR_LINT) -f $(HOME_LIST) --top-module bk_home | { grep -v '^- ' || true; }
+	$(SLANG_LINT) -f $(HOME_LIST) --top bk_home
 
 test:
 	$(shell mkdir -p $(BUILD)/test/$(SIM))$(file >$(BUILD)/test/$(SIM)/manifest.tsv,$(MANIFEST))
@@ -99,7 +105,7 @@ test:
 MUTANTS_TABLE ?= dv/mutants/mutants.tsv
 # the mutated design is elaborated on its own, because some testbenches are too large for slang, and
 # the simulator then checks that the testbench builds, because it builds as it runs
-MUTANTS_CHECK ?= slang -q --top bk_cache -f rtl/bk_cache.f$(if $(SIM_BUILD_CHECK), && $(SIM_BUILD_CHECK))
+MUTANTS_CHECK ?= slang -q --top bk_cache -f rtl/bk_cache.f && slang -q --top bk_home -f rtl/bk_home.f$(if $(SIM_BUILD_CHECK), && $(SIM_BUILD_CHECK))
 UNITS ?=
 
 .PHONY: mutants mutant-proofs
@@ -121,6 +127,7 @@ elab:
 	$(foreach build,$(PRIM_BUILDS),$(call ELAB_CMD,$(call top_of,$(build)),$(PRIMS_LIST),$(call \
 	  params_of,$(build)))$(NEWLINE))
 	$(call ELAB_CMD,bk_cache,$(CACHE_LIST))
+	$(call ELAB_CMD,bk_home,$(HOME_LIST))
 
 # line and branch coverage of every unit and top-level test under Verilator: the unit benches build side
 # by side on one thread each, then the top-level bench on JOBS threads
@@ -195,6 +202,14 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD) $(CACHE_LIST) syn/bk_cache.sdc $(SYNTH_DIR)
 	cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/macros.rpt
+
+# synthesis of bk_home alone, with the same script and constraints
+HOME_SYNTH_DIR := $(BUILD)/synth_home
+
+synth-home:
+	@mkdir -p $(HOME_SYNTH_DIR)
+	$(SYNTH_CMD) $(HOME_LIST) syn/bk_cache.sdc $(HOME_SYNTH_DIR) bk_home
+	cat $(HOME_SYNTH_DIR)/results.rpt $(HOME_SYNTH_DIR)/macros.rpt $(HOME_SYNTH_DIR)/units.rpt
 
 $(SYNTH_DIR)/libraries.txt: $(SYNTH_INPUTS)
 	@mkdir -p $(SYNTH_DIR)

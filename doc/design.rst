@@ -70,8 +70,11 @@ cycle from these classes, in priority order:
 5. new requests from the queue heads
 
 Within the replay and new-request classes the four ports are served round-robin.
-Maintenance gets at least one pick in 8 cycles and new requests at least one in 4 while
-they wait. An operation is picked only when every slot it may use is free, when it does
+Maintenance gets at least one pick in 8 cycles while it waits, and new requests at least one
+in 4 of the cycles in which one of them could have been picked. Cycles in which the
+read-modify-write tracker holds the heads back do not count, because the replays that the same
+store holds back would otherwise lose to the promoted heads at every release, and a port that
+streams stores to a line would starve them. An operation is picked only when every slot it may use is free, when it does
 not read a sector whose read-modify-write is still before its write slot, when its port
 has a wait-buffer entry for it (new requests only), and when the port's response buffer
 has credit for every beat it may return. Pipe 1's pick is computed for every outcome of
@@ -137,14 +140,34 @@ snoop claim is placed over them and ends every claim of another class, whose hol
 again later. Otherwise both claims could fall due in the same cycle, and each holder would be
 refused for the other's slots.
 
+Only the head of a pipe's snoop queue is offered, and a popped head is replaced in the next
+cycle, so the snoops of one pipe are picked at most every other cycle. If each of them in turn
+were refused and claimed, a burst of eight snoops to one pipe under full-line streaming would
+take about 13 cycles a snoop. The snoop unit therefore reports the banks of its waiting snoops
+(``snp_hold``, registered) whenever either pipe has two or more snoops that have not yet
+returned their result. Once a snoop claim has been placed, the slot table holds these banks
+(``bank_hold``) until the report clears, so snoops that find their slots free never stall the
+engines. The checks refuse every other candidate whose window uses a held bank, except the
+holder of a claim, and no fill pass books a held bank. The bookings made before the
+hold pass within ``WINDOW`` cycles, while the head snoop waits for its own claim, and the
+queued snoops are then picked every other cycle. In ``snoop_burst`` every snoop of a burst
+of eight to one pipe is answered within 22 cycles of its first valid cycle. The hold stops
+engine traffic on the held banks for as long as the host keeps two or more snoops waiting
+for one pipe.
+
 A read-modify-write is not picked while a snoop or capture of one of its sectors is offered.
 A merge picked before that holds the snoop back through the hazard check, which places no
 claim. A snoop that holds a claim therefore meets no pending merge of its sectors when the
 claim comes due, and it reads the merged data.
 
-A read-modify-write of another port is not picked either while a replay that holds a claim still
-needs one of its sectors. The stores picked before the claim reached the checks have written by
-the time it comes due, so stores of other ports cannot refuse the replay at every claim.
+A read-modify-write of another port is not picked either while a replay that holds a claim books
+one of its sectors, served sectors included because the tracker check of the replay covers them,
+and neither is a new request of the replay's own port. The hold-back
+starts with the checks of the cycle in which the claim is placed. A store picked in that cycle was
+checked before, and the read-modify-write tracker holds its sectors from reads for up to
+``TRACK`` (10) cycles after its pick, so a replay claims a start at least ``TRACK`` + 1 cycles
+ahead. The stores picked before the hold-back have then cleared the tracker when the claim comes
+due, and stores of other ports cannot refuse the replay at every claim.
 
 Checks a cycle ahead
 ~~~~~~~~~~~~~~~~~~~~
@@ -309,23 +332,35 @@ entry per pipe for the allocations that the count does not yet include. The coun
 in use is kept from allocations and releases, and each wait buffer reports its number of
 waiters.
 
+An entry that keeps taking new sectors would never retire, and eight lines under continual
+snoops could hold every entry of ``BK_CFG_SMALL`` this way. The replay unit therefore registers
+whether any wait buffer holds a request parked for an entry, and the order lookup of T2 reports
+it with the op (``wo_entries``). While it is set, a request that would merge a sector that is
+not yet pending into the line's active entry parks for an entry as well (``BK_WAIT_MSHR``),
+and a waiting request serves no such sector on its own. The freed-entry rotation wakes these
+requests with the others, and their replays are exempt like those of the way rule, so they
+merge in their turn. A request parked in T3 is seen by the lookups of the next cycle but one,
+so the ops already in T2 may still merge.
+
 A request parks for a way (``BK_WAIT_WAYS``) when its line is absent and every way of the set
 has an active entry. The order lookup in T2 also reports whether any wait buffer of the pipe
-holds a way waiter of the op's set. While one does, a request that needs an entry in that set,
-either a new one or a merge into the line's active entry, parks for a way as well, so that
-neither new misses nor merges keep the waiters from the ways. Replays of requests that last
-waited for a way or for an entry are exempt, because the rotation below has already given them
-their turn. A line release of the set wakes the oldest way waiter of that set in one wait
+holds a way waiter of the op's set, or whether the T3 op of the pipe parks for a way of that
+set in the same cycle. While one does, a request that needs an entry in that set, either a new
+one or a merge into the line's active entry, parks for a way as well, so that neither new
+misses nor merges keep the waiters from the ways. Replays of requests that last waited for a
+way are exempt, because the rotation below has already given them their turn. A line release of the set wakes the oldest way waiter of that set in one wait
 buffer of the pipe, taking the ports in turn. A woken waiter that ends without allocating an
 entry, or parks for another reason, passes the way on: the wait buffer reports the set, and the
 replay unit wakes the next waiter in a cycle without a release. A release or pass that finds no
 parked waiter of its set is seen by the ops in flight and by the parks of that cycle and the
 next, as before.
 
-The MSHR file sends a sector request once the victim of a new entry has been captured. A new
-entry with no capture to wait for loads the request register in its allocation cycle when no
-picked entry needs the register, and otherwise waits for the round-robin send pick, which
-sees it three cycles later.
+The MSHR file sends a sector request once the victim of a new entry has been captured. The new
+entries of both pipes with no capture to wait for go to the request register in their allocation
+cycle when no picked entry needs it, or else into a queue of two in front of the register, which
+the register drains ahead of new allocations and behind the round-robin send pick. An entry that
+finds the queue full is left to the send pick, which sees it three cycles later. A reused index
+waits in the queue while the acknowledge of its last life is still in the acknowledge register.
 When the grant or R beat arrives the MSHR file books a fill pass, the data unit writes
 the bank and completes the primary target in that pass, and the state is installed in
 f+13. The acknowledge then goes to the host agent. When the primary's port has no
@@ -340,7 +375,9 @@ it completes.
 An entry with nothing left retires through a line release, an install of no sector in a cycle
 when its pipe has no fill pass. A device entry whose last sector fills with no primary deferred
 releases in the install of that fill instead, so entries do not wait for a free install cycle
-while misses stream.
+while misses stream. A device entry whose booked sector is all it has left, with the primary
+completing in the pass, retires earlier still, in the booking cycle (see `Device fills in
+flight`_).
 
 A request that must wait still serves the sectors that nothing blocks, provided its line is
 present and neither an older request of its port nor a flip holds it back. Sectors held with
@@ -381,11 +418,90 @@ request of its port never carries the mark, so it misses again once the older on
    * - ``bk_mshr_alloc``
      - free entries offered to the pipes
    * - ``bk_mshr_send``
-     - host and device memory requests, completion acknowledges
+     - host and device memory requests with the queue of new entries, completion acknowledges
    * - ``bk_mshr_fill``
-     - grant and R beat intake, fill pass booking
+     - grant and R beat intake, fill pass booking, the device fills in flight and early release
    * - ``bk_mshr_pick``
      - round-robin pick over the entries
+
+Device fills in flight
+~~~~~~~~~~~~~~~~~~~~~~
+
+The fill path keeps a table of the device fills it holds, from the fill head through the booking
+register to the last pass stage (``BK_FILL_FLIGHT``, 14 places). A fill enters it when it reaches
+the head register and passes the head check, provided it carries no error. The table is made of
+those registers themselves, so it has no allocation and cannot fill up, and a fill leaves it
+exactly once, in the cycle before its install. Each tag pipe compares its T1 op's line with every
+line in the table and registers the result for T2.
+
+An op in T2 whose line has a fill in flight and that needs a sector request parks with the sector
+reason instead of merging into the line's entry, and it serves the hits of its other sectors as
+a split op does. The install of a fill from the table wakes the sector waiters of its whole line.
+An install that defers its primary wakes the waiters of the other sectors only, because its own
+sector stays pending for the deferred primary.
+
+The table lets the booking free the entry. A fill is seen by T1 ops from its head cycle *h*, so
+the last merge that can reach its entry comes in T3 of *h* + 1, and the booking cycle *f* is
+at least *h* + 1. The booking releases the entry when the fill completes its primary in the pass
+(or has none), no merge meets the entry in that cycle, and the entry has no other pending,
+deferred, acknowledged or retried sector and no request or capture left to send. The entry and
+its AXI read id can then be allocated again from *f* + 1. The line stays active, and so can
+neither be chosen as a victim nor get a second entry, until the install in *f* + 13, which
+carries the line release. That install frees no entry. A bias flip waits for the table as well
+as for the entries of its page.
+
+.. list-table:: Life of a device entry, single-sector read miss, no contention
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Cycle
+     - Before
+     - Event
+   * - *a* - 4
+     - *a* - 4
+     - request accepted into the port queue
+   * - *a* - 3
+     - *a* - 3
+     - picked, tag RAM read starts
+   * - *a* - 1
+     - *a* - 1
+     - T2, miss decision
+   * - *a*
+     - *a*
+     - T3, entry allocated, request register or queue loaded
+   * - *a* + 1
+     - *a* + 1
+     - AR valid and accepted
+   * - *a* + 122
+     - *a* + 122
+     - R beat taken, 121 cycles after AR with the 120-cycle memory of ``perf_miss_dev``
+   * - *a* + 123
+     - *a* + 123
+     - beat in the R holding register, offered to the MSHR file
+   * - *a* + 124
+     - *a* + 125
+     - fill head register and head check, straight from the holding register when the
+       memory fill queue is empty; the fill enters the table
+   * - *a* + 125
+     - *a* + 126
+     - booking (*f*), bank and return slots reserved, entry released
+   * - *a* + 128
+     - *a* + 142
+     - entry offered to a pipe again
+   * - *a* + 129
+     - *a* + 145
+     - entry allocated again, at the earliest
+   * - *f* + 12
+     - *f* + 12
+     - last pass stage, the fill leaves the table
+   * - *f* + 13
+     - *f* + 13
+     - bank write, install and line release, the primary's beat follows in *f* + 14
+
+The turnover of an entry at full load is longer than this best case, because AR requests and R
+beats queue at one a cycle and a freed entry waits behind the free entries already offered.
+``perf_miss_dev`` measures an average of 136 cycles from one allocation of an entry to the next
+(149 before the early release), of which 121.5 are from AR to R.
 
 Completion bound
 ~~~~~~~~~~~~~~~~
@@ -401,17 +517,34 @@ wait buffer for the pipe holds *W* requests, so a request waits for at most *W* 
 requests of its port on the same sector, and each of them and the request itself takes at most
 2 · *G*, which gives 2 · *W* · *G*. A request that waits for an entry is behind at most
 2 · *P* · *W* other waiters, and freed entries go to waiters before new misses, so it needs
-⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each. A request that waits for a way of a
+⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each, because no new sector extends an
+entry while a request waits for one. A request that waits for a way of a
 set with *N* ways is behind at most *P* · *W* - 1 other way waiters, because only the buffers
 of its pipe hold them and later requests that need an entry in the set park behind it. Every
 active entry of the set retires within about *G*, since no merge extends it while a way waiter
 exists, and each release or pass wakes one waiter, the ports in turn and the oldest of a port
 first. The request is therefore woken within ⌈*P* · *W* / *N*⌉ entry lifetimes (two with the
-default configuration, four with ``BK_CFG_SMALL``). This term is not in the formula of the
-specification. One more *G* covers a write-back
+default configuration, four with ``BK_CFG_SMALL``). One more *G* covers a write-back
 acknowledge that a sector in the victim buffer or tracker waits for, one the time in the request
 queue, and one is kept as margin. The constant of 1,000 cycles covers the pipe, captures, fill
-bookings and replays.
+bookings and replays. It also covers the hold-back behind a device fill in flight, which ends with
+the install about 16 cycles after the fill head, plus any booking delay.
+
+Two paths could pass a way waiter, and both are closed. A way park in T3 reaches the wait
+buffer only at the end of its cycle, so the replay unit also matches the T2 op of that cycle
+against the park's set, and the op waits for a way as well. A request woken by a freed entry
+has had its turn at an entry but not at a way, so its replay is exempt only from the entry
+rules and still queues behind the way waiters of its set. Only a replay that last waited for a
+way is exempt from the way rule.
+
+A flip of the page parks a request until the flip ends. Its entries of the page retire within
+*G*, because requests to the page park and none merges, its write-backs are acknowledged
+within *R*, and its upgrades or releases are granted within *G*, while the walk of the 16 lines
+and the table writes take a few hundred cycles. A walker hold of the set lasts until the
+entries of the range in the set have retired, within *G*, and the probes have evicted the
+lines, each waiting for a victim entry at most *R* and retrying every 8 cycles. Each flip or
+hold therefore adds at most 3 · *G* + 1,000 cycles, which the specification gives as
+*T*\ :sub:`f`.
 
 Host agent
 ----------
@@ -433,8 +566,8 @@ same time, so a flip grant is held on the channel while that queue is full. A fl
 for a line with nothing outstanding is error 1, one that names a sector not outstanding is
 error 2, and an error grant is error 6.
 
-``bk_host_snp`` takes each snoop into one of four slots and queues it for the tag pipe of
-its line. The pipe answers from the sector state it finds, and the data of snooped M
+``bk_host_snp`` takes each snoop into one of eight slots (``BK_SNOOPS_OUT``), one for every
+snoop the host may have outstanding, and queues it for the tag pipe of its line. The pipe answers from the sector state it finds, and the data of snooped M
 sectors or of captured victim sectors is written into a per-bank buffer at the slot. A
 slot is answered once its result and all of its data have arrived, in round-robin order
 among finished slots and ahead of completion acknowledges. A snoop to a device-bias line
@@ -453,6 +586,12 @@ the first flit or beat leaves. The victim entry is freed when its last flit has 
 when snoops have taken all its sectors. The tracker entry is freed by the acknowledge or
 the B response, and until then it parks requests to its sectors.
 
+A miss whose victim has dirty sectors needs a victim entry, which the victim buffer offers to
+each pipe from registers. A free entry is not on offer in every cycle, because it is offered to
+one pipe at a time and held back in the cycle after an offer and while a capture names it. An op
+that finds no offer while some entry is free therefore replays at once (``BK_WAIT_ORDER``)
+instead of parking for a victim entry, since no entry coming free would wake it.
+
 The victim entries, their lookup, the snoop takes, the capture requests and the allocation
 offers are kept in ``bk_evict_vb``. ``bk_evict_pick`` chooses the next fully captured entry
 a cycle ahead from registered state and freezes it into the host or the memory sender
@@ -469,7 +608,10 @@ register of its own. A queue of four bursts per id holds the first sector and th
 requested mask of every open burst, so the beats of each id are matched in order while
 different ids interleave freely. Beats of sectors that were not requested are dropped
 together with their response. An R beat is taken whenever the fill register is free, so
-the read side adds one cycle to the memory latency and takes one beat per cycle.
+the read side adds one cycle to the memory latency and takes one beat per cycle. A burst's
+queue place is freed by its last beat, and the MSHR entry of a device miss can retire a few
+cycles later at the booking of that beat's fill, so an id is used again for another line
+while the fill of its last beat is still in the fill pass.
 
 ``bk_mem_axi_wr`` loads the AW of a write-back together with its first W beat and inserts
 zero-strobe beats for the clean sectors between dirty ones. A write-back of one sector
@@ -620,7 +762,10 @@ Synthesis estimates that the layout meets the clock with 38 ps to spare. Most of
 before repair is lost on high fan-out nets (the round-robin pointers and the pick), which the
 repair buffering recovers. The figures before repair move by up to about 250 ps between runs
 of the same RTL, and by more when another unit changes, because synthesis then buffers the
-high fan-out nets differently. Registers whose fan-out would precede a late decision are
+high fan-out nets differently. The check of the device fills in flight is formed in T1 from
+registers (the fill head, whose line is read from the entry table, the booking register and the
+pass stages) and registered for T2, so it adds no logic to the T2 decision beyond one input.
+Registers whose fan-out would precede a late decision are
 therefore kept in copies that synthesis does not merge: the due claims, the T3 way enables and
 the installs for the T2 forwarding, the read return selects, and the tag RAM read address.
 

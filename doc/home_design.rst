@@ -91,34 +91,623 @@ Directory pipe
    * - D3
      - Command to the tables, filter and page row written, pseudo-LRU update.
 
-The filter is four single-port banks by ``set[1:0]``. D0 does not pick an operation whose
-bank is written in D3 of the same cycle. A younger operation on the same set takes the row
-and the line match from the older operations in D2 and D3, so it never acts on state that
-changed after it read it. The tables change a sector from free to busy only on a command
-of the pipe, so the forwarding covers every such change. A sector can go from busy to free
-between D1 and D3, because its transaction ended. A command that puts a request on the wait
-list of a sector that is no longer held wakes the request at once.
+``bk_home_dir`` holds the stage registers and a copy of the D3 state kept one more cycle
+as D4 for forwarding. Its parts are listed below. The pick, the flip records and the RAM
+wrappers hold state, and the rest is combinational.
 
-Decisions
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Module
+     - Job
+   * - ``bk_home_dir_pick``
+     - D0 pick by class and agent, bank check, room for entries
+   * - ``bk_home_sf_banks``
+     - four filter banks behind ``bk_ram_sp``, cleared once after reset
+   * - ``bk_home_dir_page``
+     - page table behind ``bk_ram_sp``, cleared while ``pt_init`` is set
+   * - ``bk_home_dir_fwd``
+     - filter row, page word and line match forwarded from D3 and D4
+   * - ``bk_home_dir_flip``
+     - one flip record per agent, page entry writes
+   * - ``bk_home_dir_decide``
+     - tag compare, decision, new filter row, errors and counts
+   * - ``bk_home_sf_tags``
+     - way hit
+   * - ``bk_home_sf_victim``, ``bk_home_sf_plru``, ``bk_home_sf_touch``
+     - victim choice, tree pseudo-LRU walk and update
+
+Filter array
+~~~~~~~~~~~~
+
+A filter row holds the ways of one set and the set's pseudo-LRU bits. A way is a valid bit,
+the tag, and per sector a sharer vector of ``agents`` bits and an exclusive flag. The
+exclusive flag is only set with exactly one sharer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Field
+     - Default
+     - Small
+   * - way (valid, tag, 4 x (sharers, exclusive))
+     - 1 + 8 + 40 = 49 bits
+     - 1 + 16 + 16 = 33 bits
+   * - row (ways, pseudo-LRU)
+     - 8 x 49 + 7 = 399 bits
+     - 2 x 33 + 1 = 67 bits
+   * - rows per bank
+     - 1024
+     - 4
+
+The four banks are single-port. A bank is read in D0 and written in D3 by every operation
+except releases and refused messages. D0 picks nothing in the bank of the operation in D3,
+which costs a cycle only to an operation three behind another one on the same bank. After
+reset the banks write zero to every row, one row per bank and cycle, and D0 picks nothing
+until they are done (1024 cycles at the default size, inside the page table clear).
+
+Requests
+~~~~~~~~
+
+A request is decided sector by sector, over its mask or, for a woken request, over the
+sectors it was woken for. A sector is blocked when an entry holds it or when it has been
+handed to another record. A blocked sector puts the request on the wait list of the
+sector's holder (``wait_on``). An open sector of an owned line gets an error grant, whoever
+asks, and the requester leaves the filter for that sector so that no later snoop reaches
+it before its acknowledge. So does every open sector of a no-data upgrade from an agent
+whose flip record covers another page. The other open sectors are served.
+
+A no-data upgrade is served sector by sector like any request, and its line is marked in
+the flip record at its first served sector. Its sectors that had to wait come back as a
+woken no-data upgrade of the agent that now owns the line, through its own record or the
+page entry, and are served rather than refused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 24 14 24
+
+   * - Request
+     - Snooped
+     - Memory read
+     - Grant
+     - Filter after D3
+   * - read-shared
+     - an exclusive holder, snoop-shared
+     - unless a holder is snooped
+     - E with no other holder, else S
+     - requester added, exclusive only if alone
+   * - read-own
+     - every other holder, snoop-invalidate
+     - unless an exclusive holder is snooped
+     - E
+     - requester alone, exclusive
+   * - upgrade
+     - every other holder, snoop-invalidate
+     - when the requester is not listed and no exclusive holder is snooped
+     - E, data when the requester is not listed
+     - requester alone, exclusive
+   * - no-data upgrade
+     - every other holder, snoop-invalidate
+     - never
+     - E, no data
+     - sectors emptied, line marked in the flip record
+
+When an exclusive holder is snooped, ``mem_if_clean`` asks the tables to read memory only
+if that holder answers without data. The requester is never snooped, because a copy that
+the filter still lists for it has been dropped without a message. Agents that are
+snoop-invalidated leave the filter in D3, so their snoop outcomes change nothing. An agent
+that is snoop-shared stays a sharer until its outcome says I. A line keeps its way when
+its last holder leaves, and it is replaced without a back-invalidation when a new line
+needs the way.
+
+A served request for a line that the filter does not hold needs a way. The way is, in this
+order, the lowest invalid way, a way with no holder whose line has no open entry, and the
+pseudo-LRU way among the ways whose line has no open entry. A chosen line that has holders
+moves with them into an eviction entry (``evict``). When no way is left, the whole request
+waits for a way (``wait_way``). A new request for a set whose line match reports
+``way_waiting`` waits for a way as well, behind the request already waiting. A request
+that needs a new transaction entry, or an eviction entry, when none is free waits for an
+entry (``wait_entry``). A request on either list is offered again as a woken request and
+decided again in full.
+
+New requests are picked only while the free transaction and eviction counts exceed the
+number of requests in D1 to D3 and ``entry_waiting`` is clear. A new request therefore
+never waits for an entry and never takes an entry that a woken request waits for.
+Write-backs are picked only while the free write-back count exceeds the number of
+write-backs in D1 to D3, because a write-back has no wait list.
+
+Write-backs and snoop outcomes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write-back is decided per sector of its mask.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Sector
+     - Command
+   * - held, and ``wb_from`` lists the agent
+     - ``wait_sector`` and ``wait_on``, the data goes to that entry
+   * - held, and the agent is its exclusive holder
+     - the same; the holder is the agent's own transaction, granted and not yet
+       acknowledged
+   * - not held, and the agent is its exclusive holder
+     - ``serve``, a new write-back entry holds the sector until B
+   * - otherwise
+     - the whole write-back is refused
+
+A refused write-back has the action ``BKH_DO_WB_ERROR`` with its whole mask in
+``error_grant``. It changes nothing in the filter, its data is dropped and WB_OWNER is
+recorded once. Otherwise the action is ``BKH_DO_WB_ENTRY`` when a sector is served and
+``BKH_DO_WB_TO`` when every sector goes to an entry, and the agent leaves the filter for
+every sector of the write-back.
+
+A snoop outcome clears the agent from every snooped sector that it neither kept in S nor
+answered with ``wbpend``, and clears the exclusive flag of a kept sector whose only sharer
+it is. After ``wbpend`` the agent stays listed, as exclusive holder if it was one, until its
+write-back is decided. An outcome for a line
+that is no longer in the filter changes nothing. An outcome with ``error`` records
+SNP_DEVICE.
+
+Page table and flip records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The page table has a 5-bit entry per page (device flag, owner agent), 32 entries to a
+160-bit word, in ``pages / 32`` words. The word is read in D0 with the filter row,
+forwarded like the row, and written back in D3 when a flip completes. D0 picks nothing in
+the cycle of a page write. While ``pt_init`` is set, one word is cleared per cycle and the
+flip records are reset, so ``init_cycles`` must be at least ``pages / 32``. In the small
+configuration the page index is the low 8 bits of the page, and pages 256 apart share an
+entry.
+
+Each agent has one flip record (busy, direction, page, 16-line mask), updated at the end of
+D2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Event
+     - Record and page entry
+   * - no-data upgrade with a served sector
+     - record to device on the page, line marked; the 16th line writes the page entry
+       (device, owner) and frees the record
+   * - release of a marked line of a flip to device
+     - line unmarked, which is how an abandoned flip is undone; the record is freed with
+       its last line
+   * - release by the owner of a device page
+     - record to host on the page, line marked; the 16th line writes the page entry back
+       to host bias and frees the record
+   * - any other release
+     - acknowledged, RELEASE recorded
+
+A line is owned when a flip to device has marked it, or when its page is in device bias and
+the owner's flip to host has not marked it. Requests for an owned line get error grants and
+send no snoop. Only the no-data upgrade that marked the line goes on with its own sectors
+that had to wait.
+
+Forwarding
+~~~~~~~~~~
+
+The operation in D2 read its row, page word and line match before the two commands ahead
+of it took effect. ``bk_home_dir_fwd`` takes the newer of the rows that D3 and D4 wrote to
+the same set, and the newer of their page words at the same address. It replays the D4 and
+then the D3 command on the line match. The sectors that a request serves or refuses become
+busy under its transaction entry, with its snooped agents in ``wb_from``. The sectors of an
+evicted line become busy under the eviction entry, with its holders in ``wb_from``. Sectors
+served by a write-back become busy under the write-back entry. The way of every command
+that opens or extends an entry is marked open in its set. A new entry number is taken from
+``free_*_entry`` while the command is in D3 and is kept with the command in D4. The
+operation three ahead wrote its bank in the cycle of this operation's D0, which the bank
+check prevents, so it needs no forwarding.
+
+Timing
+~~~~~~
+
+These are estimates at the default configuration and have not been through synthesis.
+The longest path inside the pipe is in D2: the row forwarding mux, tag compare, hit way
+select, sharer logic, the hold decision and the write of the new way into the row, about
+30 logic levels. The flip record compare (nine 16-bit compares) and the page entry select
+run beside it. The D0 path from the inputs through the bank check, round-robin pick and
+line mux to ``match_line`` is about 12 levels, and it continues into the tables'
+line compare, which must end in their register. That path crosses two units and is the
+first to check after synthesis.
+
+Unit bench
+~~~~~~~~~~
+
+The bench ``tb_home_dir`` runs the pipe against a behavioural model of the tables (entries
+with random sector lifetimes, per-sector wait lists, way and entry waiters, snoop outcomes
+after random delays) and a reference of the decisions with its own filter, page table,
+flip records and forwarding. It compares every field of every command and error, and
+fails when a sector is held by two entries or a request is never answered. It runs three
+benches: the small configuration on four sets, the small configuration on one set, and
+the default configuration with nine agents.
+
+Line match and command
+----------------------
+
+The line match reports, per sector of ``match_line``, whether an entry holds it
+(``busy``) and which (``holder``). A sector whose transaction has ended and that has
+been handed to its oldest waiter is not busy. It is marked ``handed`` with the waiter's
+record, and ``holder`` still names the entry whose wait list it heads. ``wb_from`` lists
+the agents whose write-back of the sector the holder will take, which are the agents it
+has a snoop outstanding to and those that answered it with ``wbpend``. An eviction entry
+holds every sector of its line until it ends as a whole, and takes a write-back from every
+holder it was given. ``way_open`` marks the ways of the looked-up set whose line has an
+open transaction or write-back entry, found from the set and the ``way`` of the latest
+command that opened or extended the entry. ``way_waiting`` is set while a request waits
+for a way of the looked-up set, or has been woken for one and is not yet back through the
+pipe, so that new requests for the set wait behind it.
+
+A command that needs a new entry takes the one named by ``free_txn_entry``,
+``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command. The pipe does not
+send a command that needs an entry while the count is zero.
+
+A command can name an entry that has ended since its line match was taken, as the line's
+transaction entry (``use_existing``) or in ``wait_on``. An entry that ends is therefore not
+reused for three cycles. A command with ``use_existing`` in that time reopens it, and a
+``wait_on`` that names it wakes the request at once. A request put on the way or entry wait
+list when a way or an entry is already free again is woken at once as well. A woken way
+waiter that is decided without waiting for a way again wakes the next way waiter of its
+set, because a way can be left over without any entry ending.
+
+Ingress
+-------
+
+Each agent has a request channel unit (``bk_home_in_req``) and a snoop-response channel
+unit (``bk_home_in_srsp``). A flit is taken into a one-flit register and handled there in
+the next cycle, so the ready of an agent channel depends only on registered state. Ready
+is low before ``init_done`` and while a flit waits in the register.
+
+A request without data is checked and written to the request table and to the agent's
+arrival queue in one cycle. The queue (``bk_home_in_queue``) holds up to 144 requests in a
+RAM behind a two-entry stage, and a request goes straight to the stage while the RAM is
+empty, so it reaches the pipe on ``new_valid`` the cycle after its flit was taken. The
+request table holds one record per transaction id: the line, and per sector the op and
+whether the request was bad. The table is kept twice. One copy is read as the flit is
+taken, to check the id against the open record, and the other serves ``rec_read``. A
+one-deep bypass covers a record written in the cycle of that read. The open sectors of
+every record are kept in flops, set by a request and cleared by the acknowledges seen on
+the same agent's snoop-response channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Handling
+   * - reserved op, or a zero ``mask`` on other than a release
+     - dropped with error 6, no answer
+   * - ``txn`` out of range or not fitting the op
+     - dropped with error 10, no answer
+   * - ``txn`` of an open record of another line, or with one of the sectors open
+     - waits up to 255 cycles for acknowledges to close the record, then is taken, or
+       dropped with error 10
+   * - wrong ``agent``, outside the window, or a malformed flit
+     - queued with ``bad`` set (errors 1, 2 or 6), answered by the pipe
+   * - anything else
+     - queued, and the record opened on its sectors (a release opens nothing)
+
+A write-back header takes a data-buffer slot for each sector of ``mask`` through the
+shared allocation port, then its data flits are written half by half. The write-back
+reaches the pipe on ``wb_valid`` once its final flit is written. A header with a wrong
+``agent`` or outside the window takes no slots, its data flits are dropped and the
+write-back is passed on at once with ``bad`` set. A data flit out of sequence or with a
+changed header ends the message: the write-back is passed on with ``bad`` set, its slots
+go back to the free list, and flits are dropped up to the next ``last``.
+
+Snoop responses pass the allocation port as well, with or without data, because each
+gives back the reservation its snoop took (see `Data buffer`_) and takes its data slots
+out of it. A response whose ``kept_s``, ``datamask`` or ``wbpend`` lies outside its
+``mask``, or with ``datamask`` and ``wbpend`` on one sector, is passed on as I without data
+(error 6). Acknowledges go to a queue of their own. Snoop responses and acknowledges of
+all agents are merged round-robin onto ``srsp`` and ``ack``, and a choice that waits is
+kept until it is taken.
+
+A clashing request waits because an agent may reuse an id as soon as it has sent the
+acknowledge that closes it, and that acknowledge travels on the other channel, behind
+snoop responses, so it can arrive after the request.
+
+Every channel unit records at most one error per message, at its header or at its first
+bad data flit, one cycle after the flit was handled.
+
+Data buffer
+-----------
+
+The data buffer holds ``db_slots`` sectors (192 at the default size) in two halves of
+256 bits, each a ``bk_ram_2p``. An R beat writes both halves of its slot. Data flits
+write one half, and one flit per half can be written in a cycle, so two agents can write
+at once. The memory unit raises a claim from a register in the cycle that an R beat is
+written, and flits wait in that cycle, because R is never held back. One whole sector is read per cycle,
+the response unit and the AXI write path taking turns when both ask, and the data comes
+the cycle after the read.
+
+Free slots are kept in a ring of slot numbers that starts full after reset. The ring is
+read eight deep, so a memory read and a write-back or snoop response can both take up to
+four slots in one cycle. When both ask and only one fits, the one refused in the previous
+cycle goes first. Slots come back one a cycle from the tables and up to four a cycle from
+ingress.
+
+Before a snoop is offered to its agent, the top asks the data buffer to reserve a slot
+for each snooped sector, one agent per cycle in round-robin order. The snoop's valid to
+the agent rises with the reservation and stays until the handshake. Memory reads and
+write-backs may only take slots beyond the reserved count, while a snoop response takes
+its data slots from its snoop's reservation and gives back the rest. Snoop responses
+therefore never wait for room.
+
+Memory
+------
+
+``bk_home_mem_rd`` takes a read request in the cycle that an AXI id and a slot per
+requested sector are free, and places the AR into a two-entry queue, so AR valid follows
+one cycle after ``rd_valid``. The burst spans the lowest to the highest requested sector.
+The entry, line, mask, first sector and slots of each burst are written into a
+``bk_ram_2p`` by id. An R beat reads that record as it is taken, and in the next cycle
+the beat's data is written to its slot and reported on ``rdata`` to the tables. Beats of
+sectors not requested are dropped. An id returns to its pool with the last beat of its
+burst. ``axi_r_ready`` is high from ``init_done`` on.
+
+``bk_home_mem_wr`` takes a write request when a write id, a place in the AW queue and a
+place in the burst queue are free. The W side walks each burst from its lowest to its
+highest sector, reading a written sector from the data buffer or sending a zero strobe
+for a sector between them. Reads are issued only while the four-entry W queue has room
+for their data. B is matched to its id's entry and reported on ``wdone`` a cycle later.
+An R or B whose id is not in flight is dropped with error 9, a read error is reported
+with status ERR and error 7, and a write error with error 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Path
+     - Cycles
+     - Measured by
+   * - ``rd_valid`` to ``axi_ar_valid``
+     - 1
+     - ``make test TESTS=home_edge``
+   * - R handshake to ``rdata_valid``
+     - 1
+     - ``make test TESTS=home_edge``
+   * - R handshake to first grant flit, grant offered the cycle after ``rdata``
+     - 3
+     - ``make test TESTS=home_edge``
+
+Responses
 ---------
 
-A request is checked sector by sector. A sector held by an entry, or handed to a woken
-waiter other than this record, puts the request on that sector's wait list. A sector of a
-page owned by another agent (page entry in device bias, or a flip record of another agent
-that covers the line) gets an error grant. The other sectors are served now. Served sectors
-snoop the holders that the filter lists and that are not the requester: read-shared snoops
-an exclusive holder with snoop-shared, read-own and upgrade snoop-invalidate every other
-holder. A served sector reads memory unless an exclusive holder may supply dirty data, in
-which case the read starts only when that holder answers without data. The requester is
-written into the filter in D3, as a sharer or as the exclusive holder, and snoop outcomes
-later remove the snooped agents that answered I.
+``bk_home_rsp`` routes each grant to its agent's channel (``bk_home_rsp_chan``), which
+keeps grants with data and one-flit messages (write-back acknowledges, error grants and
+grants without data) in two queues. The channel reads the sectors of the grant at the
+head of its data queue one by one, and a grant that reaches an empty queue has its first
+sector read in the same cycle. The first half of a sector leaves on the channel in
+the cycle its data returns, and the second half from a one-sector buffer. The next read
+is issued as the second half is taken, so a grant of several sectors leaves without gaps.
+The channels share the data buffer's read port round-robin. ``grant_done`` is sent with
+the data of the last sector of a grant. The two queues of a channel take turns at message
+boundaries, and a flit that waits is kept until taken.
 
-A line missing from the filter takes an invalid way, or else the pseudo-LRU way whose line
-has no open entry. That line's holders move with it into an eviction entry, which
-snoop-invalidates them and writes their dirty data to memory. A request that finds every way
-of the set in an entry waits for a way, and one that finds no free transaction entry waits
-for an entry. Both wait in arrival order and are woken before any new request takes the
-way or the entry.
+Registers and reset
+-------------------
+
+``bk_home_regs`` holds the registers of the specification. After the synchronized reset
+it holds ``pt_init`` for ``init_cycles`` cycles and then sets ``init_done``, which opens
+every agent channel, R and B. A page-table clear holds ``pt_init`` again without closing
+the channels. The counters are summed from the ``bkh_evt_t`` of ingress, the tables and
+the memory unit a cycle before they are added, and the high half of a counter is
+snapshot into CNT_HI when its low half is read. The registers take the errors of every
+ingress channel, the pipe, the tables and both memory paths, and count each of them.
+
+Tables
+------
+
+The tables hold every open transaction of the home: 192 transaction entries, 32 eviction
+entries and 32 write-back entries at the default size, numbered globally as described in
+`Entries and records`_. All three kinds are built from the same entry (``bk_home_tt_entry``),
+which keeps its line and, per sector, the phase of the one transaction that holds the sector
+and the head and tail of the sector's wait list. Everything is in flops except three arrays
+indexed by record (the wait list links and the acknowledge map), which sit behind
+``bk_ram_2p``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Job
+   * - ``bk_home_tt``
+     - Command decode, entry allocation and freeing, acknowledge map, slot release gathering
+   * - ``bk_home_tt_entry``
+     - One entry: line, per-sector phase, wait list head and tail, candidates for grants,
+       memory reads and writes and snoops
+   * - ``bk_home_tt_match``
+     - Line match over every entry, registered
+   * - ``bk_home_tt_wake``
+     - Wait list links, entry and way waiters, hand-over, woken requests, ``entry_waiting``
+   * - ``bk_home_tt_resp``, ``bk_home_tt_respq``
+     - Grant and write-back acknowledge output, queue of answers that need no entry
+   * - ``bk_home_tt_mem``
+     - Memory read and write picks
+   * - ``bk_home_tt_slots``
+     - Data buffer slots given back, one a cycle
+   * - ``bk_home_tt_pick``
+     - Round-robin pick over entries
+   * - ``bk_home_snp``, ``bk_home_snp_agent``
+     - Snoop sender: per-agent pick, id pool and id map, snoop response matching
+
+Sector phase
+~~~~~~~~~~~~
+
+A sector of an entry is open from the command that starts it until every item below is
+clear. A sector that is open, or has waiters that it has not yet handed over, is busy in the
+line match.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``rec``, ``req_mask``
+     - Requester (agent, txn) and the sectors of its request, or the record the sector was
+       handed to
+   * - ``owner_valid``, ``owner``
+     - Exclusive holder left by the last transaction, set by its acknowledge
+   * - ``grant_need``
+     - Grant not yet passed to the response unit
+   * - ``ack_pend``
+     - Granted, completion acknowledge not yet received
+   * - ``excl``, ``need_data``, ``flip``
+     - Grant kind from the command
+   * - ``snp_out``, ``snp_sent``
+     - Per agent, snoop outstanding and snoop sent
+   * - ``mem_if_clean``
+     - Read memory once every snoop is answered without data and no write-back is awaited
+   * - ``rd_need``, ``rd_busy``
+     - Memory read to send, memory read sent
+   * - ``wb_wait``, ``wb_agent``, ``wb_in``
+     - Write-back awaited after ``wbpend``, from which agent, and write-back data received
+   * - ``slot``, ``slot_grant``, ``slot_write``
+     - Data slot and its readers still to come (response unit, memory write)
+   * - ``wr_need``, ``wr_busy``
+     - Memory write of dirty data to send, write sent and waiting for its B
+   * - ``wback_owed``, ``wback_need``, ``wback_rec``
+     - Write-back acknowledge owed after the B, and its record
+   * - ``wb2_valid``, ``wb2_slot``, ``wb2_rec``
+     - Write-back that came while the sector's own write was still going, written after
+       that write's B
+   * - ``handed``, ``waiters``, ``head``, ``tail``
+     - Wait list of the sector and its hand-over to the oldest waiter
+
+A sector is granted once its snoops are answered, no write-back is awaited, its memory read
+has returned and its data is in (when the grant carries data). Ready sectors of one request
+(the same record and request mask) with the same status go in one grant, so the grants of
+one request are disjoint. A no-data upgrade is granted sector by sector, each after its
+snoops are answered and every write of its newest data has its B. Dirty data from a snoop response or a
+write-back is always written to memory, and the sector stays open until that write has its
+B. A read error gives a grant with status ERR for that sector.
+
+Commands
+~~~~~~~~
+
+The tables carry out every command in the cycle it arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Action
+     - Work in the tables
+   * - ``BKH_DO_REQ``
+     - ``wait_entry`` or ``wait_way`` put the record on the entry list or on the way list of
+       ``set`` and nothing else is done. Otherwise the ``serve`` and ``error_grant`` sectors start in
+       the line's transaction entry, an error-granted sector as a transaction of its own
+       that is granted with status ERR at once and held until its acknowledge, and each
+       ``wait_sector`` sector joins the wait list of ``wait_on``. With ``evict`` set, the
+       victim sectors that have holders start in a new eviction entry.
+   * - ``BKH_DO_WB_ENTRY``, ``BKH_DO_WB_TO``
+     - The ``serve`` sectors go to a new write-back entry, which holds them until the B.
+       Each ``wait_sector`` sector goes to ``wait_on``. A sector that waits for this agent
+       (``wb_wait``, or a snoop to it outstanding) takes the data as its own, and any other
+       sector is held by that entry as a write-back of its own. The other sectors of the
+       write-back are dropped. The write-back is acknowledged once, by the part whose B
+       comes last.
+   * - ``BKH_DO_SNPRES``
+     - The snoop outcome is applied to ``op.snp.entry``.
+   * - ``BKH_DO_WB_ERROR``, ``BKH_DO_RELEASE``
+     - Write-back acknowledge from the queue, write-back data slots given back.
+   * - ``BKH_DO_BAD``
+     - Error grant for a request, write-back acknowledge for a write-back.
+
+A sector whose transaction has ended but that still has waiters, or has been handed to
+one, stays with its entry, and ``wb_from`` lists its last exclusive owner. A write-back of
+that owner goes to the entry, also when the pipe asks for a new write-back entry, so the
+sector is handed over only after the write's B. When the woken waiter is served before that
+B, the write-back data serves its grant and no memory read is made. A write-back that finds
+the sector's own write still going is kept in the second write slot and written after that
+write's B, because AXI does not order two writes of one sector. A memory read of a sector
+waits until no write of it is left. A write-back for an entry that ended after the pipe
+read the line match goes to a new write-back entry, and one write-back entry is left out of
+``free_wbs`` for this.
+
+The transaction entry of a served request is ``entry`` when ``use_existing`` is set and that
+entry still holds the line, else an entry allocated for the line by one of the last three
+commands, else a new entry. This covers a line whose entry was allocated or freed after the
+pipe read the line match. A new entry is the one offered on ``free_txn_entry``,
+``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command, the lowest free entry
+of its table. An entry is freed one cycle after its last sector goes idle, never in a cycle
+in which the command names it. Snoop outcomes of eviction entries do not pass
+through the pipe, because the victim is no longer in the filter.
+
+Wait lists
+~~~~~~~~~~
+
+Each sector of each entry has a wait list, linked through one link array per sector indexed
+by record (``agent`` x 144 + ``txn``). A join writes the link of the old tail, and a join of
+a sector that is no longer held by ``wait_on`` wakes the request at once. When a sector's
+transaction ends and it has waiters, the head is handed the sector: the match reports the
+sector as ``handed`` to ``handed_rec`` with ``holder`` the handing entry, the record is read
+from the request table and offered to the pipe with ``woken`` set and ``wake_mask`` the
+sector. When the woken request is served, the sector opens in place if the handing entry is
+the line's transaction entry, else the rest of the wait list moves to the serving entry. An
+error grant for a handed sector passes the sector to the next waiter.
+
+Requests that wait for a transaction entry or for a way are kept on one entry list and on
+per-set way lists, linked through a fifth link array. A record is on these lists at most
+once. When a second woken request of the same record is told to wait, its sectors are kept
+in a table of 16 and added to the wake mask of the record's node. A woken request that is told to wait
+again goes back to the front of its list. A way list is opened for a set on its first
+waiter. There are at most (``txns`` + ``evicts`` + ``wbs``) / ``sf_ways`` of them, because
+every way of such a set holds an entry. Every entry that ends in the set gives the head of
+the list one wake-up.
+
+A freed transaction entry goes to the oldest entry waiter. The head of the entry list is
+woken while more transaction and eviction entries are free than entry waiters are on their
+way back through the pipe, and ``entry_waiting`` is set while the list is not empty or such
+a waiter is on its way, so the pipe makes new requests join the list behind it. The record
+and sectors of every woken request are read from the request table with ``rec_id`` and
+``rec_mask``.
+
+Each transaction and write-back entry keeps the filter way of its line from the command
+(``way``). The line match reports in ``way_open`` the ways of the looked-up set that have
+such an entry, so the pipe never picks them as victims. Eviction entries are left out,
+because their line has already left the filter.
+
+Snoop sender
+~~~~~~~~~~~~
+
+Each entry offers, per agent, the sectors with a snoop outstanding and not yet sent that
+need the same kind of snoop, so several sectors of a line go to an agent in one snoop. Per
+agent, a round-robin pick over the transaction and eviction entries takes one snoop a cycle
+when the agent's channel register is free and an id is free. Ids come from a pool of
+``snoops`` (8) per agent, numbered 0 to 7. The id map keeps the entry and sectors of every
+outstanding snoop. A snoop response is matched by agent and id and frees the id. A response
+whose id is not outstanding, or whose mask differs from the snoop's, records
+``BKH_ERR_SNP_MATCH``; the snoop's own sectors are applied in the second case.
+
+Acknowledges and slots
+~~~~~~~~~~~~~~~~~~~~~~
+
+The acknowledge map holds, per record, the transaction entry of its last served command and
+is read when an acknowledge arrives, so the acknowledge reaches its entry one cycle later. An
+acknowledge for sectors that no entry awaits records ``BKH_ERR_ACK_MATCH``, unless the
+record's last answer was the error grant of a bad request, which holds no entry. Every write-back record (agent, id below 128) has a count of its
+sectors still waiting for their B, which decides the part that acknowledges. A data slot
+is given back once its readers are done:
+the response unit (``grant_done``) for granted data and the memory write (``wdone``) for
+dirty data. Slots of write-backs that are dropped and of snoop data that matches no snoop are
+given back at once.
+
+Timing
+~~~~~~
+
+The line match compares the 20 window line bits of every entry with ``match_line`` and
+registers the result, so the match is one compare and an OR tree deep. A memory read, write,
+snoop or grant leaves its entry one cycle after the entry state allows it, through a
+round-robin pick and an output register.
 
 Interfaces between units
 ------------------------
@@ -137,16 +726,20 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_req_t`` at the head of the agent's arrival queue
    * - ``wb_valid/ready/wb`` per agent
      - ingress, pipe
-     - ``bkh_wb_t``, a whole write-back with its data slots
+     - ``bkh_wb_t``, a whole write-back with its data slots. One with ``bad`` set holds
+       no slots, because ingress never took them or has given them back.
    * - ``srsp_valid/ready/srsp``
      - ingress, tables
      - ``bkh_srsp_t``, one snoop response with its data slots
    * - ``ack_valid/ready/ack``
      - ingress, tables
      - ``bkh_ack_t``, one completion acknowledge
-   * - ``rec_read``, ``rec_id``, ``rec``
+   * - ``rec_read``, ``rec_id``, ``rec_mask``, ``rec``
      - tables, ingress
-     - request table read for a woken record, data one cycle later
+     - request table read for a woken record (``rec_id`` = ``{agent, txn}``), a pulse, data
+       one cycle later. ``rec_mask`` is the waiter's ``wake_mask`` and selects which
+       request of the record is returned, because requests under one id may differ in op
+       per sector.
    * - ``wake_valid/ready/wake``
      - tables, pipe
      - ``bkh_op_t`` of a woken request (``woken`` set, ``wake_mask``)
@@ -155,16 +748,31 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_op_t`` of a snoop outcome of a transaction entry
    * - ``match_line``, ``match``
      - pipe, tables
-     - line presented in D0, ``bkh_match_t`` registered in D1
+     - line presented in D0, ``bkh_match_t`` registered in D1; ``holder`` is the entry
+       that holds the sector, has waiters on it or has handed it
    * - ``free_txns``, ``free_evicts``, ``free_wbs``
      - tables, pipe
-     - free entry counts, registered
+     - free entry counts (``BKH_ENTRY_W`` bits), registered, with every command before the
+       current cycle counted; ``free_txns`` as in `Wait lists`_
+
+       current cycle counted
+   * - ``free_txn_entry``, ``free_evict_entry``, ``free_wb_entry``
+     - tables, pipe
+     - the entry that the next command allocating in that table takes, valid while
+       its count is not zero
+   * - ``entry_waiting``
+     - tables, pipe
+     - a request waits for a transaction or eviction entry, or has been woken for one
+       and is not yet back through the pipe
    * - ``cmd_valid``, ``cmd``
      - pipe, tables
-     - ``bkh_dir_cmd_t`` in D3, a pulse, always taken
+     - ``bkh_dir_cmd_t`` in D3, a pulse, always taken; the tables check ``entry`` before
+       they use it for ``use_existing``
    * - ``snoop_valid/ready/snoop`` per agent
      - tables, agent channel
-     - ``bk_home_snp_t`` with an id from the agent's pool of ``snoops``
+     - ``bk_home_snp_t`` with an id from the agent's pool of ``snoops``. The top offers a
+       snoop to its agent only once the data buffer has reserved a slot for each of its
+       sectors, so ``snoop_ready`` can stay low for that too.
    * - ``rd_valid/ready/rd``
      - tables, memory
      - ``bkh_mem_rd_t``
@@ -182,16 +790,40 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_grant_t``, a grant or a write-back acknowledge
    * - ``grant_done_valid``, ``grant_done``
      - responses, tables
-     - ``bkh_grant_done_t`` when the data flits of a grant have been read, a pulse
+     - ``bkh_grant_done_t`` when the last data sector of a grant with a nonzero
+       ``datamask`` has been read from the data buffer, a pulse
    * - ``slot_free_valid``, ``slot_free``
      - tables, data buffer
-     - slots given back once every reader has read them
+     - one slot (``BKH_SLOT_W`` bits) given back once every reader has read it, a pulse.
+       The tables free the slots of R data, snoop data and good write-backs, and ingress
+       those of messages it drops.
+   * - ``mem_alloc_*``, ``in_alloc_*``
+     - memory and ingress, data buffer
+     - up to four slots for the sectors of a mask, given in the cycle of the request;
+       ``in_alloc_release`` gives back a snoop's reservation
+   * - ``mem_write``, ``half_write_*``
+     - memory and ingress, data buffer
+     - a whole sector of an R beat, never refused, and one half-sector flit per half
+   * - ``rsp_read_*``, ``wr_read_*``, ``read_data``
+     - responses and memory, data buffer
+     - one sector read a cycle, data the cycle after the handshake
+   * - ``snoop_valid``, ``snoop_mask``, ``snoop_open``, ``snoop_sent``
+     - top, data buffer
+     - reservation of a slot per snooped sector before a snoop is offered to its agent
+   * - ``in_free_valid``, ``in_free``
+     - ingress, data buffer
+     - up to four slots of a message that ingress dropped
    * - ``evt``, ``err_valid``, ``err``
      - every unit, registers
-     - ``bkh_evt_t`` counts and ``bkh_err_t`` records
+     - ``bkh_evt_t`` counts and ``bkh_err_t`` records. The counters take requests by kind
+       from ingress, which counts refused requests too, snoops, back-invalidations and
+       error grants from the tables, and memory accesses from the memory unit. The pipe's
+       counts are not used.
    * - ``window_base``, ``window_en``
      - registers, ingress and pipe
      - window base line bits and enable
    * - ``pt_init``, ``init_done``
      - registers, pipe
-     - page table clear after reset and on command
+     - ``pt_init`` is held for ``init_cycles`` cycles to clear the page table, after
+       reset and on command. The pipe picks nothing while it is set or before
+       ``init_done``.

@@ -35,38 +35,36 @@ These items are open in release 1.0. Figures name the make target that measured 
        9.4 GB and the full size needs about one and a half times the cells. The reduced build
        cannot come near 150,000 cells, because the 64 accumulate lanes, the response buffers
        and the snoop and victim data do not scale with the configuration.
-   * - device-bias miss target missed
-     - ``perf_miss_dev`` measures 0.858 sectors per cycle against the 0.9 of the
-       specification after two rounds (an entry released in the install of its last fill,
-       new misses admitted while free entries exceed the waiters, the request sent from the
-       allocation cycle). About 122 of 128 entries are busy and an entry's whole cycle is
-       about 149 cycles, where 0.9 needs about 142. The test is listed in
-       ``dv/known_failing.txt``.
+   * - figures of the earlier RTL
+     - The synthesis, layout, equivalence, gate-level, coverage, formal and Murphi figures of
+       the results were taken before device entries were released at the booking of their last
+       fill, and those runs were not repeated. The tag pipeline model does not yet cover the
+       hold-back of merges behind a device fill in flight.
    * - completion bound
-     - The bound rests on three rules: a freed MSHR goes to a parked request before any new
-       miss, misses and merges of a set queue behind its way waiters, which are woken one port
-       at a time, and stores of other ports are held back from the sectors of a claimed
-       replay. Still open: an entry kept active by continual merges while a request waits for
-       a free entry (most likely with ``BK_CFG_SMALL``, where eight lines under continual
-       snoops can hold every entry), and the bound's formula has no term for the wake of a
-       way waiter (within two entry lifetimes by default). A T2 operation in the cycle of a
-       way park in T3 is not held back, and a woken MSHR waiter can take a freed way ahead of
-       the way waiter woken for it, each a bounded bypass. Waits behind a flip or a walker
-       hold are not in the derivation, and a claim ended by a snoop's override must be made
-       again. Tests that throttle the response ready check the bound only from the last
-       release. The worst latencies seen are 1,137 cycles (``fp_merge``), 1,106
-       (``fp_ways``), 2,361 (``fp_replay``) and 713 (``contention``) against 13,000, and 2,607
-       (``contention_slow_host``) against 37,000.
-   * - review of the way and claim rules
-     - A review of the later rules from the documents alone found three open faults (G1,
-       G3 and G4 in the design review). The bound's formula has no term for the wait of a way
-       waiter, which by the design notes' own derivation raises it to 14,200 cycles by default
-       and 12,400 for ``BK_CFG_SMALL``, and replays exempt from the way rule can take a freed
-       way or merge into the set's entries ahead of the waiter. Several snoops to one pipe
-       under full-line streaming are offered one at a time, each claiming anew, so a sixth
-       snoop is answered after more than 64 cycles, and the specification sets no limit on
-       outstanding snoops. The hold-back of stores for a claimed replay starts a cycle late,
-       which can cost the replay one more claim round. No test covers these cases yet.
+     - The bound rests on four rules: a freed MSHR goes to a parked request before any new
+       miss, no new sector merges into an entry while a request waits for one, misses and
+       merges of a set queue behind its way waiters, which are woken one port at a time, and
+       stores of other ports are held back from the sectors of a claimed replay. A claim
+       ended by a snoop's override must be made again, which the derivation covers only
+       through its constant. The flip and walker hold term is derived, not measured. The
+       worst latencies seen are given by the tests that report them (``fp_merge``,
+       ``fp_ways``, ``fp_replay``, ``merge_bound``, ``bound_throttle``, ``contention``).
+   * - failed device fills
+     - A failed fill does not enter the table of fills in flight, while the booking of the last
+       fill of a device entry may still free the entry. A request to another sector of the line
+       can then merge into the freed entry before the install (design review G5).
+   * - snoops that return data
+     - With seven snoops to four dirty sectors ahead of it, a snoop to a clean sector under full
+       port load waits for 56 cycles of data flits after a first response that a claim delays,
+       and is answered after about 69 cycles (design review G6).
+   * - bank hold of snoop bursts
+     - The banks of waiting snoops stay held for as long as two or more snoops wait for one pipe,
+       which a host can keep up without end. Engine requests, replays, captures and fills on
+       those banks then wait past the completion bound (design review G7).
+   * - merges while a request waits for an entry
+     - A request woken by the entry rotation may add a new sector to an active entry while others
+       still wait for one. The specification states that no such sector joins, and the
+       derivation of the completion bound assumes it (design review G8).
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of
@@ -149,7 +147,11 @@ These items are open in release 1.0. Figures name the make target that measured 
        snoops.
    * - reference model
      - The C model keeps the value history, and the host model of the bench keeps the
-       ownership history and checks the single-writer invariant.
+       ownership history and checks the single-writer invariant. It holds at most 4,096 legal
+       values per sector, and a test fails when a sector outgrows them. The adds of both
+       instances and the host's agent to one sector under throttled responses came near that
+       limit: ``bound_throttle_small`` outgrew it once, on the RTL before the last device-miss
+       changes, and passes now.
    * - specification silences
      - The specification gives no clock latency and no input or output delay budget for the
        ports (the constraints assume 20 % of the period and a neighbour on the same clock
@@ -161,3 +163,72 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - reduced configuration
      - With ``BK_CFG_SMALL`` the pages of the window alias in the bias table, and a flip
        parks only requests to the exact page it flips.
+   * - bk_home channel flow control
+     - The specification lets ``agt_req_ready`` fall only in reset, initialization and while
+       a write-back has no data-buffer room, and ``agt_srsp_ready`` only in reset and
+       initialization. In the RTL both can also fall for a few cycles while a flit waits for
+       the slot allocation port, which serves one message a cycle over every agent, for a
+       data-buffer write port, which R beats take first, or for room in the two-entry queues
+       toward the directory pipe and the tables. None of these waits depends on a message of
+       an agent.
+   * - bk_home memory error agent
+     - Errors 7 and 8 are recorded with agent 0, not with the agent whose request or
+       write-back the access served, because the memory requests from the tables
+       (``bkh_mem_rd_t``, ``bkh_mem_wr_t``) carry no agent.
+   * - bk_home reuse of an id
+     - The specification drops a request whose ``txn`` names an open record of another line
+       or with one of its sectors open (error 10). Ingress holds such a request for up to
+       255 cycles first and takes it if acknowledges close the record meanwhile, because
+       the agent's acknowledge can arrive after its next request on the other channel.
+       The specification does not yet describe this wait.
+   * - bk_home tables, per-record arrays
+     - The write-back part counts (3 bits per agent and write-back id) and the list flags
+       (one bit per record) are flops. Both stay under 4,096 bits with 9 agents, but not
+       with the 16 agents that the package allows, where they must move behind the RAM
+       wrapper.
+   * - bk_home tables, acknowledge check
+     - An acknowledge for a record whose last answer was the error grant of a bad request
+       is taken without an error, whatever its sectors, because such a grant holds no entry.
+   * - bk_home tables, eviction sectors
+     - An eviction entry holds only the victim's sectors that have holders. The pipe takes
+       all four as held when it forwards the eviction to younger operations, so a request
+       for a free sector of the victim in those cycles is woken at once and goes through
+       the pipe again.
+   * - bk_home directory pipe, timing
+     - The pipe has not been through synthesis yet. The decision in D2 (about 30 logic
+       levels from the forwarded row to the new row) and the path from the D0 pick through
+       ``match_line`` into the tables' line compare are the deepest paths expected.
+   * - bk_home directory pipe, counts
+     - The pipe still drives request and write-back counts on its ``evt`` output, which the
+       top leaves unconnected because ingress counts requests, refused ones included.
+   * - bk_home reduced configuration
+     - With ``BKH_CFG_SMALL`` the page table has 256 entries indexed by the low 8 bits of
+       the page, so pages 256 apart share their bias entry.
+   * - bk_home tables, timing
+     - The tables have not been through synthesis yet. The line match (256 compares of 20
+       bits and OR trees), the per-agent snoop picks over 224 entries and the search for the
+       entry that handed a sector to a woken request are the deepest paths expected.
+   * - ``home_perf_rd`` fails
+     - Once the filter is full and every new line evicts one, eight agents reading at random
+       get 0.50 sectors per cycle (``make test TESTS=home_perf_rd``) against the 0.8 of the
+       bk_home specification. The same bench gets 1.00 before the filter is full. In the measured window every read evicted a
+       line with a holder, and no eviction entry was free in 9,054 of 20,000 cycles, so the pipe
+       held new requests back. With 32 eviction entries this rate means an eviction lives about
+       64 cycles, most of it the snoop-invalidate round trip. The 0.8 target needs a shorter
+       round trip or more eviction entries. The test is listed in ``dv/known_failing.txt``.
+   * - ``home_system`` fails
+     - With bk_home as the home of the window lines behind a router per instance, the two
+       caches stop completing engine requests after about 15,000 cycles, host-line requests
+       included, with every channel idle and one granted window sector never acknowledged by
+       its cache (``make test TESTS=home_system``, 6,000 cycles of traffic, stopped at 22,000).
+       Which block stops first is not known yet. The same bench with the
+       behavioural home of ``dv/home/fake`` passes (``home_system_bench``). The test is listed
+       in ``dv/known_failing.txt``.
+   * - bk_home bench under Verilator
+     - ``home_bench`` built by Verilator reports that a response held by the behavioural home
+       changed before its ready, which the default simulator does not report for the same
+       run. The cause is not found, so the bk_home tests are not yet part of the coverage run.
+   * - bk_home completion bound
+     - The bench checks every request sector against the specification's bound with its own
+       open requests per agent (64), which gives about 4,000,000 cycles. The bound is far above
+       anything a run reaches, so a hang shows as open work at the end of the drain instead.

@@ -16,6 +16,9 @@ package bk_pkg;
   localparam int unsigned BK_AXI_ID_W = 7;
   localparam int unsigned BK_PAGE_W = 16;
 
+  // snoops the host may have outstanding to the block
+  localparam int unsigned BK_SNOOPS_OUT = 8;
+
   // field widths sized for the full configuration; reduced builds use the low bits
   localparam int unsigned BK_SET_W = 7;
   localparam int unsigned BK_WAY_W = 4;
@@ -34,6 +37,8 @@ package bk_pkg;
   // the fill pass registers the bank and store data before its merge, one cycle more than a pick's
   localparam int unsigned BK_FILL_WR_OFS = BK_FILL_RD_OFS + BK_RMW_LAT + 1;
   localparam int unsigned BK_FILL_RET_OFS = BK_FILL_WR_OFS + 1;
+  // device fills in flight that the tag pipes check: the fill head, the booking and the pass stages
+  localparam int unsigned BK_FILL_FLIGHT = BK_FILL_WR_OFS + 1;
   localparam int unsigned BK_HORIZON = 16;
 
   localparam int unsigned BK_EVT_SOURCES = 7;

@@ -11,6 +11,7 @@ module bk_port_arb
     input  logic        [BK_PIPES-1:0] snp_valid,
     input  bk_pipe_op_t                snp_op   [BK_PIPES],
     output logic        [BK_PIPES-1:0] snp_grant,
+    input  logic        [BK_SECTORS-1:0] snp_hold,
     input  logic        [BK_PIPES-1:0] cap_valid,
     input  bk_pipe_op_t                cap_op   [BK_PIPES],
     output logic        [BK_PIPES-1:0] cap_grant,
@@ -86,6 +87,9 @@ module bk_port_arb
   logic [1:0] rep_pointer[BK_PIPES];
   logic [INFLIGHT-1:0] inflight[BK_PIPES][BK_PORTS];
   rmw_entry_t [TRACK-1:1] ahead[BK_PIPES];
+  logic stage_valid;
+  logic [$clog2(CLAIMS)-1:0] stage_index;
+  logic [HOLDER_W-1:0] stage_holder;
 
   bk_port_check #(
       .CREDIT_W(CREDIT_W)
@@ -95,6 +99,7 @@ module bk_port_arb
       .snp_valid       (snp_valid),
       .snp_op          (snp_op),
       .snp_grant       (snp_grant),
+      .snp_hold        (snp_hold),
       .cap_valid       (cap_valid),
       .cap_op          (cap_op),
       .cap_grant       (cap_grant),
@@ -118,6 +123,9 @@ module bk_port_arb
       .claim_foot      (claim_foot),
       .claim_set_index (claim_set_index),
       .claim_set_holder(claim_set_holder),
+      .stage_valid     (stage_valid),
+      .stage_index     (stage_index),
+      .stage_holder    (stage_holder),
       .ahead           (ahead),
       .wait_free       (wait_free),
       .inflight        (inflight),
@@ -211,7 +219,10 @@ module bk_port_arb
       .claim_set_holder(claim_set_holder),
       .claim_set_delay (claim_set_delay),
       .claim_set_foot  (claim_set_foot),
-      .claim_clear     (claim_clear)
+      .claim_clear     (claim_clear),
+      .stage_valid     (stage_valid),
+      .stage_index     (stage_index),
+      .stage_holder    (stage_holder)
   );
 
   bk_port_hazard u_hazard (
@@ -332,6 +343,27 @@ module bk_port_arb
     if (candidate < C_NEW) return (claim != 2 + pipe) || !holder_hot_q[pipe][candidate];
     return 1'b1;
   endfunction
+
+  // a bank held for a snoop burst in the checking cycle is booked by snoops and claim holders alone
+  logic [BK_SECTORS-1:0] hold_seen;
+  logic [BK_PIPES-1:0] other_claim_seen;
+  cand_mask_t holder_seen[BK_PIPES];
+  always_ff @(posedge clk) begin
+    hold_seen <= snp_hold;
+    other_claim_seen <= claim_valid[2+:BK_PIPES];
+    holder_seen <= holder_hot_q;
+  end
+
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_hold_kept
+    logic [BK_SECTORS-1:0] banks_booked;
+    always_comb begin
+      for (int b = 0; b < BK_SECTORS; b++) banks_booked[b] = |book[p][b];
+    end
+    a_hold_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && pick_valid[p] && !pick[p][C_SNP] && !(other_claim_seen[p] && (|(pick[p] & holder_seen[p])))
+      |-> ~|(banks_booked & hold_seen));
+  end
 
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_claims_kept
     for (genvar c = 0; c < CLAIMS; c++) begin : g_claim

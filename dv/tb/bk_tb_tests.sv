@@ -937,6 +937,10 @@ module bk_tb_tests
   `include "bk_tb_tests_race.svh"
   `include "bk_tb_tests_progress.svh"
   `include "bk_tb_tests_cover.svh"
+  `include "bk_tb_tests_bound.svh"
+`ifdef BK_TB_HOME
+  `include "bk_home_tb_system.svh"
+`endif
 
   // one method a test: Verilator inlines every task a process calls, and the tests inlined into the
   // selection below made one function too large to compile
@@ -1203,6 +1207,22 @@ module bk_tb_tests
     static task cov_device_snoop();
       test_cov_device_snoop();
     endtask
+
+    static task snoop_burst();
+      test_snoop_burst(12);
+    endtask
+
+    static task store_holdback();
+      test_store_holdback(8, 40);
+    endtask
+
+    static task merge_bound();
+      test_merge_bound();
+    endtask
+
+    static task bound_throttle();
+      test_bound_throttle();
+    endtask
   endclass
 
   // test selection
@@ -1305,6 +1325,13 @@ module bk_tb_tests
       "cov_snoop_evict": test_list::cov_snoop_evict();
       "cov_flip_storm": test_list::cov_flip_storm();
       "cov_device_snoop": test_list::cov_device_snoop();
+      "snoop_burst": test_list::snoop_burst();
+      "store_holdback": test_list::store_holdback();
+      "merge_bound": test_list::merge_bound();
+      "bound_throttle": test_list::bound_throttle();
+`ifdef BK_TB_HOME
+      "home_system": test_home_system();
+`endif
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

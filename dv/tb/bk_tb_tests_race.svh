@@ -13,6 +13,7 @@
     int grants;
     int competitors;
     entry_lives = (2 * BK_PORTS * CFG.wait_depth + CFG.mshrs - 1) / CFG.mshrs;
+    entry_lives += (BK_PORTS * CFG.wait_depth + CFG.ways - 1) / CFG.ways;
     grants = entry_lives + 2 * CFG.wait_depth + 3;
     competitors = AGENTS + 1;
     return longint'(grants) * longint'(competitors) * longint'(latency_rt) + 1000;
@@ -58,7 +59,10 @@
   endfunction
 
   /* verilator lint_off BLKSEQ */
-  always @(posedge clk) if (host_rt > latency_rt) latency_rt = host_rt;
+  always @(posedge clk) begin
+    if (host_rt > latency_rt) latency_rt = host_rt;
+    eng_bound = completion_bound();
+  end
   /* verilator lint_on BLKSEQ */
 
   for (genvar inst = 0; inst < AGENTS; inst++) begin : g_latency

@@ -48,9 +48,13 @@ module tag_pipe_env
   logic             [    BK_SECTORS-1:0] wo_failed;
   // way waiters are not modelled here, the top-level tests cover them
   logic                                  wo_ways;
+  logic                                  wo_entries;
   logic                                  mshr_avail_new;
   logic                                  mshr_avail_replay;
   logic                                  vb_avail;
+  // the free-entry retry is covered at the top level
+  logic                                  vb_spare;
+  assign vb_spare = 1'b0;
   logic             [   BK_VICTIM_W-1:0] vb_alloc_idx;
   logic                                  bank_cmd_valid;
   bk_bank_cmd_t                          bank_cmd;
@@ -68,6 +72,16 @@ module tag_pipe_env
   bk_probe_res_t                         probe_res;
   logic                                  install_valid;
   bk_install_t                           install;
+  // no device fills in flight in this bench
+  logic                                  fit_valid          [BK_FILL_FLIGHT];
+  logic                  [BK_LINE_W-1:0] fit_line           [BK_FILL_FLIGHT];
+
+  always_comb begin
+    for (int k = 0; k < BK_FILL_FLIGHT; k++) begin
+      fit_valid[k] = 1'b0;
+      fit_line[k]  = '0;
+    end
+  end
   bk_evt_t                               evt;
 
   // the arbiter's tag RAM read follows its pick
@@ -100,9 +114,11 @@ module tag_pipe_env
       .wo_conflict       (wo_conflict),
       .wo_failed         (wo_failed),
       .wo_ways           (wo_ways),
+      .wo_entries        (wo_entries),
       .mshr_avail_new    (mshr_avail_new),
       .mshr_avail_replay (mshr_avail_replay),
       .vb_avail          (vb_avail),
+      .vb_spare          (vb_spare),
       .vb_alloc_idx      (vb_alloc_idx),
       .bank_cmd_valid    (bank_cmd_valid),
       .bank_cmd          (bank_cmd),
@@ -123,6 +139,8 @@ module tag_pipe_env
       .install           (install),
       .fix_install_valid (install_valid),
       .fix_install       (install),
+      .fit_valid         (fit_valid),
+      .fit_line          (fit_line),
       .evt               (evt)
   );
 
@@ -1324,6 +1342,7 @@ module tag_pipe_env
     wo_conflict <= 1'b0;
     wo_failed <= '0;
     wo_ways <= 1'b0;
+    wo_entries <= 1'b0;
     bias_device <= 1'b0;
   endtask
 
