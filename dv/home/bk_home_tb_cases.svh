@@ -160,6 +160,7 @@
     case_words_t lines[$];
     string expected[$];
     string reads_expected[string];
+    string writes_expected[string];
     string grants_expected[string];
     int checks_before = test_checks;
     int failures_before = test_failures;
@@ -301,11 +302,13 @@
           string event_text = case_expected(words, known);
           expected.push_back(event_text);
           if (what == "read") reads_expected[$sformatf("%s %s", line_name, sector)] = "";
+          if (what == "write") writes_expected[$sformatf("%s %s", line_name, sector)] = "";
           if (what == "grant") grants_expected[$sformatf("%0d %s %s", agent, line_name, sector)] = "";
         end
         "check":
           case (what)
             "no_read": reads_expected[$sformatf("%s %s", line_name, sector)] = "";
+            "no_write": writes_expected[$sformatf("%s %s", line_name, sector)] = "";
             "no_grant": grants_expected[$sformatf("%0d %s %s", agent, line_name, sector)] = "";
             "no_error": no_error = 1;
             // data values are checked by the reference model, the end of traffic by wait_quiet
@@ -345,6 +348,13 @@
       void'($sscanf(key, "%s %d", line_name, sector));
       expect_that(case_count($sformatf("read line=%s sector=%0d", line_name, sector)) == 0,
                   $sformatf("case %s: more reads of %s sector %0d than the case has", name, line_name, sector));
+    end
+    foreach (writes_expected[key]) begin
+      string line_name;
+      int sector;
+      void'($sscanf(key, "%s %d", line_name, sector));
+      expect_that(case_count($sformatf("write line=%s sector=%0d", line_name, sector)) == 0,
+                  $sformatf("case %s: more writes of %s sector %0d than the case has", name, line_name, sector));
     end
     foreach (grants_expected[key]) begin
       int agent;
