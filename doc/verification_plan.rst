@@ -961,6 +961,10 @@ targets are those of the bk_home interface specification, Performance section.
      - at most 8
      - 8
      - ``home_h2``
+   * - flips done, error grants to other agents
+     - reported
+     - 17 flips, 1,992 error grants
+     - ``home_flip``
    * - worst request latency
      - bound 4,075,336
      - 754 cycles (``home_basic``), 1,042 (``home_h4``)
