@@ -11,6 +11,7 @@ module bk_port_check
     input logic        [BK_PIPES-1:0] snp_valid,
     input bk_pipe_op_t                snp_op   [BK_PIPES],
     input logic        [BK_PIPES-1:0] snp_grant,
+    input logic      [BK_SECTORS-1:0] snp_hold,
     input logic        [BK_PIPES-1:0] cap_valid,
     input bk_pipe_op_t                cap_op   [BK_PIPES],
     input logic        [BK_PIPES-1:0] cap_grant,
@@ -38,6 +39,9 @@ module bk_port_check
     input foot_t      [        CLAIMS-1:0]               claim_foot,
     input logic       [$clog2(CLAIMS)-1:0]               claim_set_index,
     input logic       [      HOLDER_W-1:0]               claim_set_holder,
+    input logic                                          stage_valid,
+    input logic       [$clog2(CLAIMS)-1:0]               stage_index,
+    input logic       [      HOLDER_W-1:0]               stage_holder,
     input rmw_entry_t [         TRACK-1:1]               ahead           [BK_PIPES],
     input logic       [       BK_WAIT_W:0]               wait_free       [BK_PIPES][BK_PORTS],
     input logic       [      INFLIGHT-1:0]               inflight        [BK_PIPES][BK_PORTS],
@@ -107,6 +111,18 @@ module bk_port_check
     return result;
   endfunction
 
+  // A claim of the other classes holds back from the cycle in which it is placed, so that stores checked in
+  // that cycle are held back as well.
+  logic [CLAIMS-1:0] claim_holding;
+  logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holding_holder;
+
+  always_comb begin
+    for (int c = 0; c < CLAIMS; c++) begin
+      claim_holding[c] = claim_valid[c] || (stage_valid && (32'(stage_index) == c));
+      claim_holding_holder[c] = claim_valid[c] ? claim_holder[c] : stage_holder;
+    end
+  end
+
   // claims still valid in the next cycle
   window_t claimed_next[CLAIMS];
   window_t claimed_all;
@@ -132,7 +148,7 @@ module bk_port_check
     replay_claimed = '0;
     for (int c = 2; c < CLAIMS; c++) begin
       for (int q = 0; q < BK_PORTS; q++) begin
-        if (claim_valid[c] && (32'(claim_holder[c]) == C_REP + q)) replay_claimed[q] = 1'b1;
+        if (claim_holding[c] && (32'(claim_holding_holder[c]) == C_REP + q)) replay_claimed[q] = 1'b1;
       end
     end
   end
@@ -151,13 +167,23 @@ module bk_port_check
       rep_claim_line[p] = '0;
       rep_claim_mask[p] = '0;
       for (int q = 0; q < BK_PORTS; q++) begin
-        if (claim_valid[2+p] && (32'(claim_holder[2+p]) == C_REP + q) && rep_valid[p][q]) begin
+        if (claim_holding[2+p] && (32'(claim_holding_holder[2+p]) == C_REP + q) && rep_valid[p][q]) begin
           rep_claim_valid[p] = 1'b1;
           rep_claim_self[p][C_REP+q] = 1'b1;
           rep_claim_line[p] = rep_op[p][q].line[HAZARD_LINE_W-1:0];
-          rep_claim_mask[p] = rep_op[p][q].mask & ~rep_op[p][q].served;
+          // the whole mask, because the tracker check of the replay covers its served sectors too
+          rep_claim_mask[p] = rep_op[p][q].mask;
         end
       end
+    end
+  end
+
+  // banks held for a burst of snoops, which the holders of other claims may still book
+  window_t held_banks;
+  always_comb begin
+    held_banks = '0;
+    for (int s = 0; s < BK_SECTORS; s++) begin
+      if (snp_hold[s]) held_banks[s] = '1;
     end
   end
 
@@ -176,6 +202,9 @@ module bk_port_check
           claimed = claimed_all;
         end
         blocked[p][i] = busy_ahead | claimed;
+        if ((i != C_SNP) && !((i < C_NEW) && holder_hot_q[p][i] && claim_valid[2+p])) begin
+          blocked[p][i] = blocked[p][i] | held_banks;
+        end
       end
     end
   end

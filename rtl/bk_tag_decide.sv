@@ -30,10 +30,12 @@ module bk_tag_decide
     input logic                   flip_match,
     input logic                   hold_match,
     input logic                   ways_queued,
+    input logic                   entries_queued,
     input logic                   line_filling,
     input logic                   mshr_avail_new,
     input logic                   mshr_avail_replay,
     input logic                   vb_avail,
+    input logic                   vb_spare,
     input logic [BK_VICTIM_W-1:0] vb_alloc_idx,
 
     // outcome for T3
@@ -240,10 +242,16 @@ module bk_tag_decide
       wait_reason = BK_WAIT_HOLD;
     end else if (need_mshr && ways_queued) begin
       wait_reason = BK_WAIT_WAYS;
+    end else if (need_mshr && !need_new && entries_queued) begin
+      wait_reason = BK_WAIT_MSHR;
     end else if (need_new && !(op.replay ? mshr_avail_replay : mshr_avail_new)) begin
       wait_reason = BK_WAIT_MSHR;
     end else if (!present && !plru_victim_valid) begin
       wait_reason = BK_WAIT_WAYS;
+    end else if (needs_victim_entry && !vb_avail && vb_spare) begin
+      // A victim entry is free but on offer to the other pipe or held back for a cycle, and no entry
+      // freeing will wake the op, so it replays at once.
+      wait_reason = BK_WAIT_ORDER;
     end else if (needs_victim_entry && !vb_avail) begin
       wait_reason = BK_WAIT_VICTIM;
     end else begin
@@ -254,7 +262,7 @@ module bk_tag_decide
     // sectors of a waiting request that can go ahead on their own
     blocked_sectors = open_sectors & ((present ? line_pending : '0) | held | tracked);
     split_hits = hit_sectors & ~blocked_sectors;
-    split_misses = (line_active && !ways_queued && !line_filling) ?
+    split_misses = (line_active && !ways_queued && !entries_queued && !line_filling) ?
         ((read_sectors | upgrade_sectors) & ~blocked_sectors) : '0;
     split = must_wait && present && !order_conflict && !flip_match && !hold_match && ((split_hits | split_misses) != '0);
 
@@ -587,6 +595,9 @@ module bk_tag_decide
   a_ways_queue_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && op.kind == BK_KIND_REQ && ways_queued |-> !miss_valid);
+  a_entries_queue_merges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op.kind == BK_KIND_REQ && entries_queued && present && line_active |-> !miss_valid);
 `endif
 
 endmodule

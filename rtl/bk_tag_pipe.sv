@@ -37,11 +37,13 @@ module bk_tag_pipe
     input  logic                        wo_conflict,
     input  logic       [BK_SECTORS-1:0] wo_failed,
     input  logic                        wo_ways,
+    input  logic                        wo_entries,
 
     // resources for T3
     input logic mshr_avail_new,
     input logic mshr_avail_replay,
     input logic vb_avail,
+    input logic vb_spare,
     input logic [BK_VICTIM_W-1:0] vb_alloc_idx,
 
     // T3 outputs
@@ -434,10 +436,12 @@ module bk_tag_pipe
       .flip_match         (flip_match),
       .hold_match         (hold_match),
       .ways_queued        (wo_ways),
+      .entries_queued     (wo_entries),
       .line_filling       (t2_line_filling),
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),
       .vb_avail           (vb_avail),
+      .vb_spare           (vb_spare),
       .vb_alloc_idx       (vb_alloc_idx),
       .bank_cmd_valid     (d_bank_cmd_valid),
       .bank_cmd           (d_bank_cmd),

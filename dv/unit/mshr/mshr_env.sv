@@ -38,6 +38,7 @@ module mshr_env
   logic          [      BK_PIPES-1:0] wo_conflict;
   logic          [    BK_SECTORS-1:0] wo_failed         [BK_PIPES];
   logic          [      BK_PIPES-1:0] wo_ways;
+  logic          [      BK_PIPES-1:0] wo_entries;
   logic          [       BK_WAIT_W:0] wait_free         [BK_PIPES] [BK_PORTS];
   logic          [      BK_PORTS-1:0] rep_valid         [BK_PIPES];
   bk_pipe_op_t                        rep_op            [BK_PIPES] [BK_PORTS];
@@ -93,6 +94,7 @@ module mshr_env
       .wo_conflict      (wo_conflict),
       .wo_failed        (wo_failed),
       .wo_ways          (wo_ways),
+      .wo_entries       (wo_entries),
       .wait_free        (wait_free),
       .rep_valid        (rep_valid),
       .rep_op           (rep_op),
@@ -474,10 +476,14 @@ module mshr_env
     logic found;
     found = 1'b0;
     foreach (buffers[pipe][op.port][i]) begin
-      if (buffers[pipe][op.port][i].rid == rid &&
-          buffers[pipe][op.port][i].reason inside {BK_WAIT_WAYS, BK_WAIT_MSHR}) begin
+      if (buffers[pipe][op.port][i].rid == rid && buffers[pipe][op.port][i].reason == BK_WAIT_WAYS) begin
         return 1'b0;
       end
+    end
+    // a way park in T3 of this cycle counts as well
+    if (t3_park_valid[pipe] && t3_park[pipe].park && t3_park[pipe].op.kind == BK_KIND_REQ &&
+        t3_park[pipe].reason == BK_WAIT_WAYS && set_of_line(t3_park[pipe].op.line) == set_of_line(op.line)) begin
+      found = 1'b1;
     end
     for (int q = 0; q < BK_PORTS; q++) begin
       foreach (buffers[pipe][q][i]) begin
