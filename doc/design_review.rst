@@ -285,8 +285,9 @@ sectors, but not once the other snoops return data (G6).
        line reaches T2 before the install, finds the line active with no fill in flight, and
        merges into an entry that has been freed or already given to another line.
      - data corruption, hang
-     - none yet, listed in the known issues
-     - no test yet
+     - none yet, listed in the known issues (the booking releases no entry of a failed fill,
+       and the case was not reproduced)
+     - ``error_fill_merge`` (passes before any change)
    * - G6
      - Seven snoop-invalidates to lines with four M sectors, then one snoop to a clean sector,
        reach one pipe in consecutive cycles while four ports stream full-line reads. The first

@@ -50,9 +50,11 @@ These items are open in release 1.0. Figures name the make target that measured 
        worst latencies seen are given by the tests that report them (``fp_merge``,
        ``fp_ways``, ``fp_replay``, ``merge_bound``, ``bound_throttle``, ``contention``).
    * - failed device fills
-     - A failed fill does not enter the table of fills in flight, while the booking of the last
-       fill of a device entry may still free the entry. A request to another sector of the line
-       can then merge into the freed entry before the install (design review G5).
+     - A failed fill does not enter the table of fills in flight, and the review found that a
+       request to another sector of the line could merge into a freed entry before the install
+       (design review G5). The RTL releases no entry at the booking of a failed fill, and
+       ``error_fill_merge`` passes, so the case is not reproduced. It stays open until it is
+       shown or ruled out.
    * - snoops that return data
      - With seven snoops to four dirty sectors ahead of it, a snoop to a clean sector under full
        port load waits for 56 cycles of data flits after a first response that a claim delays,

@@ -197,6 +197,9 @@ Directed tests
        dropped beats, and R or B beats for idle ids
    * - ``axi_decerr``
      - the same with every injected error answered DECERR instead of SLVERR
+   * - ``error_fill_merge``
+     - a failed device read of sector 0 while a write of another port to sector 1 of the line
+       reaches the pipe at offsets from 8 cycles before the read data to the end of the fill
    * - ``cov_snoop_evict``
      - stores overfill one set of both instances while the third agent reads, owns and
        snoops the same lines with every snoop sent to both, and the request channel is held

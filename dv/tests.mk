@@ -194,6 +194,10 @@ bound_throttle_small_ARGS := +test=bound_throttle +cycles=40000
 bound_throttle_small_SEED := 100
 bound_throttle_small_LIST := dv/tb/tb_small.f
 
+TOP_TESTS += error_fill_merge
+error_fill_merge_ARGS := +test=error_fill_merge
+error_fill_merge_SEED := 101
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000

@@ -1220,6 +1220,10 @@ module bk_tb_tests
     static task bound_throttle();
       test_bound_throttle();
     endtask
+
+    static task error_fill_merge();
+      test_error_fill_merge();
+    endtask
   endclass
 
   // test selection
@@ -1326,6 +1330,7 @@ module bk_tb_tests
       "store_holdback": test_list::store_holdback();
       "merge_bound": test_list::merge_bound();
       "bound_throttle": test_list::bound_throttle();
+      "error_fill_merge": test_list::error_fill_merge();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

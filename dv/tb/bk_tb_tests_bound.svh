@@ -508,3 +508,35 @@
       $finish;
     end
   endtask
+
+  // A device read of sector 0 fails while a write of another port to sector 1 of the same line
+  // reaches the pipe at every offset around the failed fill. The write must complete without an
+  // error, and the line must read back what it wrote.
+  task automatic test_error_fill_merge();
+    longint errors_before[BK_PORTS];
+    int line;
+    bias_enable_window(0);
+    bias_write(0, 12'h060, 32'h1);
+    for (int page = 120; page < 124; page++) bias_flip(0, page, 1);
+    eng_err_ok[0] = 1;
+    for (int round = 0; round < 64; round++) begin
+      line = bias_line(120 + round / 16, round % 16);
+      for (int port = 0; port < BK_PORTS; port++) errors_before[port] = eng_err_rsp[port];
+      mem_fail_read[0].push_back(longint'({line_of(line), 2'd0, 6'd0}));
+      push(0, request(BK_OP_READ, line, 0, 64));
+      wait_cycles(longint'(mem_latency - 8 + round / 2));
+      push(1, request(BK_OP_WRITE, line, 64, 64));
+      wait_idle(wd_bound);
+      if (eng_err_rsp[0] != errors_before[0] + 1)
+        tb_error($sformatf("failed read of line 0x%010h gave %0d error beats", line, eng_err_rsp[0] - errors_before[0]));
+      if (eng_err_rsp[1] != errors_before[1])
+        tb_error($sformatf("write beside the failed fill of line 0x%010h failed", line));
+      push(2, request(BK_OP_READ, line, 0, 256));
+      wait_idle(wd_bound);
+      if (eng_err_rsp[2] != errors_before[2])
+        tb_error($sformatf("read of line 0x%010h after the failed fill failed", line));
+    end
+    if (mem_fail_read[0].size() != 0) tb_error("an injected read error was never returned");
+    eng_err_ok[0] = 0;
+    bias_restore();
+  endtask
