@@ -151,9 +151,18 @@ engines. The checks refuse every other candidate whose window uses a held bank, 
 holder of a claim, and no fill pass books a held bank. The bookings made before the
 hold pass within ``WINDOW`` cycles, while the head snoop waits for its own claim, and the
 queued snoops are then picked every other cycle. In ``snoop_burst`` every snoop of a burst
-of eight to one pipe is answered within 22 cycles of its first valid cycle. The hold stops
-engine traffic on the held banks for as long as the host keeps two or more snoops waiting
-for one pipe.
+of eight to one pipe is answered within 22 cycles of its first valid cycle.
+
+The report covers a fixed set of snoops (``hold_members``). Every snoop that is waiting when
+the report starts, or that arrives in the following ``HOLD_JOIN`` (16) cycles, is a member,
+and a member leaves when its result returns. When the last member has left, the report
+clears and cannot start again for ``HOLD_REST`` (16) cycles. A host that keeps two or more
+snoops waiting for one pipe without end therefore leaves the banks free for at least 16
+cycles after each hold of at most eight snoops, and requests, replays and fills on those
+banks are picked or booked then. Snoops that arrive outside a hold claim their own slots.
+In ``snoop_storm`` the host keeps six snoops to clean sectors of pipe 0 outstanding while
+three ports stream whole-line reads, and every read completes, the worst in 154 cycles,
+with every snoop answered within 25 cycles.
 
 A read-modify-write is not picked while a snoop or capture of one of its sectors is offered.
 A merge picked before that holds the snoop back through the hazard check, which places no

@@ -307,8 +307,9 @@ sectors, but not once the other snoops return data (G6).
        completion bound, and the fill path holds ``host_rsp_ready`` and ``axi_r_ready`` low
        for longer than any bound.
      - hang (completion bound)
-     - none yet, listed in the known issues
-     - no test yet
+     - The hold covers the snoops waiting when it starts and those that arrive in the next
+       16 cycles, ends when they have their results, and does not start again for 16 cycles.
+     - ``snoop_storm``, ``snoop_burst``, ``a_hold_rests``, ``a_hold_closed``
    * - G8
      - In ``BK_CFG_SMALL`` all eight entries are active and port 0 waits for an entry. A read of
        port 1 that would add a new sector to the active entry of line L parks for an entry. The

@@ -1371,7 +1371,9 @@ snoops outstanding (see `Host obligations`_) and all of them to the lines of one
 (``line``\ [0]), because snoops have the highest priority in the tag pipes and on the
 snoop-response channel. A snoop that finds its bank slot booked claims a later slot that no other
 operation and no fill may take. Once such a claim has been placed while two or more snoops
-wait for one tag pipe, the banks of every waiting snoop are held from engine requests,
-replays, captures and fills until fewer than two wait, so the queued snoops are served back
-to back. A fill that meets a claim or a held bank waits in the fill path, which can hold
-``host_rsp_ready`` and ``axi_r_ready`` low for that time.
+wait for one tag pipe, the banks of the waiting snoops are held from engine requests,
+replays, captures and fills, so the queued snoops are served back to back. Snoops that arrive
+within 16 cycles of the start of a hold join it. The hold ends when each of its snoops has
+been looked up, and no new hold starts for the next 16 cycles, so a host that keeps snoops
+waiting cannot hold the banks for good. A fill that meets a claim or a held bank waits in the
+fill path, which can hold ``host_rsp_ready`` and ``axi_r_ready`` low for that time.

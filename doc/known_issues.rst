@@ -59,10 +59,6 @@ These items are open in release 1.0. Figures name the make target that measured 
      - With seven snoops to four dirty sectors ahead of it, a snoop to a clean sector under full
        port load waits for 56 cycles of data flits after a first response that a claim delays,
        and is answered after about 69 cycles (design review G6).
-   * - bank hold of snoop bursts
-     - The banks of waiting snoops stay held for as long as two or more snoops wait for one pipe,
-       which a host can keep up without end. Engine requests, replays, captures and fills on
-       those banks then wait past the completion bound (design review G7).
    * - merges while a request waits for an entry
      - A request woken by the entry rotation may add a new sector to an active entry while others
        still wait for one. The specification states that no such sector joins, and the

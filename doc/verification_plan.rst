@@ -150,6 +150,10 @@ Directed tests
    * - ``fp_replay``
      - three ports add to one sector of two lines while port 0 reads it and the third agent
        snoops the lines, so that the reads replay among the adds
+   * - ``snoop_storm``
+     - the host keeps six snoops to clean sectors of pipe 0 outstanding, one per answered snoop,
+       while three ports stream whole-line reads, and eight reads of port 0 must complete
+       within the completion bound
    * - ``snoop_burst``
      - while four ports stream full-line reads that hit, the host sends bursts of eight snoops in
        consecutive cycles to clean sectors of lines of one pipe, one bank or all four, both kinds.

@@ -198,6 +198,10 @@ TOP_TESTS += error_fill_merge
 error_fill_merge_ARGS := +test=error_fill_merge
 error_fill_merge_SEED := 101
 
+TOP_TESTS += snoop_storm
+snoop_storm_ARGS := +test=snoop_storm
+snoop_storm_SEED := 102
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000

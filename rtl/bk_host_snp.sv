@@ -173,28 +173,64 @@ module bk_host_snp
     end
   end
 
-  // A pipe with two or more snoops waiting holds the banks of every waiting snoop from other operations and
+  // A pipe with two or more snoops waiting holds the banks of the waiting snoops from other operations and
   // fills, so that a burst is picked back to back once the bookings made before it have passed. A single
   // snoop claims its own slots.
+  //
+  // The hold takes in snoops only for HOLD_JOIN cycles after it is set and then ends once its members have
+  // their results. It is not set again for HOLD_REST cycles, so that a host that keeps snoops waiting
+  // cannot keep the banks from engine requests, replays and fills for good.
+  localparam int unsigned HOLD_JOIN = 16;
+  localparam int unsigned HOLD_REST = 16;
+  localparam int unsigned HOLD_TIMER_W = $clog2(HOLD_JOIN + HOLD_REST + 1);
+
   logic [SLOTS-1:0] waiting[BK_PIPES];
-  logic [BK_SECTORS-1:0] waiting_banks;
+  logic [SLOTS-1:0] waiting_any;
   logic burst;
+  logic [SLOTS-1:0] hold_members;
+  logic [SLOTS-1:0] members_next;
+  logic [HOLD_TIMER_W-1:0] join_left;
+  logic [HOLD_TIMER_W-1:0] rest_left;
+  logic [BK_SECTORS-1:0] member_banks;
 
   always_comb begin
-    waiting_banks = '0;
+    waiting_any = '0;
     burst = 1'b0;
     for (int p = 0; p < BK_PIPES; p++) begin
       for (int i = 0; i < SLOTS; i++) begin
         waiting[p][i] = slot_busy[i] && !slot_res[i] && (slot_snoop[i].line[0] == 1'(p));
-        if (waiting[p][i]) waiting_banks = waiting_banks | slot_snoop[i].mask;
       end
+      waiting_any = waiting_any | waiting[p];
       if ((waiting[p] & (waiting[p] - SLOTS'(1))) != '0) burst = 1'b1;
     end
   end
 
+  // members of the hold
+  always_comb begin
+    if (hold_members != '0 && join_left != '0) members_next = waiting_any;
+    else if (hold_members != '0) members_next = hold_members & waiting_any;
+    else if (burst && rest_left == '0) members_next = waiting_any;
+    else members_next = '0;
+    member_banks = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (members_next[i]) member_banks = member_banks | slot_snoop[i].mask;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) snp_hold <= '0;
-    else snp_hold <= burst ? waiting_banks : '0;
+    if (!rst_n) begin
+      hold_members <= '0;
+      join_left    <= '0;
+      rest_left    <= '0;
+      snp_hold     <= '0;
+    end else begin
+      hold_members <= members_next;
+      snp_hold     <= member_banks;
+      if (hold_members == '0 && members_next != '0) join_left <= HOLD_TIMER_W'(HOLD_JOIN);
+      else if (join_left != '0) join_left <= join_left - HOLD_TIMER_W'(1);
+      if (hold_members != '0 && members_next == '0) rest_left <= HOLD_TIMER_W'(HOLD_REST);
+      else if (rest_left != '0) rest_left <= rest_left - HOLD_TIMER_W'(1);
+    end
   end
 
   // snoop data into the per-bank buffers
@@ -430,6 +466,13 @@ module bk_host_snp
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({issue_snoop, ack_ready, fack_ready}));
   a_idle_without_enable :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !snp_ready);
+  a_hold_rests :
+  assert property (@(posedge clk) disable iff (!rst_n) rest_left != '0 |-> hold_members == '0);
+  a_hold_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_members != '0 && join_left == '0 |-> (members_next & ~hold_members) == '0);
+  a_hold_members_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (members_next & ~waiting_any) == '0);
 
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_pipe_check
     a_cand_room :
@@ -439,7 +482,7 @@ module bk_host_snp
     assign head_mask = snp_cand[p].mask;
     a_hold_covers_head :
     assert property (@(posedge clk) disable iff (!rst_n)
-      burst && snp_cand_valid[p] |=> (snp_hold & $past(head_mask)) == $past(head_mask));
+        burst && members_next == waiting_any && snp_cand_valid[p] |-> (member_banks & head_mask) == head_mask);
     a_res_known :
     assert property (@(posedge clk) disable iff (!rst_n) snp_res_valid[p] |-> $onehot(res_hit[p]));
     a_res_data_disjoint :

@@ -1224,6 +1224,10 @@ module bk_tb_tests
     static task error_fill_merge();
       test_error_fill_merge();
     endtask
+
+    static task snoop_storm();
+      test_snoop_storm(8);
+    endtask
   endclass
 
   // test selection
@@ -1331,6 +1335,7 @@ module bk_tb_tests
       "merge_bound": test_list::merge_bound();
       "bound_throttle": test_list::bound_throttle();
       "error_fill_merge": test_list::error_fill_merge();
+      "snoop_storm": test_list::snoop_storm();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

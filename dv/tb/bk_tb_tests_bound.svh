@@ -540,3 +540,62 @@
     eng_err_ok[0] = 0;
     bias_restore();
   endtask
+
+  // The host keeps six snoops to clean sectors of pipe 0 outstanding, spread over the four banks,
+  // and sends another whenever one is answered, while three ports stream whole-line reads. A
+  // whole-line read of port 0 must still complete within the completion bound, and every snoop
+  // within the loaded snoop bound.
+  localparam int STORM_OUTSTANDING = 6;
+
+  task automatic test_snoop_storm(input int reads);
+    longint pushed;
+    longint started;
+    int next;
+    snoop_checks = 0;
+    snoop_worst_valid = 0;
+    snoop_worst_accept = 0;
+    warm(BURST_STREAM_LINES);
+    for (int k = 0; k < BURST_LINES; k++) push(k % BK_PORTS, request(BK_OP_READ, burst_line(k), 0, 256));
+    wait_idle(wd_bound);
+    set_traffic(1, BK_PORTS - 1, ENG_RANDOM, flat_out(BASE_LINE, BURST_STREAM_LINES, 256));
+    wait_cycles(300);
+    snoop_answered = 0;
+    snoop_measure = 1;
+    pushed = 0;
+    next = 0;
+    for (int round = 0; round < reads && tb_errors < 20; round++) begin
+      // the storm runs for a while before each read
+      started = cycle;
+      while (cycle - started < 200) begin
+        while (pushed - snoop_answered < STORM_OUTSTANDING) begin
+          third_q.push_back('{op: THIRD_SNOOP_SHARED, line: line_of(burst_line((next / 4) % BURST_LINES)),
+                             mask: 4'(1 << (next % 4)), broadcast: 1'b1, write: 1'b0});
+          next++;
+          pushed++;
+        end
+        @(posedge clk);
+      end
+
+      push(0, request(BK_OP_READ, BASE_LINE + 2 * (round % (BURST_STREAM_LINES / 2)), 0, 256));
+      started = cycle;
+      while ((dir_q[0].size() != 0 || eng_outstanding[0] != 0) && cycle - started <= completion_bound()) begin
+        while (pushed - snoop_answered < STORM_OUTSTANDING) begin
+          third_q.push_back('{op: THIRD_SNOOP_SHARED, line: line_of(burst_line((next / 4) % BURST_LINES)),
+                             mask: 4'(1 << (next % 4)), broadcast: 1'b1, write: 1'b0});
+          next++;
+          pushed++;
+        end
+        @(posedge clk);
+      end
+      if (dir_q[0].size() != 0 || eng_outstanding[0] != 0)
+        tb_error($sformatf("read %0d not complete %0d cycles into a storm of %0d snoops to clean sectors", round,
+                           cycle - started, STORM_OUTSTANDING));
+    end
+    for (int wait_count = 0; wait_count < 2000 && snoop_answered < pushed; wait_count++) @(posedge clk);
+    snoop_measure = 0;
+    stop_traffic();
+    wait_idle(wd_bound);
+    $display("snoop storm: %0d snoops, %0d answered, at most %0d cycles from valid, %0d from acceptance (bound %0d)",
+             pushed, snoop_answered, snoop_worst_valid, snoop_worst_accept, SNOOP_LOADED);
+    if (snoop_answered != pushed) tb_error($sformatf("snoop storm: %0d of %0d snoops answered", snoop_answered, pushed));
+  endtask
