@@ -526,8 +526,12 @@ wait buffer for the pipe holds *W* requests, so a request waits for at most *W* 
 requests of its port on the same sector, and each of them and the request itself takes at most
 2 · *G*, which gives 2 · *W* · *G*. A request that waits for an entry is behind at most
 2 · *P* · *W* other waiters, and freed entries go to waiters before new misses, so it needs
-⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each, because no new sector extends an
-entry while a request waits for one. A request that waits for a way of a
+⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each. A new request does not extend an
+active entry while a request waits for one. A waiter that only needs to add a sector to an
+active entry does so when its turn comes, even if others still wait, and its sector request
+is granted within *G*. It therefore holds that entry for at most one further lifetime, which
+is the share of the *M* entries that a waiter taking a new entry would use, so the waiters
+ahead still need no more than ⌈2 · *P* · *W* / *M*⌉ lifetimes between them. A request that waits for a way of a
 set with *N* ways is behind at most *P* · *W* - 1 other way waiters, because only the buffers
 of its pipe hold them and later requests that need an entry in the set park behind it. Every
 active entry of the set retires within about *G*, since no merge extends it while a way waiter

@@ -318,8 +318,11 @@ sectors, but not once the other snoops return data (G6).
        request waits, and the derivation of the bound relies on it, although each such replay
        can keep an entry active for another round trip.
      - spec contradiction
-     - none yet, listed in the known issues
-     - no test yet
+     - The specification is changed, because the rotation of waiters needs the woken merge to
+       go ahead. Only a woken waiter in its turn may add a sector while others wait, and each
+       such turn holds one entry for at most one more lifetime, which the bound's derivation
+       now counts like the entry a waiter takes.
+     - ``merge_bound``, ``bound_throttle_small``, ``a_entries_queue_merges``
 
 Reading of the scatter-add target
 ---------------------------------

@@ -1076,10 +1076,11 @@ its page and each hold of its set that begins while the request waits can add
 
 Three rules of the block give the bound where requests compete for a set or for MSHR
 entries. A freed MSHR entry goes to a request that waits for an entry before any new miss,
-taking the ports in turn. While a request waits for an entry, no sector that is not already
-pending joins an active entry. A request that would add one waits with the requests that
-wait for an entry and replays in their turn, so no active entry is kept from retiring by new
-sectors. While a request waits for a way of its set, because every way holds a line with an
+taking the ports in turn. While a request waits for an entry, a new request adds no sector
+that is not already pending to an active entry. It waits with the requests that wait for an
+entry instead, and when its turn comes, its replay adds the sector even if other requests
+still wait. Each such turn extends one entry by at most one sector request, so new sectors
+cannot keep an active entry from retiring. While a request waits for a way of its set, because every way holds a line with an
 outstanding miss, the requests that need an MSHR entry in that set after it has parked wait
 behind it, whether they need a new entry or a merge into an active one. The ways freed in
 the set go to the waiting requests one at a time, taking the ports in turn and the oldest

@@ -42,9 +42,10 @@ These items are open in release 1.0. Figures name the make target that measured 
        hold-back of merges behind a device fill in flight.
    * - completion bound
      - The bound rests on four rules: a freed MSHR goes to a parked request before any new
-       miss, no new sector merges into an entry while a request waits for one, misses and
-       merges of a set queue behind its way waiters, which are woken one port at a time, and
-       stores of other ports are held back from the sectors of a claimed replay. A claim
+       miss, only a waiter in its turn adds a sector to an entry while a request waits for
+       one, misses and merges of a set queue behind its way waiters, which are woken one port
+       at a time, and stores of other ports are held back from the sectors of a claimed
+       replay. A claim
        ended by a snoop's override must be made again, which the derivation covers only
        through its constant. The flip and walker hold term is derived, not measured. The
        worst latencies seen are given by the tests that report them (``fp_merge``,
@@ -59,10 +60,6 @@ These items are open in release 1.0. Figures name the make target that measured 
      - With seven snoops to four dirty sectors ahead of it, a snoop to a clean sector under full
        port load waits for 56 cycles of data flits after a first response that a claim delays,
        and is answered after about 69 cycles (design review G6).
-   * - merges while a request waits for an entry
-     - A request woken by the entry rotation may add a new sector to an active entry while others
-       still wait for one. The specification states that no such sector joins, and the
-       derivation of the completion bound assumes it (design review G8).
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of
