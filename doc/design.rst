@@ -164,6 +164,15 @@ In ``snoop_storm`` the host keeps six snoops to clean sectors of pipe 0 outstand
 three ports stream whole-line reads, and every read completes, the worst in 154 cycles,
 with every snoop answered within 25 cycles.
 
+Responses leave the snoop unit in the order of a round-robin over the finished snoops without
+data, and only when none is ready, over those with data. A clean snoop that finishes behind
+seven snoops of four dirty sectors each then waits for the one data response in progress
+instead of all seven (56 flits). A counter of clean responses in a row (``clean_run``) gives a
+waiting data response the next turn after 8 of them, so that a stream of clean snoops cannot
+starve it. In ``snoop_dirty`` a clean snoop sent after seven such snoops under full-line
+streaming is answered within 29 cycles of its first valid cycle, against 62 with the plain
+round-robin.
+
 A read-modify-write is not picked while a snoop or capture of one of its sectors is offered.
 A merge picked before that holds the snoop back through the hazard check, which places no
 claim. A snoop that holds a claim therefore meets no pending merge of its sectors when the

@@ -296,8 +296,11 @@ sectors, but not once the other snoops return data (G6).
        snoop, last in the round-robin, is answered at about cycle 76, 69 cycles after it was
        valid. The limit of eight counts the flits but not the time before the first response.
      - target miss (snoop bound), spec contradiction
-     - none yet, listed in the known issues
-     - no test yet (``snoop_burst`` sends clean snoops only)
+     - Responses without data go ahead of those with data on the snoop-response channel, with a
+       data response let through after 8 clean ones in a row, and the specification states
+       this order. The clean snoop then waits for one data response at most.
+     - ``snoop_dirty`` (29 cycles, and 62 with the old order, which did not reach the 69 of
+       the review), ``a_clean_first``, ``a_data_turn``
    * - G7
      - The host keeps four or more snoops to clean sectors of one pipe's lines outstanding,
        spread over the four banks, and sends another whenever a response ends. The pipe picks a

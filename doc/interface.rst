@@ -668,7 +668,10 @@ target has no response room at the fill, the sector is installed at once and the
 acknowledge follows when the primary target completes. That sector cannot be snooped,
 because the host has not yet had its acknowledge, so the primary target always hits it.
 
-Snoop responses have priority over acknowledges on the snoop-response channel.
+Snoop responses have priority over acknowledges on the snoop-response channel. Among finished
+snoops, a response without data is sent ahead of responses with data, except that after 8
+responses without data in a row a waiting response with data is sent next. Snoop responses
+may therefore leave in another order than the snoops arrived.
 
 Transaction ids
 ~~~~~~~~~~~~~~~
@@ -1370,7 +1373,8 @@ Snoop latency
 A snoop to a clean sector meets the bound above in every traffic pattern, with up to 8
 snoops outstanding (see `Host obligations`_) and all of them to the lines of one tag pipe
 (``line``\ [0]), because snoops have the highest priority in the tag pipes and on the
-snoop-response channel. A snoop that finds its bank slot booked claims a later slot that no other
+snoop-response channel, and a response without data waits for at most one response with data
+(8 flits) once its snoop has been looked up. A snoop that finds its bank slot booked claims a later slot that no other
 operation and no fill may take. Once such a claim has been placed while two or more snoops
 wait for one tag pipe, the banks of the waiting snoops are held from engine requests,
 replays, captures and fills, so the queued snoops are served back to back. Snoops that arrive

@@ -56,10 +56,6 @@ These items are open in release 1.0. Figures name the make target that measured 
        (design review G5). The RTL releases no entry at the booking of a failed fill, and
        ``error_fill_merge`` passes, so the case is not reproduced. It stays open until it is
        shown or ruled out.
-   * - snoops that return data
-     - With seven snoops to four dirty sectors ahead of it, a snoop to a clean sector under full
-       port load waits for 56 cycles of data flits after a first response that a claim delays,
-       and is answered after about 69 cycles (design review G6).
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of

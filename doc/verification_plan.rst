@@ -154,6 +154,10 @@ Directed tests
      - the host keeps six snoops to clean sectors of pipe 0 outstanding, one per answered snoop,
        while three ports stream whole-line reads, and eight reads of port 0 must complete
        within the completion bound
+   * - ``snoop_dirty``
+     - seven snoop-invalidates to lines of pipe 0 with four M sectors, and one snoop to a clean
+       sector, in consecutive cycles while four ports stream full-line reads. The clean snoop
+       must be answered within 64 cycles of its first valid cycle.
    * - ``snoop_burst``
      - while four ports stream full-line reads that hit, the host sends bursts of eight snoops in
        consecutive cycles to clean sectors of lines of one pipe, one bank or all four, both kinds.

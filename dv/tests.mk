@@ -202,6 +202,10 @@ TOP_TESTS += snoop_storm
 snoop_storm_ARGS := +test=snoop_storm
 snoop_storm_SEED := 102
 
+TOP_TESTS += snoop_dirty
+snoop_dirty_ARGS := +test=snoop_dirty
+snoop_dirty_SEED := 103
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000

@@ -315,13 +315,43 @@ module bk_host_snp
     end
   end
 
-  // response order among finished snoops
+  // Finished snoops without data go ahead of those with data, so that a clean snoop waits for at most
+  // one data response. After CLEAN_RUN clean responses in a row a waiting data response goes next, so
+  // that a host that keeps clean snoops coming cannot starve it.
+  localparam int unsigned CLEAN_RUN = 8;
+  localparam int unsigned RUN_W = $clog2(CLEAN_RUN + 1);
+
+  logic [SLOTS-1:0] clean_ready;
+  logic [SLOTS-1:0] dirty_ready;
+  logic [SLOTS-1:0] pick_req;
+  logic [RUN_W-1:0] clean_run;
+  logic data_turn;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      clean_ready[i] = slot_ready[i] && (slot_datamask[i] == '0);
+      dirty_ready[i] = slot_ready[i] && (slot_datamask[i] != '0);
+    end
+    data_turn = (clean_run == RUN_W'(CLEAN_RUN)) && (dirty_ready != '0);
+    pick_req  = (clean_ready != '0 && !data_turn) ? clean_ready : dirty_ready;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_run <= '0;
+    end else if (issue_start) begin
+      if (slot_datamask[pick_slot] != '0) clean_run <= '0;
+      else if (clean_run != RUN_W'(CLEAN_RUN)) clean_run <= clean_run + RUN_W'(1);
+    end
+  end
+
+  // response order among finished snoops of one kind
   bk_rr_arb #(
       .N(SLOTS)
   ) u_pick (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (slot_ready),
+      .req  (pick_req),
       .grant(pick),
       .take (issue_start)
   );
@@ -466,6 +496,12 @@ module bk_host_snp
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({issue_snoop, ack_ready, fack_ready}));
   a_idle_without_enable :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !snp_ready);
+  a_clean_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_start && slot_datamask[pick_slot] != '0 |-> clean_ready == '0 || data_turn);
+  a_data_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_start && data_turn |-> slot_datamask[pick_slot] != '0);
   a_hold_rests :
   assert property (@(posedge clk) disable iff (!rst_n) rest_left != '0 |-> hold_members == '0);
   a_hold_closed :

@@ -1228,6 +1228,10 @@ module bk_tb_tests
     static task snoop_storm();
       test_snoop_storm(8);
     endtask
+
+    static task snoop_dirty();
+      test_snoop_dirty(32);
+    endtask
   endclass
 
   // test selection
@@ -1336,6 +1340,7 @@ module bk_tb_tests
       "bound_throttle": test_list::bound_throttle();
       "error_fill_merge": test_list::error_fill_merge();
       "snoop_storm": test_list::snoop_storm();
+      "snoop_dirty": test_list::snoop_dirty();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -16,6 +16,8 @@
   longint snoop_answered;
   longint snoop_worst_valid;
   longint snoop_worst_accept;
+  // lines whose snoops are left out of the bound, because they return data
+  bit snoop_uncounted[logic [BK_LINE_W-1:0]];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -34,7 +36,7 @@
       if (tb_top.host_snp_valid[0] && tb_top.host_snp_ready[0]) begin
         snoop_accept_at[snoop.id] = cycle;
         snoop_open[snoop.id] = 1;
-        snoop_counted[snoop.id] = snoop_measure;
+        snoop_counted[snoop.id] = snoop_measure && !snoop_uncounted.exists(snoop.line);
         snoop_waiting = 0;
       end
       // the host takes every snoop-response flit at once, so the handshake is the first valid cycle
@@ -598,4 +600,56 @@
     $display("snoop storm: %0d snoops, %0d answered, at most %0d cycles from valid, %0d from acceptance (bound %0d)",
              pushed, snoop_answered, snoop_worst_valid, snoop_worst_accept, SNOOP_LOADED);
     if (snoop_answered != pushed) tb_error($sformatf("snoop storm: %0d of %0d snoops answered", snoop_answered, pushed));
+  endtask
+
+  // Seven snoop-invalidates to lines of pipe 0 with four M sectors each, then one snoop to a clean
+  // sector, leave the host in consecutive cycles while four ports stream whole-line reads. The clean
+  // snoop must be answered within the loaded snoop bound. The data snoops are not timed.
+  localparam int DIRTY_SNOOPS = 7;
+
+  function automatic int dirty_line(input int index);
+    return BURST_BASE + 2 * (BURST_LINES + index);
+  endfunction
+
+  task automatic test_snoop_dirty(input int rounds);
+    int clean_checks;
+    snoop_checks = 0;
+    snoop_worst_valid = 0;
+    snoop_worst_accept = 0;
+    clean_checks = 0;
+    warm(BURST_STREAM_LINES);
+    for (int k = 0; k < BURST_LINES; k++) push(k % BK_PORTS, request(BK_OP_READ, burst_line(k), 0, 256));
+    wait_idle(wd_bound);
+    snoop_uncounted.delete();
+    for (int k = 0; k < DIRTY_SNOOPS; k++) snoop_uncounted[line_of(dirty_line(k))] = 1;
+    for (int round = 0; round < rounds && tb_errors < 20; round++) begin
+      third_req_t snoops[$];
+      for (int k = 0; k < DIRTY_SNOOPS; k++) push(k % BK_PORTS, request(BK_OP_WRITE, dirty_line(k), 0, 256));
+      wait_idle(wd_bound);
+      set_traffic(0, BK_PORTS - 1, ENG_RANDOM, flat_out(BASE_LINE, BURST_STREAM_LINES, 256));
+      wait_cycles(longint'(300 + round));
+
+      for (int k = 0; k < DIRTY_SNOOPS; k++)
+        snoops.push_back('{op: THIRD_SNOOP_INV, line: line_of(dirty_line(k)), mask: 4'hf, broadcast: 1'b1,
+                           write: 1'b0});
+      // the clean snoop goes last in most rounds, and earlier in the others
+      snoops.insert((round % 4 == 3) ? round % DIRTY_SNOOPS : DIRTY_SNOOPS,
+                    '{op: THIRD_SNOOP_SHARED, line: line_of(burst_line(round % BURST_LINES)),
+                      mask: 4'(1 << (round % 4)), broadcast: 1'b1, write: 1'b0});
+      snoop_answered = 0;
+      snoop_measure = 1;
+      foreach (snoops[i]) third_q.push_back(snoops[i]);
+      for (int wait_count = 0; wait_count < 1000 && (snoop_answered < 1 || host_busy != 0); wait_count++)
+        @(posedge clk);
+      snoop_measure = 0;
+      if (snoop_answered != 1) tb_error($sformatf("dirty snoops round %0d: the clean snoop was not answered", round));
+      clean_checks++;
+      stop_traffic();
+      wait_idle(wd_bound);
+    end
+    snoop_uncounted.delete();
+    $display("dirty snoops: %0d rounds, clean snoop at most %0d cycles from valid, %0d from acceptance (bound %0d)",
+             clean_checks, snoop_worst_valid, snoop_worst_accept, SNOOP_LOADED);
+    if (snoop_checks != longint'(clean_checks) || snoop_checks == 0)
+      tb_error($sformatf("dirty snoops: %0d clean snoops checked in %0d rounds", snoop_checks, clean_checks));
   endtask
