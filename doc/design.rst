@@ -151,9 +151,27 @@ engines. The checks refuse every other candidate whose window uses a held bank, 
 holder of a claim, and no fill pass books a held bank. The bookings made before the
 hold pass within ``WINDOW`` cycles, while the head snoop waits for its own claim, and the
 queued snoops are then picked every other cycle. In ``snoop_burst`` every snoop of a burst
-of eight to one pipe is answered within 22 cycles of its first valid cycle. The hold stops
-engine traffic on the held banks for as long as the host keeps two or more snoops waiting
-for one pipe.
+of eight to one pipe is answered within 22 cycles of its first valid cycle.
+
+The report covers a fixed set of snoops (``hold_members``). Every snoop that is waiting when
+the report starts, or that arrives in the following ``HOLD_JOIN`` (16) cycles, is a member,
+and a member leaves when its result returns. When the last member has left, the report
+clears and cannot start again for ``HOLD_REST`` (16) cycles. A host that keeps two or more
+snoops waiting for one pipe without end therefore leaves the banks free for at least 16
+cycles after each hold of at most eight snoops, and requests, replays and fills on those
+banks are picked or booked then. Snoops that arrive outside a hold claim their own slots.
+In ``snoop_storm`` the host keeps six snoops to clean sectors of pipe 0 outstanding while
+three ports stream whole-line reads, and every read completes, the worst in 154 cycles,
+with every snoop answered within 25 cycles.
+
+Responses leave the snoop unit in the order of a round-robin over the finished snoops without
+data, and only when none is ready, over those with data. A clean snoop that finishes behind
+seven snoops of four dirty sectors each then waits for the one data response in progress
+instead of all seven (56 flits). A counter of clean responses in a row (``clean_run``) gives a
+waiting data response the next turn after 8 of them, so that a stream of clean snoops cannot
+starve it. In ``snoop_dirty`` a clean snoop sent after seven such snoops under full-line
+streaming is answered within 29 cycles of its first valid cycle, against 62 with the plain
+round-robin.
 
 A read-modify-write is not picked while a snoop or capture of one of its sectors is offered.
 A merge picked before that holds the snoop back through the hazard check, which places no
@@ -517,8 +535,12 @@ wait buffer for the pipe holds *W* requests, so a request waits for at most *W* 
 requests of its port on the same sector, and each of them and the request itself takes at most
 2 · *G*, which gives 2 · *W* · *G*. A request that waits for an entry is behind at most
 2 · *P* · *W* other waiters, and freed entries go to waiters before new misses, so it needs
-⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each, because no new sector extends an
-entry while a request waits for one. A request that waits for a way of a
+⌈2 · *P* · *W* / *M*⌉ entry lifetimes of about *G* each. A new request does not extend an
+active entry while a request waits for one. A waiter that only needs to add a sector to an
+active entry does so when its turn comes, even if others still wait, and its sector request
+is granted within *G*. It therefore holds that entry for at most one further lifetime, which
+is the share of the *M* entries that a waiter taking a new entry would use, so the waiters
+ahead still need no more than ⌈2 · *P* · *W* / *M*⌉ lifetimes between them. A request that waits for a way of a
 set with *N* ways is behind at most *P* · *W* - 1 other way waiters, because only the buffers
 of its pipe hold them and later requests that need an entry in the set park behind it. Every
 active entry of the set retires within about *G*, since no merge extends it while a way waiter

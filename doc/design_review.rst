@@ -285,8 +285,9 @@ sectors, but not once the other snoops return data (G6).
        line reaches T2 before the install, finds the line active with no fill in flight, and
        merges into an entry that has been freed or already given to another line.
      - data corruption, hang
-     - none yet, listed in the known issues
-     - no test yet
+     - none yet, listed in the known issues (the booking releases no entry of a failed fill,
+       and the case was not reproduced)
+     - ``error_fill_merge`` (passes before any change)
    * - G6
      - Seven snoop-invalidates to lines with four M sectors, then one snoop to a clean sector,
        reach one pipe in consecutive cycles while four ports stream full-line reads. The first
@@ -295,8 +296,11 @@ sectors, but not once the other snoops return data (G6).
        snoop, last in the round-robin, is answered at about cycle 76, 69 cycles after it was
        valid. The limit of eight counts the flits but not the time before the first response.
      - target miss (snoop bound), spec contradiction
-     - none yet, listed in the known issues
-     - no test yet (``snoop_burst`` sends clean snoops only)
+     - Responses without data go ahead of those with data on the snoop-response channel, with a
+       data response let through after 8 clean ones in a row, and the specification states
+       this order. The clean snoop then waits for one data response at most.
+     - ``snoop_dirty`` (29 cycles, and 62 with the old order, which did not reach the 69 of
+       the review), ``a_clean_first``, ``a_data_turn``
    * - G7
      - The host keeps four or more snoops to clean sectors of one pipe's lines outstanding,
        spread over the four banks, and sends another whenever a response ends. The pipe picks a
@@ -306,8 +310,9 @@ sectors, but not once the other snoops return data (G6).
        completion bound, and the fill path holds ``host_rsp_ready`` and ``axi_r_ready`` low
        for longer than any bound.
      - hang (completion bound)
-     - none yet, listed in the known issues
-     - no test yet
+     - The hold covers the snoops waiting when it starts and those that arrive in the next
+       16 cycles, ends when they have their results, and does not start again for 16 cycles.
+     - ``snoop_storm``, ``snoop_burst``, ``a_hold_rests``, ``a_hold_closed``
    * - G8
      - In ``BK_CFG_SMALL`` all eight entries are active and port 0 waits for an entry. A read of
        port 1 that would add a new sector to the active entry of line L parks for an entry. The
@@ -316,8 +321,11 @@ sectors, but not once the other snoops return data (G6).
        request waits, and the derivation of the bound relies on it, although each such replay
        can keep an entry active for another round trip.
      - spec contradiction
-     - none yet, listed in the known issues
-     - no test yet
+     - The specification is changed, because the rotation of waiters needs the woken merge to
+       go ahead. Only a woken waiter in its turn may add a sector while others wait, and each
+       such turn holds one entry for at most one more lifetime, which the bound's derivation
+       now counts like the entry a waiter takes.
+     - ``merge_bound``, ``bound_throttle_small``, ``a_entries_queue_merges``
 
 bk_home
 -------

@@ -668,7 +668,10 @@ target has no response room at the fill, the sector is installed at once and the
 acknowledge follows when the primary target completes. That sector cannot be snooped,
 because the host has not yet had its acknowledge, so the primary target always hits it.
 
-Snoop responses have priority over acknowledges on the snoop-response channel.
+Snoop responses have priority over acknowledges on the snoop-response channel. Among finished
+snoops, a response without data is sent ahead of responses with data, except that after 8
+responses without data in a row a waiting response with data is sent next. Snoop responses
+may therefore leave in another order than the snoops arrived.
 
 Transaction ids
 ~~~~~~~~~~~~~~~
@@ -1076,10 +1079,11 @@ its page and each hold of its set that begins while the request waits can add
 
 Three rules of the block give the bound where requests compete for a set or for MSHR
 entries. A freed MSHR entry goes to a request that waits for an entry before any new miss,
-taking the ports in turn. While a request waits for an entry, no sector that is not already
-pending joins an active entry. A request that would add one waits with the requests that
-wait for an entry and replays in their turn, so no active entry is kept from retiring by new
-sectors. While a request waits for a way of its set, because every way holds a line with an
+taking the ports in turn. While a request waits for an entry, a new request adds no sector
+that is not already pending to an active entry. It waits with the requests that wait for an
+entry instead, and when its turn comes, its replay adds the sector even if other requests
+still wait. Each such turn extends one entry by at most one sector request, so new sectors
+cannot keep an active entry from retiring. While a request waits for a way of its set, because every way holds a line with an
 outstanding miss, the requests that need an MSHR entry in that set after it has parked wait
 behind it, whether they need a new entry or a merge into an active one. The ways freed in
 the set go to the waiting requests one at a time, taking the ports in turn and the oldest
@@ -1369,9 +1373,12 @@ Snoop latency
 A snoop to a clean sector meets the bound above in every traffic pattern, with up to 8
 snoops outstanding (see `Host obligations`_) and all of them to the lines of one tag pipe
 (``line``\ [0]), because snoops have the highest priority in the tag pipes and on the
-snoop-response channel. A snoop that finds its bank slot booked claims a later slot that no other
+snoop-response channel, and a response without data waits for at most one response with data
+(8 flits) once its snoop has been looked up. A snoop that finds its bank slot booked claims a later slot that no other
 operation and no fill may take. Once such a claim has been placed while two or more snoops
-wait for one tag pipe, the banks of every waiting snoop are held from engine requests,
-replays, captures and fills until fewer than two wait, so the queued snoops are served back
-to back. A fill that meets a claim or a held bank waits in the fill path, which can hold
-``host_rsp_ready`` and ``axi_r_ready`` low for that time.
+wait for one tag pipe, the banks of the waiting snoops are held from engine requests,
+replays, captures and fills, so the queued snoops are served back to back. Snoops that arrive
+within 16 cycles of the start of a hold join it. The hold ends when each of its snoops has
+been looked up, and no new hold starts for the next 16 cycles, so a host that keeps snoops
+waiting cannot hold the banks for good. A fill that meets a claim or a held bank waits in the
+fill path, which can hold ``host_rsp_ready`` and ``axi_r_ready`` low for that time.

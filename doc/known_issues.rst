@@ -42,29 +42,20 @@ These items are open in release 1.0. Figures name the make target that measured 
        hold-back of merges behind a device fill in flight.
    * - completion bound
      - The bound rests on four rules: a freed MSHR goes to a parked request before any new
-       miss, no new sector merges into an entry while a request waits for one, misses and
-       merges of a set queue behind its way waiters, which are woken one port at a time, and
-       stores of other ports are held back from the sectors of a claimed replay. A claim
+       miss, only a waiter in its turn adds a sector to an entry while a request waits for
+       one, misses and merges of a set queue behind its way waiters, which are woken one port
+       at a time, and stores of other ports are held back from the sectors of a claimed
+       replay. A claim
        ended by a snoop's override must be made again, which the derivation covers only
        through its constant. The flip and walker hold term is derived, not measured. The
        worst latencies seen are given by the tests that report them (``fp_merge``,
        ``fp_ways``, ``fp_replay``, ``merge_bound``, ``bound_throttle``, ``contention``).
    * - failed device fills
-     - A failed fill does not enter the table of fills in flight, while the booking of the last
-       fill of a device entry may still free the entry. A request to another sector of the line
-       can then merge into the freed entry before the install (design review G5).
-   * - snoops that return data
-     - With seven snoops to four dirty sectors ahead of it, a snoop to a clean sector under full
-       port load waits for 56 cycles of data flits after a first response that a claim delays,
-       and is answered after about 69 cycles (design review G6).
-   * - bank hold of snoop bursts
-     - The banks of waiting snoops stay held for as long as two or more snoops wait for one pipe,
-       which a host can keep up without end. Engine requests, replays, captures and fills on
-       those banks then wait past the completion bound (design review G7).
-   * - merges while a request waits for an entry
-     - A request woken by the entry rotation may add a new sector to an active entry while others
-       still wait for one. The specification states that no such sector joins, and the
-       derivation of the completion bound assumes it (design review G8).
+     - A failed fill does not enter the table of fills in flight, and the review found that a
+       request to another sector of the line could merge into a freed entry before the install
+       (design review G5). The RTL releases no entry at the booking of a failed fill, and
+       ``error_fill_merge`` passes, so the case is not reproduced. It stays open until it is
+       shown or ruled out.
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of

@@ -150,6 +150,14 @@ Directed tests
    * - ``fp_replay``
      - three ports add to one sector of two lines while port 0 reads it and the third agent
        snoops the lines, so that the reads replay among the adds
+   * - ``snoop_storm``
+     - the host keeps six snoops to clean sectors of pipe 0 outstanding, one per answered snoop,
+       while three ports stream whole-line reads, and eight reads of port 0 must complete
+       within the completion bound
+   * - ``snoop_dirty``
+     - seven snoop-invalidates to lines of pipe 0 with four M sectors, and one snoop to a clean
+       sector, in consecutive cycles while four ports stream full-line reads. The clean snoop
+       must be answered within 64 cycles of its first valid cycle.
    * - ``snoop_burst``
      - while four ports stream full-line reads that hit, the host sends bursts of eight snoops in
        consecutive cycles to clean sectors of lines of one pipe, one bank or all four, both kinds.
@@ -197,6 +205,9 @@ Directed tests
        dropped beats, and R or B beats for idle ids
    * - ``axi_decerr``
      - the same with every injected error answered DECERR instead of SLVERR
+   * - ``error_fill_merge``
+     - a failed device read of sector 0 while a write of another port to sector 1 of the line
+       reaches the pipe at offsets from 8 cycles before the read data to the end of the fill
    * - ``cov_snoop_evict``
      - stores overfill one set of both instances while the third agent reads, owns and
        snoops the same lines with every snoop sent to both, and the request channel is held

@@ -1223,6 +1223,18 @@ module bk_tb_tests
     static task bound_throttle();
       test_bound_throttle();
     endtask
+
+    static task error_fill_merge();
+      test_error_fill_merge();
+    endtask
+
+    static task snoop_storm();
+      test_snoop_storm(8);
+    endtask
+
+    static task snoop_dirty();
+      test_snoop_dirty(32);
+    endtask
   endclass
 
   // test selection
@@ -1329,6 +1341,9 @@ module bk_tb_tests
       "store_holdback": test_list::store_holdback();
       "merge_bound": test_list::merge_bound();
       "bound_throttle": test_list::bound_throttle();
+      "error_fill_merge": test_list::error_fill_merge();
+      "snoop_storm": test_list::snoop_storm();
+      "snoop_dirty": test_list::snoop_dirty();
 `ifdef BK_TB_HOME
       "home_system": test_home_system();
 `endif

@@ -16,6 +16,8 @@
   longint snoop_answered;
   longint snoop_worst_valid;
   longint snoop_worst_accept;
+  // lines whose snoops are left out of the bound, because they return data
+  bit snoop_uncounted[logic [BK_LINE_W-1:0]];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -34,7 +36,7 @@
       if (tb_top.host_snp_valid[0] && tb_top.host_snp_ready[0]) begin
         snoop_accept_at[snoop.id] = cycle;
         snoop_open[snoop.id] = 1;
-        snoop_counted[snoop.id] = snoop_measure;
+        snoop_counted[snoop.id] = snoop_measure && !snoop_uncounted.exists(snoop.line);
         snoop_waiting = 0;
       end
       // the host takes every snoop-response flit at once, so the handshake is the first valid cycle
@@ -507,4 +509,147 @@
       $display("FAIL: %0d errors, requests still open", tb_errors);
       $finish;
     end
+  endtask
+
+  // A device read of sector 0 fails while a write of another port to sector 1 of the same line
+  // reaches the pipe at every offset around the failed fill. The write must complete without an
+  // error, and the line must read back what it wrote.
+  task automatic test_error_fill_merge();
+    longint errors_before[BK_PORTS];
+    int line;
+    bias_enable_window(0);
+    bias_write(0, 12'h060, 32'h1);
+    for (int page = 120; page < 124; page++) bias_flip(0, page, 1);
+    eng_err_ok[0] = 1;
+    for (int round = 0; round < 64; round++) begin
+      line = bias_line(120 + round / 16, round % 16);
+      for (int port = 0; port < BK_PORTS; port++) errors_before[port] = eng_err_rsp[port];
+      mem_fail_read[0].push_back(longint'({line_of(line), 2'd0, 6'd0}));
+      push(0, request(BK_OP_READ, line, 0, 64));
+      wait_cycles(longint'(mem_latency - 8 + round / 2));
+      push(1, request(BK_OP_WRITE, line, 64, 64));
+      wait_idle(wd_bound);
+      if (eng_err_rsp[0] != errors_before[0] + 1)
+        tb_error($sformatf("failed read of line 0x%010h gave %0d error beats", line, eng_err_rsp[0] - errors_before[0]));
+      if (eng_err_rsp[1] != errors_before[1])
+        tb_error($sformatf("write beside the failed fill of line 0x%010h failed", line));
+      push(2, request(BK_OP_READ, line, 0, 256));
+      wait_idle(wd_bound);
+      if (eng_err_rsp[2] != errors_before[2])
+        tb_error($sformatf("read of line 0x%010h after the failed fill failed", line));
+    end
+    if (mem_fail_read[0].size() != 0) tb_error("an injected read error was never returned");
+    eng_err_ok[0] = 0;
+    bias_restore();
+  endtask
+
+  // The host keeps six snoops to clean sectors of pipe 0 outstanding, spread over the four banks,
+  // and sends another whenever one is answered, while three ports stream whole-line reads. A
+  // whole-line read of port 0 must still complete within the completion bound, and every snoop
+  // within the loaded snoop bound.
+  localparam int STORM_OUTSTANDING = 6;
+
+  task automatic test_snoop_storm(input int reads);
+    longint pushed;
+    longint started;
+    int next;
+    snoop_checks = 0;
+    snoop_worst_valid = 0;
+    snoop_worst_accept = 0;
+    warm(BURST_STREAM_LINES);
+    for (int k = 0; k < BURST_LINES; k++) push(k % BK_PORTS, request(BK_OP_READ, burst_line(k), 0, 256));
+    wait_idle(wd_bound);
+    set_traffic(1, BK_PORTS - 1, ENG_RANDOM, flat_out(BASE_LINE, BURST_STREAM_LINES, 256));
+    wait_cycles(300);
+    snoop_answered = 0;
+    snoop_measure = 1;
+    pushed = 0;
+    next = 0;
+    for (int round = 0; round < reads && tb_errors < 20; round++) begin
+      // the storm runs for a while before each read
+      started = cycle;
+      while (cycle - started < 200) begin
+        while (pushed - snoop_answered < STORM_OUTSTANDING) begin
+          third_q.push_back('{op: THIRD_SNOOP_SHARED, line: line_of(burst_line((next / 4) % BURST_LINES)),
+                             mask: 4'(1 << (next % 4)), broadcast: 1'b1, write: 1'b0});
+          next++;
+          pushed++;
+        end
+        @(posedge clk);
+      end
+
+      push(0, request(BK_OP_READ, BASE_LINE + 2 * (round % (BURST_STREAM_LINES / 2)), 0, 256));
+      started = cycle;
+      while ((dir_q[0].size() != 0 || eng_outstanding[0] != 0) && cycle - started <= completion_bound()) begin
+        while (pushed - snoop_answered < STORM_OUTSTANDING) begin
+          third_q.push_back('{op: THIRD_SNOOP_SHARED, line: line_of(burst_line((next / 4) % BURST_LINES)),
+                             mask: 4'(1 << (next % 4)), broadcast: 1'b1, write: 1'b0});
+          next++;
+          pushed++;
+        end
+        @(posedge clk);
+      end
+      if (dir_q[0].size() != 0 || eng_outstanding[0] != 0)
+        tb_error($sformatf("read %0d not complete %0d cycles into a storm of %0d snoops to clean sectors", round,
+                           cycle - started, STORM_OUTSTANDING));
+    end
+    for (int wait_count = 0; wait_count < 2000 && snoop_answered < pushed; wait_count++) @(posedge clk);
+    snoop_measure = 0;
+    stop_traffic();
+    wait_idle(wd_bound);
+    $display("snoop storm: %0d snoops, %0d answered, at most %0d cycles from valid, %0d from acceptance (bound %0d)",
+             pushed, snoop_answered, snoop_worst_valid, snoop_worst_accept, SNOOP_LOADED);
+    if (snoop_answered != pushed) tb_error($sformatf("snoop storm: %0d of %0d snoops answered", snoop_answered, pushed));
+  endtask
+
+  // Seven snoop-invalidates to lines of pipe 0 with four M sectors each, then one snoop to a clean
+  // sector, leave the host in consecutive cycles while four ports stream whole-line reads. The clean
+  // snoop must be answered within the loaded snoop bound. The data snoops are not timed.
+  localparam int DIRTY_SNOOPS = 7;
+
+  function automatic int dirty_line(input int index);
+    return BURST_BASE + 2 * (BURST_LINES + index);
+  endfunction
+
+  task automatic test_snoop_dirty(input int rounds);
+    int clean_checks;
+    snoop_checks = 0;
+    snoop_worst_valid = 0;
+    snoop_worst_accept = 0;
+    clean_checks = 0;
+    warm(BURST_STREAM_LINES);
+    for (int k = 0; k < BURST_LINES; k++) push(k % BK_PORTS, request(BK_OP_READ, burst_line(k), 0, 256));
+    wait_idle(wd_bound);
+    snoop_uncounted.delete();
+    for (int k = 0; k < DIRTY_SNOOPS; k++) snoop_uncounted[line_of(dirty_line(k))] = 1;
+    for (int round = 0; round < rounds && tb_errors < 20; round++) begin
+      third_req_t snoops[$];
+      for (int k = 0; k < DIRTY_SNOOPS; k++) push(k % BK_PORTS, request(BK_OP_WRITE, dirty_line(k), 0, 256));
+      wait_idle(wd_bound);
+      set_traffic(0, BK_PORTS - 1, ENG_RANDOM, flat_out(BASE_LINE, BURST_STREAM_LINES, 256));
+      wait_cycles(longint'(300 + round));
+
+      for (int k = 0; k < DIRTY_SNOOPS; k++)
+        snoops.push_back('{op: THIRD_SNOOP_INV, line: line_of(dirty_line(k)), mask: 4'hf, broadcast: 1'b1,
+                           write: 1'b0});
+      // the clean snoop goes last in most rounds, and earlier in the others
+      snoops.insert((round % 4 == 3) ? round % DIRTY_SNOOPS : DIRTY_SNOOPS,
+                    '{op: THIRD_SNOOP_SHARED, line: line_of(burst_line(round % BURST_LINES)),
+                      mask: 4'(1 << (round % 4)), broadcast: 1'b1, write: 1'b0});
+      snoop_answered = 0;
+      snoop_measure = 1;
+      foreach (snoops[i]) third_q.push_back(snoops[i]);
+      for (int wait_count = 0; wait_count < 1000 && (snoop_answered < 1 || host_busy != 0); wait_count++)
+        @(posedge clk);
+      snoop_measure = 0;
+      if (snoop_answered != 1) tb_error($sformatf("dirty snoops round %0d: the clean snoop was not answered", round));
+      clean_checks++;
+      stop_traffic();
+      wait_idle(wd_bound);
+    end
+    snoop_uncounted.delete();
+    $display("dirty snoops: %0d rounds, clean snoop at most %0d cycles from valid, %0d from acceptance (bound %0d)",
+             clean_checks, snoop_worst_valid, snoop_worst_accept, SNOOP_LOADED);
+    if (snoop_checks != longint'(clean_checks) || snoop_checks == 0)
+      tb_error($sformatf("dirty snoops: %0d clean snoops checked in %0d rounds", snoop_checks, clean_checks));
   endtask
