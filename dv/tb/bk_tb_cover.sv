@@ -160,12 +160,14 @@ module bk_tb_cover_access
   localparam int OUT_UPGRADE = 2;
 
   int cov_op;
-  int cov_outcome;
-  bit cov_device;
+
+  // The probes take their values as sample arguments. Verilator 5.052 reads the module variables named
+  // in a covergroup from one instance only, the same for every instance of a module built with the
+  // same parameters, and these probes sit in both agents and both pipes.
 
   // one value per operation and outcome, because crosses cannot leave bins out in every simulator
-  covergroup cg_cov_access;
-    cp_op_outcome: coverpoint cov_op * 4 + cov_outcome {
+  covergroup cg_cov_access with function sample (int op, int outcome);
+    cp_op_outcome: coverpoint op * 4 + outcome {
       bins read_hit = {OP_READ * 4 + OUT_HIT};
       bins read_miss = {OP_READ * 4 + OUT_MISS};
       bins write_hit = {OP_WRITE * 4 + OUT_HIT};
@@ -180,14 +182,14 @@ module bk_tb_cover_access
     }
   endgroup
 
-  covergroup cg_cov_miss_bias;
-    cp_op: coverpoint cov_op {
+  covergroup cg_cov_miss_bias with function sample (int op, bit device);
+    cp_op: coverpoint op {
       bins read = {OP_READ};
       bins write = {OP_WRITE};
       bins add_fp32 = {OP_ADD_FP32};
       bins add_int32 = {OP_ADD_INT32};
     }
-    cp_bias: coverpoint cov_device {bins host = {0}; bins device = {1};}
+    cp_bias: coverpoint device {bins host = {0}; bins device = {1};}
     x_op_bias: cross cp_op, cp_bias;
   endgroup
 
@@ -198,22 +200,18 @@ module bk_tb_cover_access
     if (rst_n && bank_cmd_valid && bank_cmd.hit != 0 &&
         (bank_cmd.op == BK_BANK_READ || bank_cmd.op == BK_BANK_RMW)) begin
       cov_op = int'(bank_cmd.eng_op);
-      cov_outcome = OUT_HIT;
-      u_cov_access.sample();
+      u_cov_access.sample(cov_op, OUT_HIT);
       cov_note($sformatf("access op %0d hit", cov_op));
     end
     if (rst_n && miss_valid) begin
       cov_op = int'(miss.target.eng_op);
       if ((miss.rd_shared | miss.rd_own) != 0) begin
-        cov_outcome = OUT_MISS;
-        cov_device = miss.device;
-        u_cov_access.sample();
-        u_cov_miss_bias.sample();
-        cov_note($sformatf("access op %0d miss device %0d", cov_op, cov_device));
+        u_cov_access.sample(cov_op, OUT_MISS);
+        u_cov_miss_bias.sample(cov_op, miss.device);
+        cov_note($sformatf("access op %0d miss device %0d", cov_op, miss.device));
       end
       if (miss.upgrade != 0) begin
-        cov_outcome = OUT_UPGRADE;
-        u_cov_access.sample();
+        u_cov_access.sample(cov_op, OUT_UPGRADE);
         cov_note($sformatf("access op %0d upgrade", cov_op));
       end
     end
@@ -241,9 +239,10 @@ module bk_tb_cover_mshr
   bit cov_full;
   bit cov_no_entry;
 
-  covergroup cg_cov_mshr_full;
-    cp_full_replaying: coverpoint cov_replaying iff (cov_full) {bins ports[] = {[0 : 4]};}
-    cp_no_entry_replaying: coverpoint cov_replaying iff (cov_no_entry) {bins ports[] = {[0 : 4]};}
+  // sample arguments for the reason given in bk_tb_cover_access
+  covergroup cg_cov_mshr_full with function sample (int replaying, bit full, bit no_entry);
+    cp_full_replaying: coverpoint replaying iff (full) {bins ports[] = {[0 : 4]};}
+    cp_no_entry_replaying: coverpoint replaying iff (no_entry) {bins ports[] = {[0 : 4]};}
   endgroup
 
   cg_cov_mshr_full u_cov_mshr_full = new;
@@ -267,7 +266,7 @@ module bk_tb_cover_mshr
       cov_replaying = int'(bk_popcount4(waiting));
       cov_full = cov_mshr_busy[agent] >= int'(CFG.mshrs);
       cov_no_entry = mshr_avail_new == '0;
-      u_cov_mshr_full.sample();
+      u_cov_mshr_full.sample(cov_replaying, cov_full, cov_no_entry);
       if (cov_full || cov_no_entry)
         cov_note($sformatf("mshr agent %0d full %0d no entry %0d replaying %0d", agent, cov_full, cov_no_entry,
                            cov_replaying));
@@ -393,7 +392,7 @@ module bk_tb_cover
   logic [BK_ADDR_W-1:28] cov_window;
   logic [BK_PAGE_W-1:0] cov_flip_page;
 
-  // sample values
+  // sample values, which the covergroups read directly because INST makes each instance a module of its own
   int cov_agent;
   int cov_move;
   int cov_snp_kind;
