@@ -95,12 +95,19 @@ These items are open in release 1.0. Figures name the make target that measured 
        checked candidate is live, and a store-data merge read is issued for every write flit
        that may merge. The data is dropped in each case, at a cost in power.
    * - coverage run
-     - Under Verilator ``make coverage`` hits 141 of the 153 covergroup bins. The twelve
-       others (all of ``cg_cov_mshr_full`` and the device-bias misses of both adds) are hit
-       in traced runs of the same tests in the default simulator, and the cause of the
-       difference has not been found. The reasons given for the line and branch holes were
-       written before the last changes to the port, tag and MSHR units. The whole coverage
-       run takes about half an hour on six jobs and is not part of CI.
+     - The probes bound to ``bk_tag_pipe`` and ``bk_mshr`` sampled the values of agent 1 for
+       every instance under Verilator, which is why ``make coverage`` missed 12 of the 153
+       covergroup bins that the default simulator hits. They now pass their values as sample
+       arguments, but no complete ``make coverage`` run has been made since, so the bins are
+       not yet shown hit. The covergroup, line and branch figures of the verification plan are
+       from an older RTL, and the reasons of the line and branch holes have not been derived
+       again for the RTL of this landing.
+   * - coverage in CI
+     - CI does not run coverage yet. Running every test once in the coverage build was tried,
+       but on the shared machine the top-level bench took 18 to 30 minutes to build and two
+       builds of a unit bench ran out of memory, so its time in CI is unknown. The bk_home
+       bench does not yet build cleanly under Verilator (a held response is reported to change
+       before its ready), so the home agent's tests are not in the coverage run either.
    * - formal proofs
      - The wait-buffer proofs assume that the tag pipe parks a port's requests in acceptance
        order, which is checked in simulation only. They cover a wait depth of 4, and
