@@ -68,7 +68,7 @@ MANIFEST = $(foreach t,$(UNIT_TESTS),$(call test_row,$(t),tb_$(t),dv/unit/$(t)/t
   unit_c_files,$(t)))$(NEWLINE))$(foreach t,$(TOP_TESTS),$(call \
   test_row,$(t),tb_top,$(or $($(t)_LIST),dv/tb/tb.f),$(TB_C_FILES)) $(TOP_ARGS)$(NEWLINE))
 
-.PHONY: tools lint test elab coverage model formal synth layout eqcheck eqcheck-design eqcheck-routed gls clean
+.PHONY: tools lint test elab coverage model formal synth layout pnr eqcheck eqcheck-design eqcheck-routed gls clean
 
 tools:
 	@for tool in $(HOUSE_TOOLS) verilator slang verible-verilog-format yosys sby python3 gcc g++; do \
@@ -238,6 +238,43 @@ eqcheck:
 	  fi; \
 	  echo "synthesized $$name in $$(( $$(date +%s) - started )) s"; \
 	  $(EQ_CMD) $(CACHE_LIST) $$folder/synth $$top $$folder/check "" $$params || status=1; \
+	done; exit $$status
+
+# Sign-off layout, unit by unit because the whole block is far past the size that the flow takes: each unit of
+# PNR_UNITS is synthesized alone at the parameters that bk_cache gives it, laid out by the stock flow from the
+# one config and SDC, its routed netlist is proved against its RTL, and the report checks every figure. HEAVY
+# prefixes each synthesis, layout and proof, such as a command that takes a lock.
+PNR_UNITS ?= bk_regs bk_maint bk_rst_sync bk_host bk_mem bk_evict bk_mshr bk_tag_pipe,PIPE=0 bk_tag_pipe,PIPE=1 \
+  bk_data bk_port
+PNR_DIR = $(abspath $(BUILD))/pnr
+HEAVY ?=
+
+pnr:
+	@mkdir -p $(PNR_DIR); status=0; for unit in $(PNR_UNITS); do \
+	  top=$${unit%%,*}; params=$$(tr , ' ' <<< "$${unit#$$top}"); name=$$(tr ',=' '__' <<< "$$unit"); \
+	  work=$(PNR_DIR)/$$name; results=$$work/results/asap7/$$top/base; \
+	  rm -rf $$work; mkdir -p $$work/synth $$results; \
+	  grep -v '^#' $(CACHE_LIST) > $$work/files.f; \
+	  started=$$(date +%s); \
+	  if ! $(HEAVY) env $(SYNTH_CMD) $$work/files.f syn/layout.sdc $$work/synth $$top $$params \
+	      > $$work/synth.log 2>&1; then \
+	    echo "FAIL $$name: synthesis failed ($$work/synth.log)" | tee -a $(PNR_DIR)/summary.txt; status=1; continue; \
+	  fi; \
+	  cp $$work/synth/$$top.v $$results/1_2_yosys.v; \
+	  cp syn/layout.sdc $$results/1_2_yosys.sdc; \
+	  if ! $(HEAVY) $(LAYOUT_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$$work FLOW_VARIANT=base \
+	      DESIGN_NAME=$$top SYNTH_NETLIST_FILES=$$results/1_2_yosys.v NUM_CORES=$(LAYOUT_CORES) \
+	      -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > $$work/flow.log 2>&1; then \
+	    echo "FAIL $$name: layout failed ($$work/flow.log)" | tee -a $(PNR_DIR)/summary.txt; status=1; continue; \
+	  fi; \
+	  proof=passed; \
+	  $(HEAVY) env $(EQ_CMD) $$work/files.f $$work/synth $$top $$work/eqcheck $$results/6_final.v $$params \
+	    > $$work/eqcheck.log 2>&1 || { proof=failed; status=1; }; \
+	  tail -n 1 $$work/eqcheck.log; \
+	  python3 syn/layout_report.py $$work $$top base > $$work/report.txt 2>&1 || status=1; \
+	  cat $$work/report.txt; \
+	  echo "$$name: proof $$proof, $$(grep -m 1 '^verdict' $$work/report.txt || echo 'verdict missing'),"\
+	    "$$(( $$(date +%s) - started )) s in all" | tee -a $(PNR_DIR)/summary.txt; \
 	done; exit $$status
 
 # top-level tests on the netlists of both agents, from unknown register state, zero delay

@@ -319,6 +319,7 @@ TOP_TESTS += cov_device_snoop
 cov_device_snoop_ARGS := +test=cov_device_snoop
 cov_device_snoop_SEED := 84
 
-# gate-level runs on the synthesized netlist, the random test shortened
-GLS_TESTS := smoke basic_rw
+# gate-level runs on the synthesized netlist, the random tests shortened
+GLS_TESTS := smoke basic_rw rand_init
 basic_rw_GLS_ARGS := +test=basic_rw +cycles=2000
+rand_init_GLS_ARGS := +test=rand_long +cycles=2000

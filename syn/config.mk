@@ -21,8 +21,15 @@ export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# port clock latency once the tree is built
-export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))layout_cts.tcl
+# port clock latency per corner once the tree is built
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))layout_cts.tcl
 
 # per-corner figures for the layout report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))layout_corners.tcl
+
+# The reset synchronizer is a few cells, far below the smallest core that the power grid fits, so it gets a
+# fixed die.
+ifeq ($(DESIGN_NAME),bk_rst_sync)
+  export DIE_AREA = 0 0 20 20
+  export CORE_AREA = 2 2 18 18
+endif

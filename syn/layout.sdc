@@ -1,23 +1,50 @@
 # times in ps
 set clock_period 1876
-set io_max [expr {0.2 * $clock_period}]
-set io_min 40
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# The neighbours are clocked from the same balanced tree as this block, so the port delays count from a
-# virtual clock of the same period. It is ideal like the block's own clock until the tree is built, and then
-# takes the tree's arrival as its source latency (layout_cts.tcl). Counted from the ideal edge instead, every
-# output would lose the tree's insertion delay and every input would need that much hold padding.
+# The neighbours are clocked from a balanced tree like this block's own, so the port delays count from a
+# virtual clock of the same period. It is ideal until the tree is built, and then takes the tree's arrival at
+# each corner as its source latency (layout_cts.tcl).
 create_clock -name clk_ports -period $clock_period
 
-# every port but the clock, with the neighbour's share of the cycle as the maximum
+# The block leaves a fifth of the cycle to its neighbours on each side, and a unit laid out alone keeps that
+# figure on the ports that are wired straight to ports of the block. Between units, each side gets 40 % of the
+# cycle. That is more than most paths between units take in the whole block, whose timing checks them whole
+# (synthesis and the layout of the reduced build).
+set whole_block [expr {[llength [get_cells -quiet *u_rst_sync*]] > 0}]
+set block_max [expr {0.2 * $clock_period}]
+set unit_max [expr {0.4 * $clock_period}]
+set io_min 40
+
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk_ports $data_inputs
+set_input_delay -max [expr {$whole_block ? $block_max : $unit_max}] -clock clk_ports $data_inputs
 set_input_delay -min $io_min -clock clk_ports $data_inputs
-set_output_delay -max $io_max -clock clk_ports [all_outputs]
+set_output_delay -max [expr {$whole_block ? $block_max : $unit_max}] -clock clk_ports [all_outputs]
 set_output_delay -min $io_min -clock clk_ports [all_outputs]
 
-# The reset input only reaches the asynchronous clear of the reset synchronizer, whose two stages release
-# the internal reset on the clock, so no timing check applies to it.
-set_false_path -from [get_ports rst_n]
+# ports of the block by their names in the engine port, host, memory and register units
+set block_patterns {eng_req* eng_rsp* hreq* hrsp* srsp srsp_valid srsp_ready axi_* psel penable pwrite paddr pwdata
+  pstrb pprot prdata pready pslverr irq}
+# the snoop ports of the host unit are the block's, while the port unit uses the same names towards the host unit
+if {[llength [get_ports -quiet hreq_valid]]} {
+  lappend block_patterns snp snp_valid snp_ready
+}
+set block_inputs [get_ports -quiet $block_patterns -filter "direction == input"]
+set block_outputs [get_ports -quiet $block_patterns -filter "direction == output"]
+if {!$whole_block && [llength $block_inputs]} {
+  set_input_delay -max $block_max -clock clk_ports $block_inputs
+}
+if {!$whole_block && [llength $block_outputs]} {
+  set_output_delay -max $block_max -clock clk_ports $block_outputs
+}
+
+# The block's reset input, and the input of the reset synchronizer laid out alone, reach only the asynchronous
+# clear of the synchronizer, whose two stages release the reset on the clock, so no timing check applies to
+# them. In every other unit the reset comes from the synchronizer and is timed like any input.
+if {[llength [get_ports -quiet rst_n_in]]} {
+  set_false_path -from [get_ports rst_n_in]
+}
+if {$whole_block} {
+  set_false_path -from [get_ports rst_n]
+}

@@ -74,6 +74,11 @@ def worst_paths(reports, count):
     return sorted((float(slack), start, end) for start, end, slack in found)[:count]
 
 
+def signal_net_count(path):
+    line = match(r"^\s*Number of nets:\s+(\d+)", read(path), path)
+    return int(line.group(1))
+
+
 def stage_times(logs):
     times = []
     for stage in STAGES:
@@ -103,6 +108,7 @@ def main():
         if drc_listed != drc_errors:
             raise ReportError(f"the router counts {drc_errors} DRC violations but its report lists {drc_listed}")
         routed_nets = int(metric(route, "detailedroute__route__net", logs / "5_2_route.json"))
+        signal_nets = signal_net_count(logs / "5_2_route.log")
         area = float(metric(final, "finish__design__instance__area", logs / "6_report.json"))
         utilization = float(metric(final, "finish__design__instance__utilization", logs / "6_report.json"))
         stdcells = int(metric(final, "finish__design__instance__count__stdcell", logs / "6_report.json"))
@@ -115,6 +121,8 @@ def main():
 
     setup_ws, setup_tns = slacks["WC"][0], slacks["WC"][1]
     hold_ws = slacks["BC"][2]
+    run_time = sum(elapsed for _, elapsed, _ in times)
+    peak_memory = max(memory for _, _, memory in times)
     rows = [
         ("setup WNS, slow corner (WC)", f"{min(setup_ws, 0.0):.1f} ps (worst slack {setup_ws:.1f} ps)"),
         ("setup TNS, slow corner (WC)", f"{setup_tns:.1f} ps"),
@@ -123,22 +131,37 @@ def main():
         ("design area", f"{area:.0f} um^2"),
         ("utilization", f"{100 * utilization:.1f} %"),
         ("router DRC violations", f"{drc_errors}"),
-        ("nets routed", f"{routed_nets}"),
+        ("nets routed", f"{routed_nets} of {signal_nets}"),
         ("total power, WC", f"{1e3 * power['WC']:.1f} mW"),
         ("total power, BC", f"{1e3 * power['BC']:.1f} mW"),
         ("cells", f"{stdcells} standard cells, {macros} macros"),
+        ("peak memory", f"{peak_memory:.1f} GB"),
+        ("run time", f"{run_time:.0f} s"),
     ]
     for name, value in rows:
         print(f"{name:30s} {value}")
     print()
     for stage, elapsed, memory in times:
         print(f"{stage:30s} {elapsed:8.1f} s {memory:6.1f} GB")
-    print(f"{'total':30s} {sum(elapsed for _, elapsed, _ in times):8.1f} s")
     print()
     print("worst setup paths, slow corner")
     for slack, start, end in paths:
         unit = unit_of(end) if "." in end else unit_of(start) + " to port"
         print(f"{slack:9.1f} ps  {unit:20s} {start} -> {end}")
+    print()
+
+    misses = []
+    if setup_ws < 0:
+        misses.append(f"setup {setup_ws:.1f} ps at WC")
+    if hold_ws < 0:
+        misses.append(f"hold {hold_ws:.1f} ps at BC")
+    if drc_errors:
+        misses.append(f"{drc_errors} DRC violations")
+    if routed_nets < signal_nets:
+        misses.append(f"{signal_nets - routed_nets} nets unrouted")
+    print(f"verdict {'missed, ' + ', '.join(misses) if misses else 'met'}")
+    if misses:
+        sys.exit(1)
 
 
 if __name__ == "__main__":
