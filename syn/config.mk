@@ -17,7 +17,6 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NL
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan and placement
-export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
@@ -32,4 +31,6 @@ export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))layout_corners.tcl
 ifeq ($(DESIGN_NAME),bk_rst_sync)
   export DIE_AREA = 0 0 20 20
   export CORE_AREA = 2 2 18 18
+else
+  export CORE_UTILIZATION ?= 50
 endif

@@ -74,11 +74,6 @@ def worst_paths(reports, count):
     return sorted((float(slack), start, end) for start, end, slack in found)[:count]
 
 
-def signal_net_count(path):
-    line = match(r"^\s*Number of nets:\s+(\d+)", read(path), path)
-    return int(line.group(1))
-
-
 def stage_times(logs):
     times = []
     for stage in STAGES:
@@ -108,7 +103,8 @@ def main():
         if drc_listed != drc_errors:
             raise ReportError(f"the router counts {drc_errors} DRC violations but its report lists {drc_listed}")
         routed_nets = int(metric(route, "detailedroute__route__net", logs / "5_2_route.json"))
-        signal_nets = signal_net_count(logs / "5_2_route.log")
+        special_nets = int(metric(route, "detailedroute__route__net__special", logs / "5_2_route.json"))
+        signal_nets = int(metric(final, "finish__design__nets", logs / "6_report.json")) - special_nets
         area = float(metric(final, "finish__design__instance__area", logs / "6_report.json"))
         utilization = float(metric(final, "finish__design__instance__utilization", logs / "6_report.json"))
         stdcells = int(metric(final, "finish__design__instance__count__stdcell", logs / "6_report.json"))
