@@ -730,3 +730,50 @@ header, so a later flit takes them from registers. The store-data merge read is 
 every write flit that may merge, before the header checks and the tail compare decide. The
 response unit records accepts and store links a cycle after the handshake, which is safe
 because no return can name the id that early.
+
+Sign-off layout
+~~~~~~~~~~~~~~~
+
+The whole block is far past the 40,000 cells up to which it would be laid out whole, so
+``make pnr`` lays it out unit by unit. Every unit of the default configuration is synthesized
+alone at the parameters that ``bk_cache`` gives it, laid out by the stock flow from one
+configuration (``syn/config.mk``) and one set of constraints (``syn/layout.sdc``), and its
+routed netlist is proved equal to its RTL. The layout of the reduced build (``make layout``)
+remains as the check of the paths between units.
+
+The port delays count from a virtual clock of the block's period. Every port but the clock
+has a maximum and a minimum delay, and the reset is timed as an input in every unit except
+the reset synchronizer.
+
+.. list-table:: Port delays of the layout
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Ports
+     - Maximum (ps)
+     - Minimum (ps)
+   * - ports of the whole block, and unit ports wired straight to them
+     - 375 (20 % of the cycle)
+     - 40
+   * - ports between units
+     - 750 (40 % of the cycle)
+     - 40
+
+The budget between units is a rule, not a figure taken from the boundary slacks of ``make
+synth``. Two units that both spend their whole share leave 375 ps too little, so the unit
+layouts alone do not prove the paths between units. Those paths are timed whole by ``make
+synth`` and by the reduced layout.
+
+Until the clock tree is built, the virtual clock is ideal like the block's own clock. Once
+the tree is built, the virtual clock takes the tree's arrival at the registers as its
+source latency, the middle of the earliest and latest arrival at each corner: the slow
+corner's figure as the maximum, which setup uses, and the fast corner's figure as the
+minimum, which hold uses. The timing is then repaired again. Setup is signed off at the slow
+corner and hold at the fast corner; the hold slack at the slow corner is reported with the
+fast corner's latency and is not a sign-off figure.
+
+The block's reset input and the input of the synchronizer laid out alone are the only false
+paths, because they reach only the asynchronous clear of the two synchronizer stages. A
+unit passes when every net is routed, the router reports no DRC violation, the setup slack
+at the slow corner and the hold slack at the fast corner are not negative, and its routed
+netlist is proved equal. A missing report section or an undecided proof fails it.
