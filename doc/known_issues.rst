@@ -38,56 +38,33 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - figures of the earlier RTL
      - The synthesis, layout, equivalence, gate-level, coverage, formal and Murphi figures of
        the results were taken before device entries were released at the booking of their last
-       fill, and those runs were not repeated. The tag pipeline model and the design review do
-       not yet cover the hold-back of merges behind a device fill in flight.
+       fill, and those runs were not repeated. The tag pipeline model does not yet cover the
+       hold-back of merges behind a device fill in flight.
    * - completion bound
-     - The bound rests on three rules: a freed MSHR goes to a parked request before any new
-       miss, misses and merges of a set queue behind its way waiters, which are woken one port
-       at a time, and stores of other ports are held back from the sectors of a claimed
-       replay. Still open: an entry kept active by continual merges while a request waits for
-       a free entry (most likely with ``BK_CFG_SMALL``, where eight lines under continual
-       snoops can hold every entry, as ``merge_bound`` shows), and the bound's formula has no
-       term for the wake of a way waiter (within two entry lifetimes by default). A T2 operation in the cycle of a
-       way park in T3 is not held back, and a woken MSHR waiter can take a freed way ahead of
-       the way waiter woken for it, each a bounded bypass. Waits behind a flip or a walker
-       hold are not in the derivation, and a claim ended by a snoop's override must be made
-       again. The worst latencies seen are 1,137 cycles (``fp_merge``), 1,106
-       (``fp_ways``), 2,361 (``fp_replay``) and 713 (``contention``) against 13,000, and 2,607
-       (``contention_slow_host``) against 37,000.
-   * - review of the way and claim rules
-     - A review of the later rules from the documents alone found three open faults (G1,
-       G3 and G4 in the design review). The bound's formula has no term for the wait of a way
-       waiter, which by the design notes' own derivation raises it to 14,200 cycles by default
-       and 12,400 for ``BK_CFG_SMALL``, and replays exempt from the way rule can take a freed
-       way or merge into the set's entries ahead of the waiter. Several snoops to one pipe
-       under full-line streaming are offered one at a time, each claiming anew, so a sixth
-       snoop is answered after more than 64 cycles, and the specification sets no limit on
-       outstanding snoops. The hold-back of stores for a claimed replay starts a cycle late,
-       which can cost the replay one more claim round. ``snoop_burst`` and ``store_holdback``
-       cover these two cases and fail (see below).
-   * - ``snoop_burst`` fails
-     - Eight snoops sent in consecutive cycles to clean sectors of one pipe, while four ports
-       stream full-line reads, are answered about one every 13 cycles, so the last of a burst is
-       answered up to 67 cycles after it was first valid (55 after its acceptance), against the
-       64 of the specification. The specification is getting a limit of eight outstanding snoops
-       to one block (``BK_SNOOPS_OUT``). The test is listed in ``dv/known_failing.txt``.
-   * - ``store_holdback`` fails
-     - With ports 1 to 3 streaming whole-line writes to a line whose last sector port 0 is
-       missing, port 0's write that waits behind the miss, and the other ports' writes that wait
-       for the same fill, are not served for 13,000 cycles at one offset of the sweep (sector 3,
-       port 1's stream starting 79 cycles after the miss) while port 1's writes complete. No
-       replay holds a claim in that pass. The test is listed in ``dv/known_failing.txt``.
-   * - ``merge_bound`` fails
-     - In ``BK_CFG_SMALL``, eight lines whose sectors are snooped away after each acknowledge and
-       read again keep all eight MSHR entries active with merges, and port 0's misses on other
-       lines wait for a free entry for the whole run (about 30,000 cycles against the bound of
-       10,000). The test is listed in ``dv/known_failing.txt``.
-   * - ``bound_throttle_small`` fails
-     - In ``BK_CFG_SMALL``, with every response ready turned off and on at random while the two
-       instances miss over twice the cache, 20 requests of instance 1 and two of instance 0 stop
-       being served with no host transaction open. They are still open 10,000 cycles after the
-       last release of their port and after the end of the throttling. The same test in the
-       default configuration passes. The test is listed in ``dv/known_failing.txt``.
+     - The bound rests on four rules: a freed MSHR goes to a parked request before any new
+       miss, no new sector merges into an entry while a request waits for one, misses and
+       merges of a set queue behind its way waiters, which are woken one port at a time, and
+       stores of other ports are held back from the sectors of a claimed replay. A claim
+       ended by a snoop's override must be made again, which the derivation covers only
+       through its constant. The flip and walker hold term is derived, not measured. The
+       worst latencies seen are given by the tests that report them (``fp_merge``,
+       ``fp_ways``, ``fp_replay``, ``merge_bound``, ``bound_throttle``, ``contention``).
+   * - failed device fills
+     - A failed fill does not enter the table of fills in flight, while the booking of the last
+       fill of a device entry may still free the entry. A request to another sector of the line
+       can then merge into the freed entry before the install (design review G5).
+   * - snoops that return data
+     - With seven snoops to four dirty sectors ahead of it, a snoop to a clean sector under full
+       port load waits for 56 cycles of data flits after a first response that a claim delays,
+       and is answered after about 69 cycles (design review G6).
+   * - bank hold of snoop bursts
+     - The banks of waiting snoops stay held for as long as two or more snoops wait for one pipe,
+       which a host can keep up without end. Engine requests, replays, captures and fills on
+       those banks then wait past the completion bound (design review G7).
+   * - merges while a request waits for an entry
+     - A request woken by the entry rotation may add a new sector to an active entry while others
+       still wait for one. The specification states that no such sector joins, and the
+       derivation of the completion bound assumes it (design review G8).
    * - snoop claims
      - A snoop claim placed over claims of other classes now ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of
@@ -170,7 +147,11 @@ These items are open in release 1.0. Figures name the make target that measured 
        snoops.
    * - reference model
      - The C model keeps the value history, and the host model of the bench keeps the
-       ownership history and checks the single-writer invariant.
+       ownership history and checks the single-writer invariant. It holds at most 4,096 legal
+       values per sector, and a test fails when a sector outgrows them. The adds of both
+       instances and the host's agent to one sector under throttled responses came near that
+       limit: ``bound_throttle_small`` outgrew it once, on the RTL before the last device-miss
+       changes, and passes now.
    * - specification silences
      - The specification gives no clock latency and no input or output delay budget for the
        ports (the constraints assume 20 % of the period and a neighbour on the same clock

@@ -74,6 +74,7 @@ module bk_cache
   logic        [BK_PIPES-1:0] snp_cand_valid;
   bk_pipe_op_t                snp_cand       [BK_PIPES];
   logic        [BK_PIPES-1:0] snp_grant;
+  logic        [BK_SECTORS-1:0] snp_hold;
   logic        [BK_PIPES-1:0] cap_valid;
   bk_pipe_op_t                cap_op         [BK_PIPES];
   logic        [BK_PIPES-1:0] cap_grant;
@@ -99,9 +100,11 @@ module bk_cache
   logic             [BK_PIPES-1:0]  wo_conflict;
   logic             [BK_SECTORS-1:0] wo_failed          [BK_PIPES];
   logic             [BK_PIPES-1:0]  wo_ways;
+  logic             [BK_PIPES-1:0]  wo_entries;
   logic             [BK_PIPES-1:0]  mshr_avail_new;
   logic             [BK_PIPES-1:0]  mshr_avail_replay;
   logic             [BK_PIPES-1:0]  vb_avail;
+  logic                             vb_spare;
   logic             [BK_VICTIM_W-1:0] vb_alloc_idx     [BK_PIPES];
   logic             [BK_PIPES-1:0]  bank_cmd_valid;
   bk_bank_cmd_t                     bank_cmd           [BK_PIPES];
@@ -240,6 +243,7 @@ module bk_cache
       .snp_valid      (snp_cand_valid),
       .snp_op         (snp_cand),
       .snp_grant      (snp_grant),
+      .snp_hold       (snp_hold),
       .cap_valid      (cap_valid),
       .cap_op         (cap_op),
       .cap_grant      (cap_grant),
@@ -299,9 +303,11 @@ module bk_cache
         .wo_conflict       (wo_conflict[pipe]),
         .wo_failed         (wo_failed[pipe]),
         .wo_ways           (wo_ways[pipe]),
+        .wo_entries        (wo_entries[pipe]),
         .mshr_avail_new    (mshr_avail_new[pipe]),
         .mshr_avail_replay (mshr_avail_replay[pipe]),
         .vb_avail          (vb_avail[pipe]),
+        .vb_spare          (vb_spare),
         .vb_alloc_idx      (vb_alloc_idx[pipe]),
         .bank_cmd_valid    (bank_cmd_valid[pipe]),
         .bank_cmd          (bank_cmd[pipe]),
@@ -370,6 +376,7 @@ module bk_cache
       .wo_conflict      (wo_conflict),
       .wo_failed        (wo_failed),
       .wo_ways          (wo_ways),
+      .wo_entries       (wo_entries),
       .wait_free        (wait_free),
       .rep_valid        (rep_valid),
       .rep_op           (rep_op),
@@ -454,6 +461,7 @@ module bk_cache
       .snp_cand_valid (snp_cand_valid),
       .snp_cand       (snp_cand),
       .snp_grant      (snp_grant),
+      .snp_hold       (snp_hold),
       .snp_res_valid  (snp_res_valid),
       .snp_res        (snp_res),
       .snp_data_valid (snp_data_valid),
@@ -474,6 +482,7 @@ module bk_cache
       .victim_alloc_valid(victim_alloc_valid),
       .victim_alloc      (victim_alloc),
       .vb_avail          (vb_avail),
+      .vb_spare          (vb_spare),
       .vb_alloc_idx      (vb_alloc_idx),
       .vb_look_line      (vb_look_line),
       .vb_look           (vb_look),

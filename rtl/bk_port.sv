@@ -22,6 +22,7 @@ module bk_port
     input  logic        [BK_PIPES-1:0] snp_valid,
     input  bk_pipe_op_t                snp_op   [BK_PIPES],
     output logic        [BK_PIPES-1:0] snp_grant,
+    input  logic        [BK_SECTORS-1:0] snp_hold,
     input  logic        [BK_PIPES-1:0] cap_valid,
     input  bk_pipe_op_t                cap_op   [BK_PIPES],
     output logic        [BK_PIPES-1:0] cap_grant,
@@ -102,6 +103,7 @@ module bk_port
   logic [DELAY_W-1:0] claim_set_delay;
   foot_t claim_set_foot;
   logic [CLAIMS-1:0] claim_clear;
+  logic [BK_SECTORS-1:0] bank_hold;
   logic [CLAIMS-1:0] claim_valid;
   logic [CLAIMS-1:0][HOLDER_W-1:0] claim_holder;
   logic [CLAIMS-1:0] claim_due;
@@ -144,6 +146,8 @@ module bk_port
       .claim_set_delay (claim_set_delay),
       .claim_set_foot  (claim_set_foot),
       .claim_clear     (claim_clear),
+      .snp_hold        (snp_hold),
+      .bank_hold       (bank_hold),
       .busy            (busy),
       .busy_ahead      (busy_ahead),
       .claim_valid     (claim_valid),
@@ -161,6 +165,7 @@ module bk_port
       .snp_valid       (snp_valid),
       .snp_op          (snp_op),
       .snp_grant       (snp_grant),
+      .snp_hold        (bank_hold),
       .cap_valid       (cap_valid),
       .cap_op          (cap_op),
       .cap_grant       (cap_grant),

@@ -423,9 +423,14 @@ module bk_port_pick
           mnt_promoted_q[p] <= 1'b0;
         end
 
+        // Only a cycle in which a new request could have been picked counts towards its share. Counting
+        // the cycles in which the tracker holds the heads back would promote them over the replays held
+        // by the same store at every release, and a port that streams stores to a line would starve them.
         if ((|head_valid[p]) && !(|pick[p][C_NEW+:BK_PORTS])) begin
-          if (32'(new_wait_q[p]) < NEW_SHARE - 1) new_wait_q[p] <= new_wait_q[p] + 2'd1;
-          new_promoted_q[p] <= 32'(new_wait_q[p]) + 1 >= NEW_SHARE - 1;
+          if (|cand_ok[p][C_NEW+:BK_PORTS]) begin
+            if (32'(new_wait_q[p]) < NEW_SHARE - 1) new_wait_q[p] <= new_wait_q[p] + 2'd1;
+            new_promoted_q[p] <= 32'(new_wait_q[p]) + 1 >= NEW_SHARE - 1;
+          end
         end else begin
           new_wait_q[p] <= '0;
           new_promoted_q[p] <= 1'b0;
@@ -468,6 +473,16 @@ module bk_port_pick
   assert property (@(posedge clk) disable iff (!rst_n)
     (claim_due[0] && cand_valid[0][C_SNP] |-> pick[0][C_SNP]) and
     (claim_due[1] && cand_valid[1][C_SNP] |-> pick[1][C_SNP]));
+  // the tracker never refuses a claimed read replay when its claim falls due
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_replay_due
+    for (genvar q = 0; q < BK_PORTS; q++) begin : g_port
+      a_claimed_replay_clear :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        due_other[p] && holder_hot_q[p][C_REP+q] && cand_valid[p][C_REP+q] && checked_q[p][C_REP+q] &&
+        !rmw(cand_op[p][C_REP+q].kind, cand_op[p][C_REP+q].eng_op)
+        |-> clear_q[p][C_REP+q] && !(|(behind_q[p][C_REP+q] & pick_q[p])));
+    end
+  end
   a_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pick_valid[0] |-> lookup_enable[0] && lookup_set[0] == {BK_TAG_READ_COPIES{pick_op[0].line[BK_SET_W-1:0]}}) and

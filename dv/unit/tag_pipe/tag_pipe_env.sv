@@ -48,9 +48,13 @@ module tag_pipe_env
   logic             [    BK_SECTORS-1:0] wo_failed;
   // way waiters are not modelled here, the top-level tests cover them
   logic                                  wo_ways;
+  logic                                  wo_entries;
   logic                                  mshr_avail_new;
   logic                                  mshr_avail_replay;
   logic                                  vb_avail;
+  // the free-entry retry is covered at the top level
+  logic                                  vb_spare;
+  assign vb_spare = 1'b0;
   logic             [   BK_VICTIM_W-1:0] vb_alloc_idx;
   logic                                  bank_cmd_valid;
   bk_bank_cmd_t                          bank_cmd;
@@ -110,9 +114,11 @@ module tag_pipe_env
       .wo_conflict       (wo_conflict),
       .wo_failed         (wo_failed),
       .wo_ways           (wo_ways),
+      .wo_entries        (wo_entries),
       .mshr_avail_new    (mshr_avail_new),
       .mshr_avail_replay (mshr_avail_replay),
       .vb_avail          (vb_avail),
+      .vb_spare          (vb_spare),
       .vb_alloc_idx      (vb_alloc_idx),
       .bank_cmd_valid    (bank_cmd_valid),
       .bank_cmd          (bank_cmd),
@@ -1336,6 +1342,7 @@ module tag_pipe_env
     wo_conflict <= 1'b0;
     wo_failed <= '0;
     wo_ways <= 1'b0;
+    wo_entries <= 1'b0;
     bias_device <= 1'b0;
   endtask
 
