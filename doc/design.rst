@@ -798,7 +798,10 @@ remains as the check of the paths between units.
 
 The port delays count from a virtual clock of the block's period. Every port but the clock
 has a maximum and a minimum delay, and the reset is timed as an input in every unit except
-the reset synchronizer.
+the reset synchronizer. The reset of a unit comes straight from the last synchronizer stage,
+whose output arrives about 140 ps after the clock edge at the slow corner, so its maximum
+delay is far below that of the other ports and the rest of the cycle is left to its buffer
+tree.
 
 .. list-table:: Port delays of the layout
    :header-rows: 1
@@ -812,6 +815,9 @@ the reset synchronizer.
      - 40
    * - ports between units
      - 750 (40 % of the cycle)
+     - 40
+   * - reset input of a unit other than the synchronizer
+     - 188 (10 % of the cycle)
      - 40
 
 The budget between units is a rule, not a figure taken from the boundary slacks of ``make

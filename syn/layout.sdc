@@ -41,7 +41,11 @@ if {!$whole_block && [llength $block_outputs]} {
 
 # The block's reset input, and the input of the reset synchronizer laid out alone, reach only the asynchronous
 # clear of the synchronizer, whose two stages release the reset on the clock, so no timing check applies to
-# them. In every other unit the reset comes from the synchronizer and is timed like any input.
+# them. In every other unit the reset comes straight from the last synchronizer stage with no logic between,
+# so it is timed with a tenth of the cycle as its maximum delay and the rest is left to its buffer tree.
+if {!$whole_block && [llength [get_ports -quiet rst_n]]} {
+  set_input_delay -max [expr {0.1 * $clock_period}] -clock clk_ports [get_ports rst_n]
+}
 if {[llength [get_ports -quiet rst_n_in]]} {
   set_false_path -from [get_ports rst_n_in]
 }
