@@ -20,8 +20,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# port clock latency per corner once the tree is built
+# The port clock takes each corner's tree arrival once the tree is built, and the timing is repaired after
+# that (layout_cts.tcl). The flow's own repair after the tree is skipped, because it would pad hold on every
+# input against a port clock that is still ideal.
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))layout_cts.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # per-corner figures for the layout report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))layout_corners.tcl

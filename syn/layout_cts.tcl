@@ -19,7 +19,7 @@ puts "port clock latency: $setup_arrival ps for setup (WC), $hold_arrival ps for
 set_clock_latency -source -max $setup_arrival [get_clocks clk_ports]
 set_clock_latency -source -min $hold_arrival [get_clocks clk_ports]
 
-# the tree's repair ran against an ideal port clock
+# repair against the port clock as it now stands
 estimate_parasitics -placement
 repair_timing_helper
 detailed_placement
