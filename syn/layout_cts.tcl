@@ -1,6 +1,7 @@
 # The neighbours' registers sit on a tree like this block's own, so the port clock takes the arrival of the
-# built tree at the registers, the slow corner's for setup and the fast corner's for hold. One latency for
-# both corners makes every output of the fast corner look early by the difference of the two trees.
+# built tree at the registers, the slow corner's as the late latency and the fast corner's as the early one.
+# Inputs are then timed at each corner's own arrival. Outputs capture on the other figure, so their checks
+# are pessimistic by the difference of the two trees.
 proc tree_arrival {corner} {
   set file $::env(REPORTS_DIR)/4_clock_latency_$corner.rpt
   report_clock_latency -clock clk -corner $corner > $file
