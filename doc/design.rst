@@ -828,10 +828,12 @@ synth`` and by the reduced layout.
 Until the clock tree is built, the virtual clock is ideal like the block's own clock. Once
 the tree is built, the virtual clock takes the tree's arrival at the registers as its
 source latency, the middle of the earliest and latest arrival at each corner: the slow
-corner's figure as the maximum, which setup uses, and the fast corner's figure as the
-minimum, which hold uses. The timing is then repaired again. Setup is signed off at the slow
-corner and hold at the fast corner; the hold slack at the slow corner is reported with the
-fast corner's latency and is not a sign-off figure.
+corner's figure as the late latency and the fast corner's figure as the early one. The
+timing is then repaired again. The timer picks early or late by the role of the clock in a
+check, not by the corner, so an input is timed with the slow corner's arrival for setup and
+the fast corner's for hold, as intended. An output takes the other figure for its capture
+edge, so its setup and hold checks are pessimistic by the difference of the two trees (about
+100 ps in the host unit). Setup is signed off at the slow corner and hold at the fast corner.
 
 The block's reset input and the input of the synchronizer laid out alone are the only false
 paths, because they reach only the asynchronous clear of the two synchronizer stages. A

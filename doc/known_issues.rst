@@ -9,17 +9,16 @@ These items are open in release 1.0. Figures name the make target that measured 
 
    * - Item
      - Reason
-   * - 533 MHz not met in the layout
-     - Two layouts of the reduced build were made (``make layout``). The better one, with
-       50 % core utilization and the port clock given the clock tree's arrival, misses setup at
-       the slow corner by 18.6 ps (eight endpoints, ``eng_req`` inputs into the write side of the
-       store-data buffer macros) and hold at the fast corner by 97.2 ps (``eng_rsp`` outputs).
-       The hold miss comes from the constraints: one port-clock latency of 700 ps matches the
-       slow corner's clock tree, while the tree at the fast corner arrives at about 340 ps, so
-       the outputs appear to change early. One SDC latency cannot be right at both corners.
-       Both layouts ran on the RTL before the last timing fixes, which register the request
-       header checks and issue the store-data merge read ahead of them (the failing setup
-       paths), and no layout of the final RTL was made.
+   * - reduced build not laid out again
+     - Two layouts of the reduced build were made (``make layout``) on the RTL before the
+       last timing fixes and with the earlier constraints. The better one, with 50 % core
+       utilization, misses setup at the slow corner by 18.6 ps (eight endpoints, ``eng_req``
+       inputs into the write side of the store-data buffer macros) and hold at the fast corner
+       by 97.2 ps (``eng_rsp`` outputs). The hold miss came from one port-clock latency of
+       700 ps for both corners, while the tree at the fast corner arrives at about 340 ps.
+       The constraints now give the port clock each corner's own tree arrival, but the
+       reduced build has not been laid out with them, so the paths between units have no
+       layout of the final RTL.
    * - 533 MHz not met before repair buffering
      - The last ``make synth`` gives negative slack before repair buffering in u_port
        (-262 ps, an ``eng_req`` input into a registered head check of the arbiter), u_tag_pipe
@@ -28,13 +27,32 @@ These items are open in release 1.0. Figures name the make target that measured 
        rule), u_evict (-17 ps) and u_mem (-3 ps), while the estimate after layout meets the clock with 38 ps
        to spare. Figures of unrelated groups move by up to about 200 ps from one change to
        the next, because high fan-out nets are buffered differently.
-   * - full-size layout
-     - The layout is of the reduced build (``BK_CFG_REDUCED``: 32 sets, 8 ways, 32 MSHRs and
-       32 tracker entries, everything else at full size, 617,071 cells after synthesis). The
-       full size was not laid out, because the reduced build's detailed route already peaked at
-       9.4 GB and the full size needs about one and a half times the cells. The reduced build
-       cannot come near 150,000 cells, because the 64 accumulate lanes, the response buffers
-       and the snoop and victim data do not scale with the configuration.
+   * - sign-off layout by unit
+     - ``make pnr`` lays out the units one at a time at full size. ``bk_regs``,
+       ``bk_maint`` and ``bk_rst_sync`` meet every figure and are proved equal. ``bk_host``
+       (first attempt) is routed with no DRC violation and meets setup with 45.6 ps, but
+       misses hold at the fast corner by 2.9 ps (TNS -115 ps) on ``srsp`` and ``hfill``
+       outputs, and its proof was not run. ``bk_mem``, ``bk_evict``, ``bk_mshr``, both tag
+       pipes, ``bk_data`` and ``bk_port`` have not been laid out, because the layouts run one
+       at a time and had not reached them. The ``bk_regs`` and ``bk_maint`` layouts are of the
+       RTL before the merge of the timing fixes, which changed only the shared package among
+       their files.
+   * - port clock latency at outputs
+     - The timer applies the port clock's early and late latency by the clock's role in a
+       check, not by corner. An output's setup check at the slow corner therefore captures on
+       the fast corner's tree arrival, and its hold check at the fast corner on the slow
+       corner's, which makes both pessimistic by the difference of the trees (about 100 ps
+       in ``bk_host``, whose hold miss is of this kind). One set of constraints cannot give the
+       port clock a latency of its own per corner in this timer.
+   * - port budgets between units
+     - Each side of a port between two units gets 40 % of the cycle by rule. The budgets
+       are not taken from the boundary slacks of a ``make synth`` run of the full design, and
+       two units that both spend their share leave 375 ps too little, so the unit layouts do
+       not prove the paths between units.
+   * - gate-level random test
+     - ``make gls`` now runs ``rand_init`` (the random test ``rand_long``, 2,000 cycles) after
+       ``smoke`` and ``basic_rw``, on the netlists of both instances from unknown state. It has
+       not been run, and the gate-level figures of the results are of the earlier RTL.
    * - figures of the earlier RTL
      - The synthesis, layout, equivalence, gate-level, coverage, formal and Murphi figures of
        the results were taken before device entries were released at the booking of their last
