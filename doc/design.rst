@@ -807,3 +807,58 @@ header, so a later flit takes them from registers. The store-data merge read is 
 every write flit that may merge, before the header checks and the tail compare decide. The
 response unit records accepts and store links a cycle after the handshake, which is safe
 because no return can name the id that early.
+
+Sign-off layout
+~~~~~~~~~~~~~~~
+
+The whole block is far past the 40,000 cells up to which it would be laid out whole, so
+``make pnr`` lays it out unit by unit. Every unit of the default configuration is synthesized
+alone at the parameters that ``bk_cache`` gives it, laid out by the stock flow from one
+configuration (``syn/config.mk``) and one set of constraints (``syn/layout.sdc``), and its
+routed netlist is proved equal to its RTL. The layout of the reduced build (``make layout``)
+remains as the check of the paths between units.
+
+The port delays count from a virtual clock of the block's period. Every port but the clock
+has a maximum and a minimum delay, and the reset is timed as an input in every unit except
+the reset synchronizer. The reset of a unit comes straight from the last synchronizer stage,
+whose output arrives about 140 ps after the clock edge at the slow corner, so its maximum
+delay is far below that of the other ports and the rest of the cycle is left to its buffer
+tree.
+
+.. list-table:: Port delays of the layout
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Ports
+     - Maximum (ps)
+     - Minimum (ps)
+   * - ports of the whole block, and unit ports wired straight to them
+     - 375 (20 % of the cycle)
+     - 40
+   * - ports between units
+     - 750 (40 % of the cycle)
+     - 40
+   * - reset input of a unit other than the synchronizer
+     - 188 (10 % of the cycle)
+     - 40
+
+The budget between units is a rule, not a figure taken from the boundary slacks of ``make
+synth``. Two units that both spend their whole share leave 375 ps too little, so the unit
+layouts alone do not prove the paths between units. Those paths are timed whole by ``make
+synth`` and by the reduced layout.
+
+Until the clock tree is built, the virtual clock is ideal like the block's own clock. Once
+the tree is built, the virtual clock takes the tree's arrival at the registers as its
+source latency, the middle of the earliest and latest arrival at each corner: the slow
+corner's figure as the late latency and the fast corner's figure as the early one. The
+timing is then repaired again. The timer picks early or late by the role of the clock in a
+check, not by the corner, so an input is timed with the slow corner's arrival for setup and
+the fast corner's for hold, as intended. An output takes the other figure for its capture
+edge, so its setup and hold checks are pessimistic by the difference of the two trees (about
+100 ps in the host unit). Setup is signed off at the slow corner and hold at the fast corner.
+
+The block's reset input and the input of the synchronizer laid out alone are the only false
+paths, because they reach only the asynchronous clear of the two synchronizer stages. A
+unit passes when every net is routed, the router reports no DRC violation, the setup slack
+at the slow corner and the hold slack at the fast corner are not negative, and its routed
+netlist is proved equal. A missing report section or an undecided proof fails it.

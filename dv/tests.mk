@@ -331,9 +331,10 @@ TOP_TESTS += cov_device_snoop
 cov_device_snoop_ARGS := +test=cov_device_snoop
 cov_device_snoop_SEED := 84
 
-# gate-level runs on the synthesized netlist, the random test shortened
-GLS_TESTS := smoke basic_rw
+# gate-level runs on the synthesized netlist, the random tests shortened
+GLS_TESTS := smoke basic_rw rand_init
 basic_rw_GLS_ARGS := +test=basic_rw +cycles=2000
+rand_init_GLS_ARGS := +test=rand_long +cycles=2000
 
 # bk_home on its standalone bench in dv/home; each test names its bench top, and its file list when it is not
 # dv/home/tb.f

@@ -17,12 +17,23 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NL
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan and placement
-export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# port clock latency once the tree is built
-export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))layout_cts.tcl
+# The port clock takes each corner's tree arrival once the tree is built, and the timing is repaired after
+# that (layout_cts.tcl). The flow's own repair after the tree is skipped, because it would pad hold on every
+# input against a port clock that is still ideal.
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))layout_cts.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # per-corner figures for the layout report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))layout_corners.tcl
+
+# The reset synchronizer is a few cells, far below the smallest core that the power grid fits, so it gets a
+# fixed die.
+ifeq ($(DESIGN_NAME),bk_rst_sync)
+  export DIE_AREA = 0 0 20 20
+  export CORE_AREA = 2 2 18 18
+else
+  export CORE_UTILIZATION ?= 50
+endif
