@@ -179,6 +179,15 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - reduced configuration
      - With ``BK_CFG_SMALL`` the pages of the window alias in the bias table, and a flip
        parks only requests to the exact page it flips.
+   * - bk_home protocol model
+     - The Murphi model of the home (``make model``) has one sector per line, channels one
+       message deep, at most two agents with requests open at once, and two agents in the flip
+       run, so it does not check H2, H4, the entry waiters, the snoop id pool or two agents
+       flipping one page. Its completion bound check is a worst case over every traffic
+       pattern, about 9,000,000 cycles by default, so it finds a hang rather than a slow path.
+   * - bk_home sign-off
+     - Line and branch coverage, covergroups, formal proofs and layout of bk_home have not been
+       made, and its synthesized netlist has not been proved or simulated.
    * - bk_home channel flow control
      - The specification lets ``agt_req_ready`` fall only in reset, initialization and while
        a write-back has no data-buffer room, and ``agt_srsp_ready`` only in reset and
