@@ -408,7 +408,8 @@ module tb_home_edge;
 
   assign new_ready  = '1;
   assign wb_ready   = '1;
-  assign srsp_ready = 1'b1;
+  bit srsp_stall = 1'b0;
+  assign srsp_ready = !srsp_stall;
   assign ack_ready  = 1'b1;
   // random backpressure on the response channels in the random phase
   bit rsp_stall = 1'b0;
@@ -1069,6 +1070,24 @@ module tb_home_edge;
     end
     random_phase = 1'b0;
     rsp_stall = 1'b0;
+
+    // snoop responses of every agent held back by the tables, then merged round-robin
+    srsp_seen.delete();
+    @(negedge clk);
+    srsp_stall = 1'b1;
+    for (int a = 0; a < AGENTS; a++) begin
+      send_snoop_response(a, 20 + a, 4'b0001, 4'b0000, window_line(300 + a), 0);
+    end
+    idle(8);
+    @(negedge clk);
+    srsp_stall = 1'b0;
+    `WAIT_FOR("stalled snoop responses", srsp_seen.size() >= AGENTS)
+    for (int index = 1; index < AGENTS; index++) begin
+      check(int'(srsp_seen[index].agent) == (int'(srsp_seen[index-1].agent) + 1) % AGENTS,
+            $sformatf("snoop response %0d from agent %0d after agent %0d", index, srsp_seen[index].agent,
+                      srsp_seen[index-1].agent));
+    end
+    srsp_seen.delete();
 
     // every slot is back in the free list
     idle(4);
