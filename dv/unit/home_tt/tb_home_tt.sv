@@ -1101,6 +1101,53 @@ module tb_home_tt;
     wait_idle();
   endtask
 
+  // a request one command behind another of its line, decided before the first had an entry,
+  // joins that entry
+  task automatic test_line_join();
+    bkh_req_t first;
+    bkh_req_t other;
+    bkh_req_t joined;
+    bkh_dir_cmd_t c;
+    bkh_grant_t got_first[$];
+    bkh_grant_t got_other[$];
+    bkh_grant_t got_joined[$];
+    first = make_req(0, 90, BKH_REQ_RD_SHARED, BASE + 16 * 9 + 2, 4'b0001);
+    other = make_req(2, 91, BKH_REQ_RD_SHARED, BASE + 16 * 10 + 3, 4'b0001);
+    joined = make_req(1, 92, BKH_REQ_RD_SHARED, BASE + 16 * 9 + 2, 4'b0010);
+    c = req_cmd(first);
+    c.serve = 4'b0001;
+    c.mem_read = 4'b0001;
+    c.excl = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    c = req_cmd(other);
+    c.serve = 4'b0001;
+    c.mem_read = 4'b0001;
+    c.excl = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    c = req_cmd(joined);
+    c.serve = 4'b0010;
+    c.mem_read = 4'b0010;
+    c.excl = 4'b0010;
+    c.need_data = 4'b0010;
+    send_cmd(c);
+    expect_grant(0, 90, 4'b0001, got_first);
+    expect_grant(2, 91, 4'b0001, got_other);
+    expect_grant(1, 92, 4'b0010, got_joined);
+    if (got_first.size() != 0 && got_other.size() != 0 && got_joined.size() != 0) begin
+      check(got_joined[0].entry == got_first[0].entry, $sformatf(
+            "request two commands behind its line took entry %0d, the line has entry %0d",
+            got_joined[0].entry, got_first[0].entry));
+      check(got_other[0].entry != got_first[0].entry, "two lines share an entry");
+    end
+    send_ack(0, 90, 4'b0001);
+    send_ack(2, 91, 4'b0001);
+    send_ack(1, 92, 4'b0010);
+    wait_idle();
+    reads.delete();
+  endtask
+
   // an error grant holds its sector like a transaction until its acknowledge
   task automatic test_error_grant();
     bkh_req_t r;
@@ -1149,6 +1196,7 @@ module tb_home_tt;
     test_flip();
     test_hand_over();
     test_way_wait();
+    test_line_join();
     test_error_grant();
 
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
