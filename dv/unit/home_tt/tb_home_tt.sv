@@ -1148,6 +1148,49 @@ module tb_home_tt;
     reads.delete();
   endtask
 
+  // a way waiter is woken by the end of an entry of its set while waiters of other sets arrive
+  task automatic test_way_wait_others();
+    bkh_req_t r;
+    bkh_dir_cmd_t c;
+    bkh_grant_t got[$];
+    for (int set = 5; set < 12; set++) begin
+      r = make_req(2, 95 + set, BKH_REQ_RD_SHARED, BASE + 16 * 4 + set, 4'b0001);
+      c = req_cmd(r);
+      c.serve = 4'b0001;
+      c.mem_read = 4'b0001;
+      c.need_data = 4'b0001;
+      send_cmd(c);
+    end
+    for (int set = 5; set < 12; set++) expect_grant(2, 95 + set, 4'b0001, got);
+    r = make_req(0, 110, BKH_REQ_RD_SHARED, BASE + 16 * 8 + 5, 4'b0010);
+    c = req_cmd(r);
+    c.wait_way = 1'b1;
+    c.set = BKH_SET_W'(5);
+    send_cmd(c);
+    step(10);
+    check(wakes.size() == 0, "way waiter woken before an entry of its set ended");
+
+    // the end of set 5 falls inside a run of new waiters of other sets, one a cycle; they name
+    // an unused entry, because a command naming an entry holds back its end
+    send_ack(2, 100, 4'b0001);
+    for (int set = 6; set < 12; set++) begin
+      r = make_req(1, 105 + set, BKH_REQ_RD_SHARED, BASE + 16 * 8 + set, 4'b0010);
+      c = req_cmd(r);
+      c.entry = BKH_ENTRY_W'(TXNS - 1);
+      c.wait_way = 1'b1;
+      c.set = BKH_SET_W'(set);
+      send_cmd(c);
+    end
+    expect_wake(0, 110, 4'b0010);
+
+    for (int set = 6; set < 12; set++) begin
+      send_ack(2, 95 + set, 4'b0001);
+      expect_wake(1, 105 + set, 4'b0010);
+    end
+    wait_idle();
+    reads.delete();
+  endtask
+
   // an error grant holds its sector like a transaction until its acknowledge
   task automatic test_error_grant();
     bkh_req_t r;
@@ -1197,6 +1240,7 @@ module tb_home_tt;
     test_hand_over();
     test_way_wait();
     test_line_join();
+    test_way_wait_others();
     test_error_grant();
 
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
