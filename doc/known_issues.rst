@@ -188,6 +188,12 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - bk_home sign-off
      - Line and branch coverage, covergroups, formal proofs and layout of bk_home have not been
        made, and its synthesized netlist has not been proved or simulated.
+   * - bk_home mutants
+     - Of the home agent's thirty planted test bugs (m31 to m60), 28 are killed and two are
+       waived (``make mutants``). m46 frees a slot of the way waiters one cycle late when another
+       slot is pushed in the same cycle, and no test tells it apart yet. m59 changes which of two
+       sources of the tables wins the first grant after reset, an order that the specification
+       leaves free, and it has not been proved equivalent.
    * - bk_home channel flow control
      - The specification lets ``agt_req_ready`` fall only in reset, initialization and while
        a write-back has no data-buffer room, and ``agt_srsp_ready`` only in reset and
