@@ -709,6 +709,54 @@ registers the result, so the match is one compare and an OR tree deep. A memory 
 snoop or grant leaves its entry one cycle after the entry state allows it, through a
 round-robin pick and an output register.
 
+Synthesis
+---------
+
+bk_home was synthesized once at the default configuration with the same script and
+constraints as bk_cache (``make synth-home``). The netlist has 1,497,643 cells and 196,213
+registers, with 40 SRAM and 159 register-file macros, and it misses the 1876 ps clock by
+far before any repair. The tables hold 157,021 of the registers, because every entry keeps
+its four sectors' state in flops and most of its per-sector fields are read through wide
+indexed selects.
+
+.. list-table:: Worst setup slack per unit, slow corner, before repair
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Unit
+     - Slack (ps)
+     - Worst endpoint
+   * - ``u_tt``
+     - -2,729
+     - a wait-list register of the wake unit (``in_list``), fed by the search over the
+       entries' sector state
+   * - ``u_in``
+     - -2,189
+     - the read address of the request table macro of agent 8
+   * - ``pick_to_match``
+     - -1,582
+     - from the pipe's D0 pick through the line compare of the tables into their slot
+       registers
+   * - ``u_dir``
+     - -972
+     - a flip record register
+   * - ``u_regs``
+     - -944
+     - a counter increment register
+   * - ``u_db``
+     - -932
+     - the free count of the data buffer
+   * - ``u_mem``
+     - -846
+     - the write data of the burst table macro of the read path
+   * - ``u_rsp``
+     - +49
+     - none negative
+
+Every unit except the response unit has paths to pipeline. The tables are the first
+target: the wake search and the line compare must each be cut by a register, and the
+per-entry state must move to arrays where it is read by one index at a time.
+
 Interfaces between units
 ------------------------
 

@@ -194,6 +194,12 @@ These items are open in release 1.0. Figures name the make target that measured 
        slot is pushed in the same cycle, and no test tells it apart yet. m59 changes which of two
        sources of the tables wins the first grant after reset, an order that the specification
        leaves free, and it has not been proved equivalent.
+   * - bk_home timing
+     - The one synthesis of bk_home (``make synth-home``, default configuration) misses the
+       1876 ps clock before repair in every unit but the response unit, worst in the tables
+       (-2,729 ps), ingress (-2,189 ps) and the path from the pipe's pick into the tables' line
+       compare (-1,582 ps). The design notes list the worst path of each unit. The netlist has
+       1,497,643 cells, 157,021 of its registers in the tables.
    * - bk_home channel flow control
      - The specification lets ``agt_req_ready`` fall only in reset, initialization and while
        a write-back has no data-buffer room, and ``agt_srsp_ready`` only in reset and
