@@ -307,7 +307,7 @@ check prevents, so it needs no forwarding.
 Timing
 ~~~~~~
 
-These are estimates at the default configuration and have not been through synthesis.
+These estimates were made before the first synthesis, whose figures are under `Synthesis`_.
 The longest path inside the pipe is in D2: the row forwarding mux, tag compare, hit way
 select, sharer logic, the hold decision and the write of the new way into the row, about
 30 logic levels. The flip record compare (nine 16-bit compares) and the page entry select
