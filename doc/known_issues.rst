@@ -120,6 +120,11 @@ These items are open in release 1.0. Figures name the make target that measured 
        not yet shown hit. The covergroup, line and branch figures of the verification plan are
        from an older RTL, and the reasons of the line and branch holes have not been derived
        again for the RTL of this landing.
+   * - snoop hold under Verilator
+     - ``rand_dev`` built by Verilator with coverage failed the assertion ``a_hold_covers_head`` of
+       the snoop unit (agent 1, from cycle 83,305) on the RTL before the last change to the snoop
+       bank hold, while the default simulator passes the same test. It has not been run under
+       Verilator on the RTL of this landing, and the cause is not known.
    * - coverage in CI
      - CI does not run coverage yet. Running every test once in the coverage build was tried,
        but on the shared machine the top-level bench took 18 to 30 minutes to build and two
