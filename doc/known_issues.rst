@@ -205,6 +205,11 @@ These items are open in release 1.0. Figures name the make target that measured 
        (-2,729 ps), ingress (-2,189 ps) and the path from the pipe's pick into the tables' line
        compare (-1,582 ps). The design notes list the worst path of each unit. The netlist has
        1,497,643 cells, 157,021 of its registers in the tables.
+   * - bk_home out-of-range read
+     - The synthesis lint (``make elab``) warns that the tables read their 1,296-entry record flags
+       with an index that can pass the end, for an acknowledge whose transaction id is above 143.
+       The read is masked by the check that the acknowledge matches a record, so no answer changes,
+       but the array should be sized to a power of two or the index bounded.
    * - bk_home channel flow control
      - The specification lets ``agt_req_ready`` fall only in reset, initialization and while
        a write-back has no data-buffer room, and ``agt_srsp_ready`` only in reset and
