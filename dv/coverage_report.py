@@ -18,6 +18,7 @@ UNITS = [
     ("primitives", r"bk_(fifo|rr_arb|ram_sp|ram_2p|rst_sync)"),
     ("top and package", r"bk_(cache|pkg)"),
     ("macro models", r"fake(ram|regfile)\w*"),
+    ("home", r"bk_home\w*"),
 ]
 GOAL = 90.0
 # simulation models of the library's memories, reported but not held to the goal
@@ -179,7 +180,7 @@ def main():
             for unit, _ in UNITS:
                 for hole in holes.get(unit, []):
                     handle.write("%s\t%s\n" % (unit, hole))
-    return 0
+    return 1 if under else 0
 
 
 if __name__ == "__main__":
