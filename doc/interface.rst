@@ -585,7 +585,8 @@ together equal the request's mask. In a grant with status OK:
   waits for it then makes it M.
 
 A grant with status ERR carries in ``granted`` the sectors it answers, with ``excl`` and
-``datamask`` zero, and is one flit. The sectors stay invalid, and every engine request
+``datamask`` zero, and is one flit. The sectors are invalid afterwards, including a sector
+that an upgrade held in S, whose copy is dropped. Every engine request
 waiting for them completes them with status ERR, as for a read error of device memory (see
 `Device memory`_). The block records error 6 once for the grant, whatever the number of
 its sectors (see `Errors and unexpected messages`_).
@@ -660,12 +661,14 @@ Completion acknowledge
 ~~~~~~~~~~~~~~~~~~~~~~
 
 After a granted sector has been installed and the request that caused it (its primary
-target) has been completed, the block sends a completion acknowledge with the grant's
+target) has been served on that sector, in the fill pass or in its later replay, the block
+sends a completion acknowledge with the grant's
 ``txn`` and a ``mask`` that includes the sector. An acknowledge may cover several sectors
-of one transaction id. Every granted sector is acknowledged exactly once, including the
+of one transaction id. Later beats of a multi-sector primary target may still be to come
+when the acknowledge is sent. Every granted sector is acknowledged exactly once, including the
 sectors of an error grant and of a no-data upgrade. When the engine port of the primary
 target has no response room at the fill, the sector is installed at once and the
-acknowledge follows when the primary target completes. That sector cannot be snooped,
+acknowledge follows when the primary target has been served on that sector. That sector cannot be snooped,
 because the host has not yet had its acknowledge, so the primary target always hits it.
 
 Snoop responses have priority over acknowledges on the snoop-response channel. Among finished
@@ -767,8 +770,9 @@ snoop table above and are listed here for verification.
 Errors and unexpected messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An unexpected message from the host is dropped whole (every flit of it is consumed),
-recorded in ERR_STATUS with its code and counted once. A grant is checked sector by
+An unexpected message from the host is dropped (every flit of it is consumed),
+recorded in ERR_STATUS with its code and counted once. Only a grant can be taken in part,
+as codes 2 and 4 describe. A grant is checked sector by
 sector. A sector that is not outstanding under the grant's ``txn`` is dropped, the other
 sectors of the grant are installed, and the message records one error 1 or 2 however many
 of its sectors were dropped (and no error 6 besides). A dropped sector is left as it was,
@@ -793,13 +797,16 @@ the block is reset.
      - line
    * - 3
      - WB_ACK
-     - write-back acknowledge for a tracker entry not in use
+     - write-back acknowledge for a tracker entry that holds no sent host write-back (an
+       entry that is free, not yet sent, or used by an AXI write), with no other effect
      - 0
    * - 4
      - FLIT_COUNT
      - a response flit whose ``sector``, ``half`` or ``last`` is not what the message's
        ``datamask`` requires, or whose header differs from the first flit. Flits are
-       dropped up to and including the next flit with ``last``.
+       dropped up to and including the next flit with ``last``. Whole sectors of a grant
+       ahead of the faulty flit are installed and acknowledged, and a later grant that
+       names them again records error 2 for them.
      - 0
    * - 5
      - SNP_DEVICE
@@ -1247,16 +1254,21 @@ Side effects and rules:
 * MAINT_CMD starts flush or invalidate of the range when exactly one of its two bits is
   set. A write with both bits set completes with ``apb_pslverr`` and has no effect. A
   write with neither bit set has no effect. A command while busy is ignored and sets
-  MAINT_STATUS.refused. MAINT_STATUS.done is set when the command completes.
+  MAINT_STATUS.refused. MAINT_STATUS.done is set when the command completes. Busy clears
+  one cycle before done is set, so MAINT_STATUS (and STATUS.maint_busy) can read neither
+  busy nor done for one cycle, and software polls done.
 * Writes to MAINT_START_LO/HI and MAINT_END_LO/HI are ignored while maintenance is busy.
 * FLIP_CMD with ``go`` set starts a flip of the page in FLIP_PAGE, which is copied when
   the command is accepted. A write with ``go`` clear has no effect.
 * ERR_ADDR holds the address recorded for the first error that occurred while ERR_STATUS
   was zero. If several errors occur in that cycle, the address of one of them is
-  recorded. An error in the same cycle as a write that clears ERR_STATUS is recorded
-  after the clear.
+  recorded. Clearing ERR_STATUS leaves ERR_ADDR as it is until the next error that occurs
+  while ERR_STATUS is zero. An error in the same cycle as a write that clears ERR_STATUS
+  is recorded after the clear.
 * ERR_COUNT counts every recorded error, including several in one cycle, and stops at
   0xFFFFFFFF. Errors are also counted in counter 11.
+* A write that clears a bit of IRQ_STATUS, MAINT_STATUS.done or FLIP_STATUS.done in the
+  cycle in which its event sets it leaves the bit set.
 * IRQ_STATUS bits are set by their events whatever IRQ_ENABLE holds. ``irq`` is high
   while any bit of IRQ_STATUS AND IRQ_ENABLE is set. Bit 0 is set by every recorded
   error.
@@ -1281,7 +1293,9 @@ Side effects and rules:
      - sectors requested by read-shared or read-own, or read from device memory
    * - 2
      - host fills
-     - sectors installed from grants with status OK, no-data upgrades excluded
+     - sectors installed from grants with status OK, no-data upgrades excluded, and
+       sectors granted without data to an upgrade with ``nodata`` = 0, which the agent
+       still holds
    * - 3
      - memory fills
      - sectors installed from R beats with response OKAY
