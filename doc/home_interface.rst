@@ -232,12 +232,13 @@ Flow control
 bk_home takes every message off the agent channels without waiting for any other message
 of any agent, so it keeps the host's flow-control obligation of the cache specification.
 
-* ``agt_req_ready`` is low only during reset and initialization and while the data
-  buffer has no room for the data flits of a write-back. That room is freed by AXI writes
+* ``agt_req_ready`` is low only during reset, initialization and a page-table clear, and
+  while the data buffer has no room for the data flits of a write-back. That room is freed by AXI writes
   and by grants reading forwarded data, never by a message of an agent. Requests without
   data are always taken, because every transaction id an agent can have open has its own
   record.
-* ``agt_srsp_ready`` is low only during reset and initialization. Room for the data of
+* ``agt_srsp_ready`` is low only during reset, initialization and a page-table clear. Room
+  for the data of
   every sector a snoop names is reserved before the snoop is sent.
 * ``axi_r_ready`` and ``axi_b_ready`` are low only during reset and initialization and,
   for a few cycles, while earlier errors are being recorded. Room for every requested R
@@ -495,6 +496,9 @@ a flip of that agent in progress.
   the agent releases the lines it was granted, which clears them from the record.
 * A no-data upgrade of a line owned in device bias, or of a page other than the one its
   agent's record covers while that record is in use, gets an error grant.
+* A sharer whose upgrade is answered with an error grant drops its S copy, as the cache
+  specification requires, and bk_home no longer lists it for those sectors, so the
+  no-data upgrade that follows does not snoop it.
 
 Software must not start flips of one page on two agents. If it does, each line goes to the
 agent whose no-data upgrade was decided first, and the other agent gets an error grant for
@@ -625,9 +629,12 @@ agent whose request or write-back the memory access served (0 for an eviction).
        dropped and neither the filter nor memory is touched.
    * - 3
      - SNP_MATCH
-     - a snoop response whose ``id`` names no snoop outstanding to that agent
+     - a snoop response whose ``id`` names no snoop outstanding to that agent, or whose
+       ``mask`` differs from its snoop's
      - 0
-     - dropped
+     - A response whose ``id`` names no snoop is dropped. A response with another
+       ``mask`` answers its snoop, and its ``kept_s``, ``datamask`` and ``wbpend`` are
+       applied to the snoop's own sectors, so dirty data that it carries is kept.
    * - 4
      - ACK_MATCH
      - an acknowledge with a sector of its ``mask`` that is not granted and unacknowledged
@@ -647,10 +654,9 @@ agent whose request or write-back the memory access served (0 for an eviction).
      - a flit whose ``sector``, ``half`` or ``last`` is not what the message requires, whose
        header differs from the first flit of its message, or a request with a reserved
        ``op`` (5 to 7), a zero ``mask``, ``nodata`` set on another op than upgrade, or a
-       no-data upgrade or release whose ``mask`` is not 1111, or a snoop response whose
-       ``mask`` differs from its snoop's, with ``kept_s``, ``datamask`` or ``wbpend`` outside
-       that mask, ``kept_s`` after a snoop-invalidate, or ``datamask`` and ``wbpend`` on one
-       sector
+       no-data upgrade or release whose ``mask`` is not 1111, or a snoop response with
+       ``kept_s``, ``datamask`` or ``wbpend`` outside its ``mask``, ``kept_s`` after a
+       snoop-invalidate, or ``datamask`` and ``wbpend`` on one sector
      - line, 0 for a snoop response or acknowledge
      - Flits are dropped up to and including the next flit with ``last``. A read-shared,
        read-own or upgrade with a nonzero ``mask`` gets an error grant, a write-back or
@@ -754,8 +760,12 @@ messages that arrive together).
      - always taken (see `Flow control`_)
    * - reads and writes of device memory
      - ordered by bk_home per sector, nothing required of the subordinate
-   * - a window change or page-table clear and traffic
-     - not allowed, software does them only while idle (see `Registers`_)
+   * - a window change and traffic
+     - not allowed, software changes the window only while idle (see `Registers`_)
+   * - a page-table clear and traffic
+     - Messages wait, with ``agt_req_ready`` and ``agt_srsp_ready`` low once the queues
+       toward the directory are full, and are decided after the clear. Software clears
+       only while no page is in device bias and no flip is in progress (see `Registers`_).
 
 Completion bound
 ~~~~~~~~~~~~~~~~
@@ -978,19 +988,22 @@ Side effects and rules:
   when it arrives.
 * PT_CMD with ``clear`` set returns every page to host bias and drops every flip record,
   in ``init_cycles`` cycles during which STATUS.pt_busy is set and the directory decides
-  nothing. The agent ports keep accepting messages as far as their queues allow. At the
-  end IRQ_STATUS.pt_done is set. A clear while pt_busy is set is ignored, and a write
+  nothing. The agent ports keep accepting messages as far as their queues allow, so
+  ``agt_req_ready`` and ``agt_srsp_ready`` can be low during the clear. At the end
+  IRQ_STATUS.pt_done is set. A clear while pt_busy is set is ignored, and a write
   with ``clear`` zero has no effect. Software clears the page table only while no agent
   holds a page in device bias and no flip is in progress, because agents are not told.
 * ERR_STATUS.codes bits are cleared by writing 1 to them. The first-error fields
   (ERR_STATUS code and agent, ERR_ADDR_LO/HI) are captured by an error recorded while
-  ERR_STATUS.codes is zero and kept until codes is zero again. If several errors are
+  ERR_STATUS.codes is zero and then kept until the next such error, so they still read
+  the last captured values after codes has been cleared. If several errors are
   recorded in that cycle, one of them is captured. An error in the same cycle as a write
   that clears the last codes bit is recorded after the clear.
 * ERR_COUNT counts every recorded error, several in one cycle included, and stops at
   0xFFFFFFFF.
-* IRQ_STATUS bits are set by their events whatever IRQ_ENABLE holds. ``irq`` is high while
-  any bit of IRQ_STATUS AND IRQ_ENABLE is set. The clear after reset does not set
+* IRQ_STATUS bits are set by their events whatever IRQ_ENABLE holds, and a write that
+  clears a bit in the cycle in which its event sets it leaves the bit set. ``irq`` is high
+  while any bit of IRQ_STATUS AND IRQ_ENABLE is set. The clear after reset does not set
   IRQ_STATUS.pt_done.
 * Reading CNT_LO(\ *i*) returns bits 31:0 of counter *i* and copies its bits 63:32 into
   CNT_HI. Reading CNT_LO(\ *i*) and then CNT_HI with no other counter read in between gives
