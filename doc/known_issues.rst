@@ -97,8 +97,7 @@ These items are open in release 1.0. Figures name the make target that measured 
        a zero high half. ERR_COUNT saturation, an error in the cycle of a clearing write and
        several errors in one cycle are not tested. The specification does not say whether
        hits are counted per pass or per request sector, whether unrequested beats of an
-       AXI burst count as memory fills, whether an upgrade grant without data counts as a
-       host fill, or whether an AXI read error counts per beat.
+       AXI burst count as memory fills, or whether an AXI read error counts per beat.
    * - AXI write errors
      - A failed AXI write leaves the data in the testbench memory, because the reference
        model cannot express a lost write. Only the error record and the counters are
@@ -177,7 +176,7 @@ These items are open in release 1.0. Figures name the make target that measured 
      - The specification gives no clock latency and no input or output delay budget for the
        ports (the constraints assume 20 % of the period and a neighbour on the same clock
        tree). It does not say whether a store that changes no byte of a covered sector makes
-       it dirty, or whether an error grant that answers an upgrade drops the agent's S copy.
+       it dirty.
    * - random start state
      - The random register start state of ``rand_init`` is applied to the whole bench,
        not only to the two instances.
