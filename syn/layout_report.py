@@ -42,11 +42,11 @@ def metric(values, key, where):
     return values[key]
 
 
-def corner_slacks(reports, setup_corner, hold_corner):
+def corner_slacks(reports, corners):
     path = reports / "6_corners.rpt"
     text = read(path)
     slacks = {}
-    for corner in (setup_corner, hold_corner):
+    for corner in corners:
         line = match(rf"^corner {corner} setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$", text, path)
         slacks[corner] = [float(value) for value in line.groups()]
     return slacks
@@ -66,7 +66,7 @@ def unit_of(name):
 
 
 def worst_paths(reports, count):
-    path = reports / "6_setup_paths.rpt"
+    path = reports / "6_setup_paths_WC.rpt"
     found = re.findall(r"^Startpoint: (\S+).*?^Endpoint: (\S+).*?^\s*(-?[\d.]+)\s+slack", read(path),
                        re.MULTILINE | re.DOTALL)
     if not found:
@@ -94,7 +94,7 @@ def main():
     reports = work / "reports" / "asap7" / design / variant
 
     try:
-        slacks = corner_slacks(reports, "WC", "BC")
+        slacks = corner_slacks(reports, ("WC", "BC"))
         final = metrics(logs / "6_report.json")
         route = metrics(logs / "5_2_route.json")
         drc_errors = int(metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json"))
@@ -115,15 +115,15 @@ def main():
     except ReportError as error:
         sys.exit(f"layout report: {error}")
 
-    setup_ws, setup_tns = slacks["WC"][0], slacks["WC"][1]
-    hold_ws = slacks["BC"][2]
     run_time = sum(elapsed for _, elapsed, _ in times)
     peak_memory = max(memory for _, _, memory in times)
     rows = [
-        ("setup WNS, slow corner (WC)", f"{min(setup_ws, 0.0):.1f} ps (worst slack {setup_ws:.1f} ps)"),
-        ("setup TNS, slow corner (WC)", f"{setup_tns:.1f} ps"),
-        ("hold WNS, fast corner (BC)", f"{min(hold_ws, 0.0):.1f} ps (worst slack {hold_ws:.1f} ps)"),
-        ("hold WNS, slow corner (WC)", f"{min(slacks['WC'][2], 0.0):.1f} ps"),
+        ("setup WNS, slow corner (WC)", f"{min(slacks['WC'][0], 0.0):.1f} ps (worst slack {slacks['WC'][0]:.1f} ps)"),
+        ("setup TNS, slow corner (WC)", f"{slacks['WC'][1]:.1f} ps"),
+        ("setup WNS, fast corner (BC)", f"{min(slacks['BC'][0], 0.0):.1f} ps (worst slack {slacks['BC'][0]:.1f} ps)"),
+        ("hold WNS, slow corner (WC)", f"{min(slacks['WC'][2], 0.0):.1f} ps (worst slack {slacks['WC'][2]:.1f} ps)"),
+        ("hold WNS, fast corner (BC)", f"{min(slacks['BC'][2], 0.0):.1f} ps (worst slack {slacks['BC'][2]:.1f} ps)"),
+        ("hold TNS, slow and fast corner", f"{slacks['WC'][3]:.1f} ps, {slacks['BC'][3]:.1f} ps"),
         ("design area", f"{area:.0f} um^2"),
         ("utilization", f"{100 * utilization:.1f} %"),
         ("router DRC violations", f"{drc_errors}"),
@@ -147,10 +147,12 @@ def main():
     print()
 
     misses = []
-    if setup_ws < 0:
-        misses.append(f"setup {setup_ws:.1f} ps at WC")
-    if hold_ws < 0:
-        misses.append(f"hold {hold_ws:.1f} ps at BC")
+    for corner in ("WC", "BC"):
+        setup_ws, _, hold_ws, _ = slacks[corner]
+        if setup_ws < 0:
+            misses.append(f"setup {setup_ws:.1f} ps at {corner}")
+        if hold_ws < 0:
+            misses.append(f"hold {hold_ws:.1f} ps at {corner}")
     if drc_errors:
         misses.append(f"{drc_errors} DRC violations")
     if routed_nets < signal_nets:
