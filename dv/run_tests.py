@@ -48,14 +48,18 @@ def expand_list(path, base, out):
 
 
 def read_known(path):
+    # test | the text its failure message must contain | the reason
     known = {}
     if os.path.exists(path):
         with open(path) as handle:
-            for line in handle:
+            for number, line in enumerate(handle, 1):
                 line = line.split("#", 1)[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+                if not line:
+                    continue
+                fields = [field.strip() for field in line.split("|")]
+                if len(fields) != 3 or not all(fields):
+                    raise SystemExit("%s:%d: expected 'test | message | reason'" % (path, number))
+                known[fields[0]] = fields[1]
     return known
 
 
@@ -193,9 +197,12 @@ def main():
         elif result == "pass":
             print("PASS %s" % name, flush=True)
             passed.append(name)
-        elif name in known:
+        elif name in known and known[name] in detail and not detail.startswith("timed out"):
             print("KNOWN %s: %s" % (name, detail), flush=True)
             known_failed.append(name)
+        elif name in known:
+            print("FAIL %s: %s (listed as known failing with '%s')" % (name, detail, known[name]), flush=True)
+            failed.append(name)
         else:
             print("FAIL %s: %s" % (name, detail), flush=True)
             failed.append(name)
