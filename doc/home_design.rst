@@ -281,6 +281,8 @@ D2.
    * - release by the owner of a device page
      - record to host on the page, line marked; the 16th line writes the page entry back
        to host bias and frees the record
+   * - bad release (``bad`` set)
+     - acknowledged with ``BKH_DO_RELEASE``, no other effect
    * - any other release
      - acknowledged, RELEASE recorded
 

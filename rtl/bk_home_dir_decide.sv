@@ -254,7 +254,7 @@ module bk_home_dir_decide
     end
     if (!valid) begin
       cmd.action = BKH_DO_NONE;
-    end else if (is_bad) begin
+    end else if (is_bad && !is_release) begin
       cmd.action = BKH_DO_BAD;
     end else if (is_snpres) begin
       cmd.action = BKH_DO_SNPRES;
@@ -394,6 +394,8 @@ module bk_home_dir_decide
   end
 
 `ifndef SYNTHESIS
+  a_release_acknowledged :
+  assert property (@(posedge clk) disable iff (!rst_n) is_release |-> cmd.action == BKH_DO_RELEASE);
   a_row_width :
   assert property (@(posedge clk) disable iff (!rst_n) ROW_W == $bits(sf_row_t));
   a_one_hit :

@@ -234,6 +234,7 @@ module home_dir_env
   int                            count_wb_to;
   int                            count_wb_error;
   int                            count_flips_done;
+  int                            count_bad_releases;
   int                            count_forwarded;
 
   function automatic bkh_match_t table_match(input logic [BKH_LINE_W-1:0] line);
@@ -556,7 +557,7 @@ module home_dir_env
       want.action = want.serve != '0 ? BKH_DO_WB_ENTRY : (want.wait_sector != '0 ? BKH_DO_WB_TO : BKH_DO_WB_ERROR);
       err_want = want.error_grant != '0;
       err_code = BKH_ERR_WB_OWNER;
-    end else if (op.req.bad) begin
+    end else if (op.req.bad && op.req.op != BKH_REQ_RELEASE) begin
       want.action = BKH_DO_BAD;
     end else if (op.req.op == BKH_REQ_RELEASE) begin
       int unsigned page;
@@ -569,8 +570,10 @@ module home_dir_env
       aborting = flip_busy[agent] && !flip_to_host[agent] && flip_page[agent] == page && flip_lines[agent][index];
       owner = device_page(page) && page_owner[page] == agent &&
           (!flip_busy[agent] || (flip_to_host[agent] && flip_page[agent] == page));
-      err_want = !aborting && !owner;
+      // a bad release is acknowledged with no other effect
+      err_want = !op.req.bad && !aborting && !owner;
       err_code = BKH_ERR_RELEASE;
+      count_bad_releases += int'(op.req.bad);
     end else begin
       mask_t considered;
       mask_t blocked;
@@ -814,6 +817,7 @@ module home_dir_env
     agent = op.req.agent;
     me = agents_t'(1) << agent;
     if (want.action == BKH_DO_RELEASE) begin
+      if (op.req.bad) return;
       if (flip_busy[agent] && !flip_to_host[agent] && flip_page[agent] == page && flip_lines[agent][index]) begin
         flip_lines[agent][index] = 1'b0;
         flip_busy[agent] = flip_lines[agent] != '0;
@@ -1420,8 +1424,8 @@ module home_dir_env
     $display(
         "[%0d] commands %0d, sectors served %0d waiting %0d refused %0d, evictions %0d entry waits %0d way waits %0d",
         SEED, count_cmds, count_served, count_waits, count_refused, count_evicts, count_wait_entry, count_wait_way);
-    $display("[%0d] write-backs to entries %0d, new entries %0d, refused %0d; flips done %0d; forwarded %0d", SEED,
-             count_wb_to, count_wb_entry, count_wb_error, count_flips_done, count_forwarded);
+    $display("[%0d] write-backs to entries %0d, new entries %0d, refused %0d; flips done %0d, bad releases %0d; forwarded %0d",
+             SEED, count_wb_to, count_wb_entry, count_wb_error, count_flips_done, count_bad_releases, count_forwarded);
     if (count_cmds == 0 || count_served == 0) fail("nothing was checked");
     finished = 1'b1;
   end
