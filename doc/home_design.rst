@@ -685,10 +685,12 @@ Each entry offers, per agent, the sectors with a snoop outstanding and not yet s
 need the same kind of snoop, so several sectors of a line go to an agent in one snoop. Per
 agent, a round-robin pick over the transaction and eviction entries takes one snoop a cycle
 when the agent's channel register is free and an id is free. Ids come from a pool of
-``snoops`` (8) per agent, numbered 0 to 7. The id map keeps the entry and sectors of every
-outstanding snoop. A snoop response is matched by agent and id and frees the id. A response
-whose id is not outstanding, or whose mask differs from the snoop's, records
-``BKH_ERR_SNP_MATCH``; the snoop's own sectors are applied in the second case.
+``snoops`` (8) per agent, numbered 0 to 7. The id map keeps the entry, sectors and op of
+every outstanding snoop. A snoop response is matched by agent and id and frees the id. A
+response whose id is not outstanding records ``BKH_ERR_SNP_MATCH`` and is dropped. A response
+whose mask differs from the snoop's, or that has ``kept_s`` after a snoop-invalidate, records
+``BKH_ERR_FLIT`` and is passed on as I without data for the snoop's sectors, and its data
+slots are given back.
 
 Acknowledges and slots
 ~~~~~~~~~~~~~~~~~~~~~~

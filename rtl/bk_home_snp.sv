@@ -50,6 +50,7 @@ module bk_home_snp
   logic [AGENTS-1:0] lookup_hit;
   logic [AGENTS-1:0][BKH_ENTRY_W-1:0] lookup_entry;
   logic [AGENTS-1:0][BKH_SECTORS-1:0] lookup_mask;
+  bkh_snp_op_e [AGENTS-1:0] lookup_op;
 
   for (genvar a = 0; a < AGENTS; a++) begin : g_agent
     bkh_tt_snp_cand_t agent_cand[ENTRIES];
@@ -79,7 +80,8 @@ module bk_home_snp
         .lookup_id   (srsp.id),
         .lookup_hit  (lookup_hit[a]),
         .lookup_entry(lookup_entry[a]),
-        .lookup_mask (lookup_mask[a])
+        .lookup_mask (lookup_mask[a]),
+        .lookup_op   (lookup_op[a])
     );
   end
 
@@ -88,6 +90,8 @@ module bk_home_snp
   logic hit;
   logic [BKH_ENTRY_W-1:0] entry;
   logic [BKH_SECTORS-1:0] mask;
+  bkh_snp_op_e snoop_op;
+  logic fields_bad;
   logic to_pipe;
   bkh_snp_res_t res;
 
@@ -95,40 +99,45 @@ module bk_home_snp
   assign take = srsp_valid && srsp_ready;
 
   always_comb begin
-    hit   = 1'b0;
+    hit = 1'b0;
     entry = '0;
-    mask  = '0;
+    mask = '0;
+    snoop_op = BKH_SNP_INV;
     for (int a = 0; a < AGENTS; a++) begin
       if (lookup_hit[a]) begin
-        hit   = 1'b1;
+        hit = 1'b1;
         entry = lookup_entry[a];
-        mask  = lookup_mask[a];
+        mask = lookup_mask[a];
+        snoop_op = lookup_op[a];
       end
     end
+    // a response that does not fit its snoop counts as I without data on the snoop's sectors
+    fields_bad = (srsp.mask != mask) || (snoop_op == BKH_SNP_INV && srsp.kept_s != '0);
     to_pipe = 32'(entry) < CFG.txns;
     res = '0;
     res.agent = srsp.agent;
     res.entry = entry;
     res.line = lines[ENTRY_IDX_W'(entry)];
     res.mask = mask;
-    res.kept_s = srsp.kept_s & mask;
-    res.datamask = srsp.datamask & mask;
-    res.wbpend = srsp.wbpend & mask;
+    if (!fields_bad) begin
+      res.kept_s   = srsp.kept_s & mask;
+      res.datamask = srsp.datamask & mask;
+      res.wbpend   = srsp.wbpend & mask;
+    end
     res.error = srsp.error;
-    res.slot = srsp.slot;
+    res.slot  = srsp.slot;
   end
 
-  // a response for other sectors than its snoop is applied to the snoop's sectors and recorded
-  logic mask_bad;
+  logic response_bad;
 
-  assign mask_bad = take && hit && (srsp.mask != mask);
+  assign response_bad = take && hit && fields_bad;
   assign direct_valid = take && hit && !to_pipe;
   assign direct = res;
 
-  // data of sectors that were not snooped, or of a response that matches nothing
+  // data of a response that matches nothing or does not fit its snoop
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      drop_valid[s] = take && srsp.datamask[s] && !(hit && mask[s]);
+      drop_valid[s] = take && srsp.datamask[s] && !(hit && !fields_bad);
       drop_slot[s]  = srsp.slot[s];
     end
   end
@@ -143,7 +152,7 @@ module bk_home_snp
       end else if (snpres_ready) begin
         snpres_valid <= 1'b0;
       end
-      err_valid <= (take && !hit) || mask_bad;
+      err_valid <= (take && !hit) || response_bad;
     end
   end
 
@@ -153,8 +162,8 @@ module bk_home_snp
       snpres.kind <= BKH_OP_SNPRES;
       snpres.snp <= res;
     end
-    if ((take && !hit) || mask_bad) begin
-      err.code  <= BKH_ERR_SNP_MATCH;
+    if ((take && !hit) || response_bad) begin
+      err.code  <= hit ? BKH_ERR_FLIT : BKH_ERR_SNP_MATCH;
       err.agent <= srsp.agent;
       err.addr  <= '0;
     end
@@ -170,6 +179,12 @@ module bk_home_snp
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(srsp_valid));
   a_one_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_hit));
+  a_invalidate_not_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && hit && snoop_op == BKH_SNP_INV |-> res.kept_s == '0);
+  a_bad_response_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      response_bad |-> drop_valid == srsp.datamask && res.datamask == '0);
 `endif
 
 endmodule

@@ -24,11 +24,12 @@ module bk_home_snp_agent
     output bk_home_snp_t snoop,
 
     // snoop response: id back to entry and sectors
-    input  logic                    lookup_valid,
-    input  logic [BKH_SNP_ID_W-1:0] lookup_id,
-    output logic                    lookup_hit,
-    output logic [ BKH_ENTRY_W-1:0] lookup_entry,
-    output logic [ BKH_SECTORS-1:0] lookup_mask
+    input  logic                           lookup_valid,
+    input  logic        [BKH_SNP_ID_W-1:0] lookup_id,
+    output logic                           lookup_hit,
+    output logic        [ BKH_ENTRY_W-1:0] lookup_entry,
+    output logic        [ BKH_SECTORS-1:0] lookup_mask,
+    output bkh_snp_op_e                    lookup_op
 );
 
   localparam int unsigned IDS = CFG.snoops;
@@ -37,6 +38,7 @@ module bk_home_snp_agent
   typedef struct packed {
     logic [BKH_ENTRY_W-1:0] entry;
     logic [BKH_SECTORS-1:0] mask;
+    bkh_snp_op_e            op;
   } map_t;
 
   logic [IDS-1:0] busy_q;
@@ -98,6 +100,7 @@ module bk_home_snp_agent
   assign lookup_hit = lookup_valid && id_known && busy_q[lookup_id[BKH_SNP_SLOT_W-1:0]];
   assign lookup_entry = map_q[lookup_id[BKH_SNP_SLOT_W-1:0]].entry;
   assign lookup_mask = map_q[lookup_id[BKH_SNP_SLOT_W-1:0]].mask;
+  assign lookup_op = map_q[lookup_id[BKH_SNP_SLOT_W-1:0]].op;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,6 +123,7 @@ module bk_home_snp_agent
     if (load) begin
       map_q[id_pick].entry <= sent_entry;
       map_q[id_pick].mask <= sent_mask;
+      map_q[id_pick].op <= cand[pick_index].op;
       snoop.agent <= BKH_AGENT_W'(AGENT);
       snoop.op <= cand[pick_index].op;
       snoop.id <= BKH_SNP_ID_W'(id_pick);

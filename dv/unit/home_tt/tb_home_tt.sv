@@ -1211,6 +1211,67 @@ module tb_home_tt;
     check(errs.size() == 0, "acknowledge of an error grant recorded as an error");
   endtask
 
+  // a response that does not fit its snoop is a flit error and counts as I without data
+  task automatic test_snoop_misfit();
+    bkh_req_t r;
+    bkh_dir_cmd_t c;
+    bkh_grant_t got[$];
+    bk_home_snp_t s;
+    bkh_srsp_t answer;
+    bkh_snp_op_e op;
+    logic [3:0] mask;
+
+    for (int i = 0; i < 3; i++) begin
+      op = (i == 2) ? BKH_SNP_SHARED : BKH_SNP_INV;
+      r = make_req(1, 30 + i, (op == BKH_SNP_SHARED) ? BKH_REQ_RD_SHARED : BKH_REQ_RD_OWN, BASE + 40 + i,
+                   4'b0001);
+      c = req_cmd(r);
+      c.serve = 4'b0001;
+      c.snoop_agents[0] = 16'b100;
+      c.snoop_op = op;
+      c.mem_if_clean = 4'b0001;
+      c.excl = 4'b0001;
+      c.need_data = 4'b0001;
+      send_cmd(c);
+      expect_snoop(2, BASE + 40 + i, op, 4'b0001, s);
+      errs.delete();
+      answer = '0;
+      answer.agent = 2;
+      answer.id = s.id;
+      answer.mask = (i == 1) ? 4'b0011 : 4'b0001;
+      answer.kept_s = (i == 1) ? 4'b0000 : 4'b0001;
+      // the dirty data of the first answer is dropped and its slot given back
+      if (i == 0) begin
+        answer.datamask = 4'b0001;
+        answer.slot[0]  = BKH_SLOT_W'(take_slot());
+      end
+      send_srsp(answer);
+      while (outcomes.size() == 0) step();
+      step(2);
+      c = '0;
+      c.action = BKH_DO_SNPRES;
+      c.op = outcomes.pop_front();
+      mask = (i == 2) ? 4'b0001 : 4'b0000;
+      check(c.op.snp.mask == 4'b0001 && c.op.snp.kept_s == mask && c.op.snp.datamask == '0 &&
+              c.op.snp.wbpend == '0, $sformatf(
+            "misfit response %0d passed on with mask %b kept %b data %b", i, c.op.snp.mask,
+            c.op.snp.kept_s, c.op.snp.datamask));
+      if (i == 2) begin
+        check(errs.size() == 0, "kept_s after a snoop-shared recorded as an error");
+      end else begin
+        check(errs.size() == 1 && errs[0].code == BKH_ERR_FLIT && errs[0].agent == 2 && errs[0].addr == '0,
+              $sformatf("misfit response %0d not recorded as one flit error of agent 2", i));
+      end
+      errs.delete();
+      send_cmd(c);
+      expect_grant(1, 30 + i, 4'b0001, got);
+      check(reads.size() == 1, "no memory read after a response taken as I without data");
+      reads.delete();
+      send_ack(1, 30 + i, 4'b0001);
+      wait_idle();
+    end
+  endtask
+
   initial begin
     cmd_valid = 1'b0;
     cmd = '0;
@@ -1242,11 +1303,12 @@ module tb_home_tt;
     test_line_join();
     test_way_wait_others();
     test_error_grant();
+    test_snoop_misfit();
 
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
     check(snoops.size() == 0, $sformatf("%0d unexpected snoops", snoops.size()));
     check(wakes.size() == 0, $sformatf("%0d unexpected wakes", wakes.size()));
-    check(snoop_count == 12, $sformatf("snoops counted %0d, sent 12", snoop_count));
+    check(snoop_count == 15, $sformatf("snoops counted %0d, sent 15", snoop_count));
     check(errs.size() == 0, "unexpected errors recorded");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
