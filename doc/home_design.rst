@@ -501,7 +501,8 @@ every agent channel, R and B. A page-table clear holds ``pt_init`` again without
 the channels. The counters are summed from the ``bkh_evt_t`` of ingress, the tables and
 the memory unit a cycle before they are added, and the high half of a counter is
 snapshot into CNT_HI when its low half is read. The registers take the errors of every
-ingress channel, the pipe, the tables and both memory paths, and count each of them.
+ingress channel, the pipe, the tables (snoop responses and acknowledges apart) and both
+memory paths, and count each of them.
 
 Tables
 ------

@@ -62,11 +62,12 @@ module bk_home
 
   localparam int unsigned AGENTS = CFG.agents;
 
-  // error sources: ingress per agent and channel, pipe, tables, memory reads and writes
+  // error sources: ingress per agent and channel, pipe, snoop responses and acknowledges of
+  // the tables, memory reads and writes
   localparam int unsigned ERR_IN = 0;
   localparam int unsigned ERR_DIR = 2 * AGENTS;
   localparam int unsigned ERR_TT = ERR_DIR + 1;
-  localparam int unsigned ERR_MEM = ERR_TT + 1;
+  localparam int unsigned ERR_MEM = ERR_TT + 2;
   localparam int unsigned ERR_SOURCES = ERR_MEM + 2;
 
   // event sources: requests by kind from ingress, snoops, evictions and error grants from the
@@ -328,8 +329,8 @@ module bk_home
       .slot_free_valid (slot_free_valid),
       .slot_free       (slot_free),
       .evt             (evt[EVT_TT]),
-      .err_valid       (err_valid[ERR_TT]),
-      .err             (err[ERR_TT])
+      .err_valid       (err_valid[ERR_TT+:2]),
+      .err             (err[ERR_TT:ERR_TT+1])
   );
 
   // a snoop reaches its agent only once the data buffer has reserved room for its data

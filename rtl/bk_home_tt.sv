@@ -64,10 +64,10 @@ module bk_home_tt
     output logic                             slot_free_valid,
     output logic            [BKH_SLOT_W-1:0] slot_free,
 
-    // registers
-    output bkh_evt_t evt,
-    output logic     err_valid,
-    output bkh_err_t err
+    // registers, snoop response errors first, then acknowledge errors
+    output bkh_evt_t       evt,
+    output logic     [1:0] err_valid,
+    output bkh_err_t       err      [2]
 );
 
   localparam int unsigned AGENTS = CFG.agents;
@@ -847,25 +847,29 @@ module bk_home_tt
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt <= '0;
-      err_valid <= 1'b0;
-      err <= '0;
+      err_valid <= '0;
+      for (int i = 0; i < 2; i++) err[i] <= '0;
     end else begin
       evt <= '0;
       evt.snoops <= snoops_sent;
       evt.back_inv <= 2'(evict_do);
       evt.error_grants <= 2'(error_grant);
-      err_valid <= snp_err_valid || ack_error;
+      err_valid <= {ack_error, snp_err_valid};
       if (snp_err_valid) begin
-        err <= snp_err;
-      end else if (ack_error) begin
-        err.code  <= BKH_ERR_ACK_MATCH;
-        err.agent <= ack_q.agent;
-        err.addr  <= '0;
+        err[0] <= snp_err;
+      end
+      if (ack_error) begin
+        err[1].code  <= BKH_ERR_ACK_MATCH;
+        err[1].agent <= ack_q.agent;
+        err[1].addr  <= '0;
       end
     end
   end
 
 `ifndef SYNTHESIS
+  a_errors_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_err_valid && ack_error |=> err_valid == 2'b11);
   a_wb_parts :
   assert property (@(posedge clk) disable iff (!rst_n) wdone_owed != '0 |-> wb_parts[wb_index(
       wdone_rec

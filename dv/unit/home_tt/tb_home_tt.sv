@@ -69,8 +69,8 @@ module tb_home_tt;
   logic slot_free_valid;
   logic [BKH_SLOT_W-1:0] slot_free;
   bkh_evt_t evt;
-  logic err_valid;
-  bkh_err_t err;
+  logic [1:0] err_valid;
+  bkh_err_t err[2];
 
   bk_home_tt #(
       .CFG(CFG)
@@ -270,7 +270,9 @@ module tb_home_tt;
       end
       if (wake_valid) wakes.push_back(wake);
       if (snpres_valid) outcomes.push_back(snpres);
-      if (err_valid) errs.push_back(err);
+      for (int i = 0; i < 2; i++) begin
+        if (err_valid[i]) errs.push_back(err[i]);
+      end
       for (int a = 0; a < AGENTS; a++) snoop_count += int'(snoop_valid[a]);
     end
   end
@@ -1272,6 +1274,29 @@ module tb_home_tt;
     end
   endtask
 
+  // a snoop response error and an acknowledge error of one cycle are both recorded
+  task automatic test_two_errors();
+    bkh_srsp_t answer;
+    errs.delete();
+    answer = '0;
+    answer.agent = 0;
+    answer.id = 6;
+    answer.mask = 4'b0001;
+    srsp = answer;
+    srsp_valid = 1'b1;
+    ack.agent = 2;
+    ack.txn = 77;
+    ack.mask = 4'b0100;
+    ack_valid = 1'b1;
+    step();
+    srsp_valid = 1'b0;
+    ack_valid = 1'b0;
+    step(4);
+    check(errs.size() == 2 && errs[0].code == BKH_ERR_SNP_MATCH && errs[1].code == BKH_ERR_ACK_MATCH,
+          $sformatf("%0d errors recorded for a snoop response error and an acknowledge error", errs.size()));
+    errs.delete();
+  endtask
+
   initial begin
     cmd_valid = 1'b0;
     cmd = '0;
@@ -1304,6 +1329,7 @@ module tb_home_tt;
     test_way_wait_others();
     test_error_grant();
     test_snoop_misfit();
+    test_two_errors();
 
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
     check(snoops.size() == 0, $sformatf("%0d unexpected snoops", snoops.size()));
