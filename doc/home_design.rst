@@ -689,9 +689,10 @@ when the agent's channel register is free and an id is free. Ids come from a poo
 ``snoops`` (8) per agent, numbered 0 to 7. The id map keeps the entry, sectors and op of
 every outstanding snoop. A snoop response is matched by agent and id and frees the id. A
 response whose id is not outstanding records ``BKH_ERR_SNP_MATCH`` and is dropped. A response
-whose mask differs from the snoop's, or that has ``kept_s`` after a snoop-invalidate, records
-``BKH_ERR_FLIT`` and is passed on as I without data for the snoop's sectors, and its data
-slots are given back.
+whose mask differs from the snoop's also records ``BKH_ERR_SNP_MATCH``, and its ``kept_s``,
+``datamask`` and ``wbpend`` are applied to the snoop's sectors. A response that has
+``kept_s`` after a snoop-invalidate records ``BKH_ERR_FLIT`` and is passed on as I without
+data for the snoop's sectors. The data slots of sectors that are not taken are given back.
 
 Acknowledges and slots
 ~~~~~~~~~~~~~~~~~~~~~~

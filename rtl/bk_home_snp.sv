@@ -91,7 +91,7 @@ module bk_home_snp
   logic [BKH_ENTRY_W-1:0] entry;
   logic [BKH_SECTORS-1:0] mask;
   bkh_snp_op_e snoop_op;
-  logic fields_bad;
+  logic kept_bad;
   logic to_pipe;
   bkh_snp_res_t res;
 
@@ -111,15 +111,15 @@ module bk_home_snp
         snoop_op = lookup_op[a];
       end
     end
-    // a response that does not fit its snoop counts as I without data on the snoop's sectors
-    fields_bad = (srsp.mask != mask) || (snoop_op == BKH_SNP_INV && srsp.kept_s != '0);
+    // kept_s after a snoop-invalidate counts as I without data on the snoop's sectors
+    kept_bad = snoop_op == BKH_SNP_INV && srsp.kept_s != '0;
     to_pipe = 32'(entry) < CFG.txns;
     res = '0;
     res.agent = srsp.agent;
     res.entry = entry;
     res.line = lines[ENTRY_IDX_W'(entry)];
     res.mask = mask;
-    if (!fields_bad) begin
+    if (!kept_bad) begin
       res.kept_s   = srsp.kept_s & mask;
       res.datamask = srsp.datamask & mask;
       res.wbpend   = srsp.wbpend & mask;
@@ -128,16 +128,19 @@ module bk_home_snp
     res.slot  = srsp.slot;
   end
 
+  // a response for other sectors than its snoop is applied to the snoop's sectors and recorded
+  logic mask_bad;
   logic response_bad;
 
-  assign response_bad = take && hit && fields_bad;
+  assign mask_bad = take && hit && (srsp.mask != mask);
+  assign response_bad = take && hit && kept_bad;
   assign direct_valid = take && hit && !to_pipe;
   assign direct = res;
 
-  // data of a response that matches nothing or does not fit its snoop
+  // data of sectors that were not snooped, of a response that matches nothing, or of one that kept S
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      drop_valid[s] = take && srsp.datamask[s] && !(hit && !fields_bad);
+      drop_valid[s] = take && srsp.datamask[s] && !(hit && !kept_bad && mask[s]);
       drop_slot[s]  = srsp.slot[s];
     end
   end
@@ -152,7 +155,7 @@ module bk_home_snp
       end else if (snpres_ready) begin
         snpres_valid <= 1'b0;
       end
-      err_valid <= (take && !hit) || response_bad;
+      err_valid <= (take && !hit) || mask_bad || response_bad;
     end
   end
 
@@ -162,8 +165,8 @@ module bk_home_snp
       snpres.kind <= BKH_OP_SNPRES;
       snpres.snp <= res;
     end
-    if ((take && !hit) || response_bad) begin
-      err.code  <= hit ? BKH_ERR_FLIT : BKH_ERR_SNP_MATCH;
+    if ((take && !hit) || mask_bad || response_bad) begin
+      err.code  <= response_bad ? BKH_ERR_FLIT : BKH_ERR_SNP_MATCH;
       err.agent <= srsp.agent;
       err.addr  <= '0;
     end
@@ -185,6 +188,9 @@ module bk_home_snp
   a_bad_response_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
       response_bad |-> drop_valid == srsp.datamask && res.datamask == '0);
+  a_mask_bad_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_bad && !response_bad |-> res.datamask == (srsp.datamask & mask));
 `endif
 
 endmodule

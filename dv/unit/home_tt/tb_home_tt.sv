@@ -1213,7 +1213,8 @@ module tb_home_tt;
     check(errs.size() == 0, "acknowledge of an error grant recorded as an error");
   endtask
 
-  // a response that does not fit its snoop is a flit error and counts as I without data
+  // kept_s after a snoop-invalidate is a flit error and counts as I without data; a response with
+  // another mask is a match error whose fields apply to the snoop's sectors
   task automatic test_snoop_misfit();
     bkh_req_t r;
     bkh_dir_cmd_t c;
@@ -1223,8 +1224,8 @@ module tb_home_tt;
     bkh_snp_op_e op;
     logic [3:0] mask;
 
-    for (int i = 0; i < 3; i++) begin
-      op = (i == 2) ? BKH_SNP_SHARED : BKH_SNP_INV;
+    for (int i = 0; i < 4; i++) begin
+      op = (i >= 2) ? BKH_SNP_SHARED : BKH_SNP_INV;
       r = make_req(1, 30 + i, (op == BKH_SNP_SHARED) ? BKH_REQ_RD_SHARED : BKH_REQ_RD_OWN, BASE + 40 + i,
                    4'b0001);
       c = req_cmd(r);
@@ -1240,8 +1241,8 @@ module tb_home_tt;
       answer = '0;
       answer.agent = 2;
       answer.id = s.id;
-      answer.mask = (i == 1) ? 4'b0011 : 4'b0001;
-      answer.kept_s = (i == 1) ? 4'b0000 : 4'b0001;
+      answer.mask = (i == 1 || i == 3) ? 4'b0011 : 4'b0001;
+      answer.kept_s = (i == 1) ? 4'b0000 : answer.mask;
       // the dirty data of the first answer is dropped and its slot given back
       if (i == 0) begin
         answer.datamask = 4'b0001;
@@ -1253,7 +1254,7 @@ module tb_home_tt;
       c = '0;
       c.action = BKH_DO_SNPRES;
       c.op = outcomes.pop_front();
-      mask = (i == 2) ? 4'b0001 : 4'b0000;
+      mask = (i >= 2) ? 4'b0001 : 4'b0000;
       check(c.op.snp.mask == 4'b0001 && c.op.snp.kept_s == mask && c.op.snp.datamask == '0 &&
               c.op.snp.wbpend == '0, $sformatf(
             "misfit response %0d passed on with mask %b kept %b data %b", i, c.op.snp.mask,
@@ -1261,8 +1262,9 @@ module tb_home_tt;
       if (i == 2) begin
         check(errs.size() == 0, "kept_s after a snoop-shared recorded as an error");
       end else begin
-        check(errs.size() == 1 && errs[0].code == BKH_ERR_FLIT && errs[0].agent == 2 && errs[0].addr == '0,
-              $sformatf("misfit response %0d not recorded as one flit error of agent 2", i));
+        check(errs.size() == 1 && errs[0].code == ((i == 0) ? BKH_ERR_FLIT : BKH_ERR_SNP_MATCH) &&
+              errs[0].agent == 2 && errs[0].addr == '0,
+              $sformatf("misfit response %0d not recorded as one error of agent 2", i));
       end
       errs.delete();
       send_cmd(c);
@@ -1334,7 +1336,7 @@ module tb_home_tt;
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
     check(snoops.size() == 0, $sformatf("%0d unexpected snoops", snoops.size()));
     check(wakes.size() == 0, $sformatf("%0d unexpected wakes", wakes.size()));
-    check(snoop_count == 15, $sformatf("snoops counted %0d, sent 15", snoop_count));
+    check(snoop_count == 16, $sformatf("snoops counted %0d, sent 16", snoop_count));
     check(errs.size() == 0, "unexpected errors recorded");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
