@@ -406,12 +406,23 @@ module bk_tb_host
       directory[key_of(t.line, s)] = d;
       check_single_writer(key_of(t.line, s));
     end
+    // sectors the agent did not ask for, with the home data, which the block must drop
+    if (grant_extra[t.agent] != 0 && t.op != BK_HREQ_UPGRADE) begin
+      for (int s = 0; s < 4; s++) begin
+        if (!grant_extra[t.agent][s] || t.mask[s]) continue;
+        message.granted[s] = 1'b1;
+        message.excl[s] = t.op == BK_HREQ_RD_OWN;
+        message.datamask[s] = 1'b1;
+        bk_dpi_store_read(addr_of(key_of(t.line, s)), message.data[s]);
+      end
+      grant_extra[t.agent] = '0;
+    end
     host_grants[t.agent]++;
     grant_log_line.push_back(t.line);
     grant_log_cycle.push_back(message.not_before);
     if (!t.nodata) host_granted[t.agent] += longint'(bk_popcount4(t.mask));
     host_bytes_in[t.agent] += 64 * longint'(bk_popcount4(message.datamask));
-    if (bk_popcount4(t.mask) > 1 && rand_pct(host_split_pct)) begin
+    if (bk_popcount4(t.mask) > 1 && message.granted == t.mask && rand_pct(host_split_pct)) begin
       for (int s = 0; s < 4; s++) begin
         msg_t part;
         if (!t.mask[s]) continue;
@@ -925,7 +936,11 @@ module bk_tb_host
         message.datamask = 4'b0001;
         message.bad_half = 1;
       end
-      default: message.granted = inject_granted[agent];
+      default: begin
+        message.granted  = inject_granted[agent];
+        message.datamask = inject_datamask[agent] & inject_granted[agent];
+        for (int s = 0; s < 4; s++) if (message.datamask[s]) message.data[s] = {16{$urandom}};
+      end
     endcase
     send_msg(agent, message);
   endfunction
@@ -1050,6 +1065,16 @@ module bk_tb_host
         send_snoop(a, -1, raw.op, raw.line, raw.mask);
       end
       for (int a = 0; a < AGENTS; a++) while (inject_q[a].size() > 0) inject(a, inject_q[a].pop_front());
+      for (int a = 0; a < AGENTS; a++)
+      while (timed_ack_q[a].size() > 0) begin
+        timed_ack_t item;
+        msg_t message;
+        item = timed_ack_q[a].pop_front();
+        message = '{op: BK_HRSP_WB_ACK, status: BK_STATUS_OK, default: '0};
+        message.txn = item.txn;
+        message.not_before = item.at;
+        send_msg(a, message);
+      end
       random_third();
       if (schedule_dirty || waiting.size() > 0) begin
         schedule_dirty = 0;

@@ -324,9 +324,11 @@ module bk_tb_mem
         b_record.cycle = cycle;
         mem_b_trace[INST].push_back(b_record);
       end
+      mem_b_due[INST] = 0;
+      foreach (responses[i]) if (responses[i].due <= cycle) mem_b_due[INST]++;
       if (!b_valid || b_ready) begin
         int index;
-        index = pick(responses);
+        index = (cycle >= mem_b_release[INST]) ? pick(responses) : -1;
         if (mem_stray_b[INST] > 0 && idle_id(1) >= 0) begin
           bk_axi_b_t response;
           response.id = BK_AXI_ID_W'(idle_id(1));

@@ -188,6 +188,18 @@ package bk_tb_pkg;
 
   inject_t inject_q[AGENTS][$];
   logic [3:0] inject_granted[AGENTS] = '{default: 4'b0001};
+  // sectors of an injected grant whose data follows
+  logic [3:0] inject_datamask[AGENTS] = '{default: 4'b0000};
+  // sectors added with their data to the agent's next read-shared or read-own grant, never held by it
+  logic [3:0] grant_extra[AGENTS] = '{default: 4'b0000};
+
+  // write-back acknowledges sent no sooner than a given cycle, for tracker entries not in use
+  typedef struct packed {
+    logic [BK_TXN_W-1:0] txn;
+    longint              at;
+  } timed_ack_t;
+
+  timed_ack_t timed_ack_q[AGENTS][$];
   // snoops sent outside the host's ordering, and their responses
   bk_snp_t raw_snoop_q[AGENTS][$];
   bk_srsp_flit_t raw_snoop_rsp[AGENTS][$];
@@ -238,6 +250,9 @@ package bk_tb_pkg;
   // response of every injected error, SLVERR or DECERR
   logic [1:0] mem_err_resp = 2'b10;
   int mem_b_latency = 120;
+  // B responses wait until this cycle, so that a test can release them back to back
+  longint mem_b_release[AGENTS];
+  int mem_b_due[AGENTS];
 
   typedef struct {
     longint               cycle;
