@@ -206,6 +206,13 @@ TOP_TESTS += snoop_dirty
 snoop_dirty_ARGS := +test=snoop_dirty
 snoop_dirty_SEED := 103
 
+# dirty victims of full sets under a host that answers within a few cycles, swept over the phase of
+# the reply, and each request checked against the completion bound
+TOP_TESTS += victim_offer_phase
+victim_offer_phase_ARGS := +test=victim_offer_phase
+victim_offer_phase_SEED := 104
+victim_offer_phase_LIST := dv/tb/tb_small.f
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000

@@ -938,6 +938,7 @@ module bk_tb_tests
   `include "bk_tb_tests_progress.svh"
   `include "bk_tb_tests_cover.svh"
   `include "bk_tb_tests_bound.svh"
+  `include "bk_tb_tests_evict.svh"
 `ifdef BK_TB_HOME
   `include "bk_home_tb_system.svh"
 `endif
@@ -1235,6 +1236,10 @@ module bk_tb_tests
     static task snoop_dirty();
       test_snoop_dirty(32);
     endtask
+
+    static task victim_offer_phase();
+      test_victim_offer_phase();
+    endtask
   endclass
 
   // test selection
@@ -1344,6 +1349,7 @@ module bk_tb_tests
       "error_fill_merge": test_list::error_fill_merge();
       "snoop_storm": test_list::snoop_storm();
       "snoop_dirty": test_list::snoop_dirty();
+      "victim_offer_phase": test_list::victim_offer_phase();
 `ifdef BK_TB_HOME
       "home_system": test_home_system();
 `endif
