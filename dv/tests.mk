@@ -213,6 +213,15 @@ victim_offer_phase_ARGS := +test=victim_offer_phase
 victim_offer_phase_SEED := 104
 victim_offer_phase_LIST := dv/tb/tb_small.f
 
+# fill and error counts of dropped grants and of errors recorded in one cycle
+TOP_TESTS += fill_count_dropped
+fill_count_dropped_ARGS := +test=fill_count_dropped
+fill_count_dropped_SEED := 105
+
+TOP_TESTS += error_count_burst
+error_count_burst_ARGS := +test=error_count_burst
+error_count_burst_SEED := 106
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000

@@ -1240,6 +1240,14 @@ module bk_tb_tests
     static task victim_offer_phase();
       test_victim_offer_phase();
     endtask
+
+    static task fill_count_dropped();
+      test_fill_count_dropped();
+    endtask
+
+    static task error_count_burst();
+      test_error_count_burst();
+    endtask
   endclass
 
   // test selection
@@ -1350,6 +1358,8 @@ module bk_tb_tests
       "snoop_storm": test_list::snoop_storm();
       "snoop_dirty": test_list::snoop_dirty();
       "victim_offer_phase": test_list::victim_offer_phase();
+      "fill_count_dropped": test_list::fill_count_dropped();
+      "error_count_burst": test_list::error_count_burst();
 `ifdef BK_TB_HOME
       "home_system": test_home_system();
 `endif

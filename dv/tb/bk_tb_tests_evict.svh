@@ -1,4 +1,4 @@
-  // dirty victims of full sets under a fast host
+  // dirty victims of full sets under a fast host, fills of dropped grants, and errors of one cycle
 
   localparam int EVICT_BASE = 32'h2000;
 
@@ -123,4 +123,166 @@
     evict_ports();
     evict_sweep("victim offer phase", EVICT_BASE);
     evict_stop_on_failure();
+  endtask
+
+  // ERR_STATUS, ERR_ADDR and ERR_COUNT as expected, then ERR_STATUS cleared
+  task automatic fill_errors(input logic [31:0] codes, input longint addr, input longint count, input string what);
+    logic [31:0] value;
+    logic [31:0] low;
+    logic [31:0] high;
+    bit error;
+    read_reg(0, REG_ERR_STATUS, value);
+    if (value != codes) tb_error($sformatf("%s: ERR_STATUS 0x%03h, expected 0x%03h", what, value, codes));
+    read_reg(0, REG_ERR_ADDR_LO, low);
+    read_reg(0, REG_ERR_ADDR_HI, high);
+    if (longint'({high[15:0], low}) != addr)
+      tb_error($sformatf("%s: ERR_ADDR 0x%012h, expected 0x%012h", what, {high[15:0], low}, addr));
+    read_reg(0, REG_ERR_COUNT, value);
+    if (longint'(value) != count) tb_error($sformatf("%s: ERR_COUNT %0d, expected %0d", what, value, count));
+    apb(0, 1, REG_ERR_STATUS, 32'h7fe, value, error);
+  endtask
+
+  // Port 0 reads one sector of a new line, and once the read has completed the host sends a grant
+  // with data under its id. The block must drop it whole, record error 1 and count no fill. In the
+  // last two rounds the host adds sectors the block did not ask for to the grant of the read itself,
+  // which must be dropped with one error 2 while the requested sector is installed and counted.
+  task automatic test_fill_count_dropped();
+    logic [3:0] masks[6];
+    longint errors;
+    evict_ports();
+    masks  = '{4'b1110, 4'b1111, 4'b0111, 4'b1011, 4'b0010, 4'b1110};
+    errors = 0;
+    for (int round = 0; round < 6; round++) begin
+      longint fills_before;
+      longint fills;
+      longint misses_before;
+      longint misses;
+      int line;
+      int trace_from;
+      int txn;
+      bit extra;
+      string what;
+      extra = round >= 4;
+      line = BASE_LINE + 256 + 8 * round;
+      what = $sformatf("%s grant of sectors %b, line 0x%010h", extra ? "read's" : "idle", masks[round], line);
+      read_counter(0, 2, fills_before);
+      read_counter(0, 1, misses_before);
+      trace_from = host_req_trace.size();
+      if (extra) grant_extra[0] = masks[round];
+      push(0, request(BK_OP_READ, line, 0, 64));
+      wait_idle(wd_bound);
+      txn = -1;
+      for (int i = trace_from; i < host_req_trace.size(); i++)
+      if (host_req_trace[i].agent == 0 && host_req_trace[i].line == line_of(line) &&
+          host_req_trace[i].op == BK_HREQ_RD_SHARED)
+        txn = int'(host_req_trace[i].txn);
+      if (txn < 0) begin
+        tb_error($sformatf("%s: no read-shared seen for the read", what));
+        break;
+      end
+
+      if (extra) begin
+        errors++;
+        fill_errors(32'h4, longint'(line) << 8, errors, what);
+      end else begin
+        inject_granted[0]  = masks[round];
+        inject_datamask[0] = masks[round];
+        inject_q[0].push_back('{kind: INJECT_GRANT_IDLE, txn: 8'(txn)});
+        wait_cycles(200);
+        inject_granted[0]  = 4'b0001;
+        inject_datamask[0] = 4'b0000;
+        errors++;
+        fill_errors(32'h2, 0, errors, what);
+      end
+      read_counter(0, 2, fills);
+      read_counter(0, 1, misses);
+      if (fills != fills_before + 1 || misses != misses_before + 1)
+        tb_error($sformatf("%s: host fills rose by %0d and misses by %0d for one sector installed", what,
+                           fills - fills_before, misses - misses_before));
+
+      // the dropped sectors are still invalid, so a whole-line read misses on the three others
+      trace_from = host_req_trace.size();
+      push(1, request(BK_OP_READ, line, 0, 256));
+      wait_idle(wd_bound);
+      if (evict_requested(trace_from, line, BK_HREQ_RD_SHARED) != 4'b1110)
+        tb_error($sformatf("%s: whole-line read then requested sectors %b, expected 1110", what,
+                           evict_requested(trace_from, line, BK_HREQ_RD_SHARED)));
+      read_counter(0, 2, fills);
+      if (fills != fills_before + 4)
+        tb_error($sformatf("%s: host fills rose by %0d for four sectors installed", what, fills - fills_before));
+    end
+  endtask
+
+  // Four dirty lines of a device-bias page are flushed with every write failing, and their four B
+  // responses are released in four consecutive cycles T to T + 3. Write-back acknowledges for tracker
+  // entries not in use arrive in consecutive cycles from T + offset. Every one of them is an error of
+  // its own, so ERR_COUNT and the error counter must each rise by four plus the acknowledges.
+  task automatic test_error_count_burst();
+    localparam int PAGE = 40;
+    int iteration;
+    bias_enable_window(0);
+    bias_flip(0, PAGE, 1);
+    evict_ports();
+    iteration = 0;
+    for (int acks = 1; acks <= 3 && tb_errors < 10; acks++) begin
+      for (int offset = -2; offset <= 4 && tb_errors < 10; offset++) begin
+        longint count_before;
+        longint counted_before;
+        longint count_after;
+        longint counted_after;
+        longint release_at;
+        longint start;
+        int aw_from;
+        int free_ids[$];
+        bit used[int];
+        logic [31:0] status;
+        string what;
+        what = $sformatf("%0d acknowledges from T%s%0d", acks, offset < 0 ? "" : "+", offset);
+        for (int k = 0; k < 4; k++) push(k, request(BK_OP_WRITE, bias_line(PAGE, 4 * (iteration % 4) + k), 0, 256));
+        wait_idle(wd_bound);
+        bias_error_count(0, count_before, counted_before);
+        for (int k = 0; k < 4; k++) mem_fail_write[0].push_back(longint'(line_of(bias_line(PAGE, 4 * (iteration % 4) + k))));
+        aw_from = mem_aw_trace[0].size();
+        mem_b_release[0] = 64'h7fff_ffff_ffff_ffff;
+        bias_walk_start(0, bias_line(PAGE, 4 * (iteration % 4)), bias_line(PAGE, 4 * (iteration % 4) + 3), 1);
+
+        // all four write responses due and held
+        start = cycle;
+        while (mem_b_due[0] < 4 && cycle - start < 20000) @(posedge clk);
+        if (mem_b_due[0] != 4 || mem_aw_trace[0].size() - aw_from != 4) begin
+          tb_error($sformatf("%s: %0d writes seen and %0d responses due after the flush", what,
+                             mem_aw_trace[0].size() - aw_from, mem_b_due[0]));
+          mem_b_release[0] = 0;
+          break;
+        end
+        for (int i = aw_from; i < mem_aw_trace[0].size(); i++) used[int'(mem_aw_trace[0][i].id)] = 1;
+        for (int id = CFG.trackers - 1; id >= 0 && free_ids.size() < acks; id--)
+          if (!used.exists(id)) free_ids.push_back(id);
+        release_at = cycle + 10;
+        for (int i = 0; i < acks; i++)
+          timed_ack_q[0].push_back('{txn: BK_TXN_W'(free_ids[i]), at: release_at + offset + i});
+        mem_b_release[0] = release_at;
+
+        bias_walk_wait(0);
+        wait_cycles(50);
+        mem_b_release[0] = 0;
+        if (mem_fail_write[0].size() != 0) begin
+          tb_error($sformatf("%s: %0d failing writes never issued", what, mem_fail_write[0].size()));
+          mem_fail_write[0].delete();
+        end
+        bias_error_count(0, count_after, counted_after);
+        if (count_after - count_before != 4 + acks || counted_after - counted_before != 4 + acks)
+          tb_error($sformatf("%s: four write errors and %0d idle acknowledges moved ERR_COUNT by %0d and the error counter by %0d",
+                             what, acks, count_after - count_before, counted_after - counted_before));
+        bias_read(0, REG_ERR_STATUS, status);
+        if (status != ((32'h1 << 3) | (32'h1 << 8)))
+          tb_error($sformatf("%s: ERR_STATUS 0x%03h, expected 0x108", what, status));
+        bias_write(0, REG_ERR_STATUS, status);
+        iteration++;
+      end
+    end
+    $display("error count burst: %0d flushes", iteration);
+    if (iteration != 21 && tb_errors == 0) tb_error("error count burst: the sweep stopped early");
+    bias_write(0, REG_IRQ_STATUS, 32'hf);
+    bias_restore();
   endtask
