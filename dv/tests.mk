@@ -213,6 +213,11 @@ victim_offer_phase_ARGS := +test=victim_offer_phase
 victim_offer_phase_SEED := 104
 victim_offer_phase_LIST := dv/tb/tb_small.f
 
+TOP_TESTS += victim_offer_random
+victim_offer_random_ARGS := +test=victim_offer_random +cycles=40000
+victim_offer_random_SEED := 107
+victim_offer_random_LIST := dv/tb/tb_small.f
+
 # fill and error counts of dropped grants and of errors recorded in one cycle
 TOP_TESTS += fill_count_dropped
 fill_count_dropped_ARGS := +test=fill_count_dropped

@@ -1241,6 +1241,10 @@ module bk_tb_tests
       test_victim_offer_phase();
     endtask
 
+    static task victim_offer_random();
+      test_victim_offer_random();
+    endtask
+
     static task fill_count_dropped();
       test_fill_count_dropped();
     endtask
@@ -1358,6 +1362,7 @@ module bk_tb_tests
       "snoop_storm": test_list::snoop_storm();
       "snoop_dirty": test_list::snoop_dirty();
       "victim_offer_phase": test_list::victim_offer_phase();
+      "victim_offer_random": test_list::victim_offer_random();
       "fill_count_dropped": test_list::fill_count_dropped();
       "error_count_burst": test_list::error_count_burst();
 `ifdef BK_TB_HOME

@@ -125,6 +125,70 @@
     evict_stop_on_failure();
   endtask
 
+  // Random rounds of the reduced configuration: a random set, lines of it stored or read one at a time
+  // from random ports with random gaps, the host's reply delay drawn anew for every step, and a last read
+  // that must evict. Random stores and reads of six lines a set from every port follow, so that most
+  // misses evict a dirty line while others are in flight.
+  task automatic test_victim_offer_random();
+    eng_cfg_t config_new;
+    longint limit;
+    longint step_limit;
+    int rounds;
+    if (CFG.ways != 4 || CFG.sets != 8) tb_error("victim offer random: built for the reduced configuration");
+    wd_bound = 2 * completion_bound();
+    step_limit = completion_bound() + 100;
+    evict_ports();
+    rounds = 0;
+    limit = cycle + run_cycles / 2;
+    while (cycle < limit && tb_errors == 0) begin
+      int set;
+      int steps;
+      int base;
+      set = $urandom_range(CFG.sets - 1);
+      steps = $urandom_range(2 * CFG.ways, CFG.ways);
+      base = EVICT_BASE + 128 * rounds;
+      for (int k = 0; k <= steps && tb_errors == 0; k++) begin
+        int key;
+        int line;
+        int sector;
+        key = $urandom_range(BK_PORTS - 1);
+        line = base + set + CFG.sets * (k == steps ? steps + 1 : $urandom_range(steps));
+        sector = $urandom_range(3);
+        host_rt = $urandom_range(16, 6);
+        if (k < steps && rand_pct(70)) push(key, request(BK_OP_WRITE, line, 64 * sector, 64));
+        else push(key, request(BK_OP_READ, line, 64 * sector, 64));
+        wait_port(key, step_limit);
+        wait_cycles(longint'($urandom_range(8)));
+      end
+      rounds++;
+    end
+    $display("victim offer random: %0d directed rounds", rounds);
+
+    config_new = traffic();
+    config_new.read_pct = 40;
+    config_new.write_pct = 45;
+    config_new.fp_pct = 0;
+    config_new.int_pct = 15;
+    config_new.full_line_pct = 15;
+    config_new.random_len_pct = 15;
+    config_new.base_line = EVICT_BASE + 128 * rounds;
+    config_new.lines = 6 * CFG.sets;
+    config_new.hot_lines = 0;
+    config_new.max_outstanding = 4;
+    config_new.valid_gap_pct = 30;
+    config_new.rsp_stall_pct = 0;
+    if (tb_errors == 0) set_traffic(0, BK_PORTS - 1, ENG_RANDOM, config_new);
+    limit = cycle + run_cycles / 2;
+    while (cycle < limit && tb_errors == 0) begin
+      host_rt = $urandom_range(14, 8);
+      wait_cycles(longint'($urandom_range(400, 100)));
+    end
+    stop_traffic();
+    wait_idle(completion_bound() + 100);
+    host_rt = 200;
+    evict_stop_on_failure();
+  endtask
+
   // ERR_STATUS, ERR_ADDR and ERR_COUNT as expected, then ERR_STATUS cleared
   task automatic fill_errors(input logic [31:0] codes, input longint addr, input longint count, input string what);
     logic [31:0] value;
