@@ -609,10 +609,18 @@ when snoops have taken all its sectors. The tracker entry is freed by the acknow
 the B response, and until then it parks requests to its sectors.
 
 A miss whose victim has dirty sectors needs a victim entry, which the victim buffer offers to
-each pipe from registers. A free entry is not on offer in every cycle, because it is offered to
-one pipe at a time and held back in the cycle after an offer and while a capture names it. An op
-that finds no offer while some entry is free therefore replays at once (``BK_WAIT_ORDER``)
-instead of parking for a victim entry, since no entry coming free would wake it.
+each pipe from registers. An offer stays with its pipe until the pipe takes it. The allocation
+arrives a cycle after the take, so in that cycle the pipe sees no offer if the taken entry is
+still the registered one. A free entry that is on offer to neither pipe, is not being allocated
+and is not named by a capture goes first to a pipe without an offer, and otherwise moves a pipe
+to a new entry, so that a pipe can take entries in consecutive cycles.
+
+When the only free entry is on offer to one pipe and the other pipe has none, the entry is
+withdrawn after 16 cycles on offer. It is offered to the other pipe one cycle later, because the
+first pipe may still take it in the cycle of the withdrawal. A pipe without an offer therefore
+gets one within 20 cycles while some entry is free. An op that finds no offer while some entry is
+free replays at once (``BK_WAIT_ORDER``) instead of parking for a victim entry, since no entry
+coming free would wake it, and it meets an offer as long as it replays within 16 cycles.
 
 The victim entries, their lookup, the snoop takes, the capture requests and the allocation
 offers are kept in ``bk_evict_vb``. ``bk_evict_pick`` chooses the next fully captured entry

@@ -61,26 +61,31 @@ module bk_evict_vb
   localparam int unsigned SENDERS = 2;
 
   // victim entries
-  logic [  BK_SECTORS-1:0] vb_inflight      [ VICTIMS];
-  logic [  BK_SECTORS-1:0] vb_snoop_read    [ VICTIMS];
-  logic [     VICTIMS-1:0] vb_fresh;
-  logic [     VICTIMS-1:0] vb_done;
-  logic [    BK_SET_W-1:0] vb_set           [ VICTIMS];
-  logic [    BK_WAY_W-1:0] vb_way           [ VICTIMS];
+  logic [BK_SECTORS-1:0] vb_inflight    [VICTIMS];
+  logic [BK_SECTORS-1:0] vb_snoop_read  [VICTIMS];
+  logic [   VICTIMS-1:0] vb_fresh;
+  logic [   VICTIMS-1:0] vb_done;
+  logic [  BK_SET_W-1:0] vb_set         [VICTIMS];
+  logic [  BK_WAY_W-1:0] vb_way         [VICTIMS];
 
-  logic [     VICTIMS-1:0] valid_next;
-  logic [  BK_SECTORS-1:0] held_next        [ VICTIMS];
-  logic [  BK_SECTORS-1:0] captured_next    [ VICTIMS];
-  logic [  BK_SECTORS-1:0] inflight_next    [ VICTIMS];
-  logic [  BK_SECTORS-1:0] snoop_read_next  [ VICTIMS];
-  logic [     VICTIMS-1:0] frozen_next;
-  logic [     VICTIMS-1:0] fresh_next;
-  logic [     VICTIMS-1:0] done_next;
-  logic [     VICTIMS-1:0] busy_next;
+  logic [   VICTIMS-1:0] valid_next;
+  logic [BK_SECTORS-1:0] held_next      [VICTIMS];
+  logic [BK_SECTORS-1:0] captured_next  [VICTIMS];
+  logic [BK_SECTORS-1:0] inflight_next  [VICTIMS];
+  logic [BK_SECTORS-1:0] snoop_read_next[VICTIMS];
+  logic [   VICTIMS-1:0] frozen_next;
+  logic [   VICTIMS-1:0] fresh_next;
+  logic [   VICTIMS-1:0] done_next;
+  logic [   VICTIMS-1:0] busy_next;
 
   // allocation offers
+  localparam int unsigned OFFER_HOLD = 16;
+  localparam int unsigned HOLD_W = $clog2(OFFER_HOLD + 1);
+
   logic [    BK_PIPES-1:0] offer_valid;
   logic [VICTIM_IDX_W-1:0] offer_index      [BK_PIPES];
+  logic [    BK_PIPES-1:0] offer_kept;
+  logic [      HOLD_W-1:0] offer_age        [BK_PIPES];
   logic [    BK_PIPES-1:0] last_offer_valid;
   logic [VICTIM_IDX_W-1:0] last_offer_index [BK_PIPES];
   logic                    offer_turn;
@@ -89,6 +94,14 @@ module bk_evict_vb
   logic                    offer_two;
   logic [VICTIM_IDX_W-1:0] offer_low;
   logic [VICTIM_IDX_W-1:0] offer_high;
+  logic [    BK_PIPES-1:0] offer_usable;
+  logic [    BK_PIPES-1:0] offer_yield;
+  logic [    BK_PIPES-1:0] offer_keep;
+  logic [    BK_PIPES-1:0] next_offer_valid;
+  logic [VICTIM_IDX_W-1:0] next_offer_index [BK_PIPES];
+  logic [    BK_PIPES-1:0] next_offer_kept;
+  logic                    next_offer_turn;
+  logic                    offer_pick;
 
   // captures
   logic [  BK_SECTORS-1:0] vb_need          [ VICTIMS];
@@ -359,15 +372,18 @@ module bk_evict_vb
     end
   end
 
-  // offers skip the entries offered this cycle and last cycle, because an allocation arrives one
-  // cycle after the offer it used. An entry named by a capture still on offer to the arbiter is
-  // skipped too, so a late grant cannot land in a reused entry.
+  // an offer stays with its pipe until that pipe takes it, so an op that replays finds it whatever
+  // the phase of its replay. A taken offer arrives as an allocation a cycle later, so the cycle
+  // after a take shows no offer when the same entry is still on offer. Fresh offers go to a pipe
+  // without one first, and otherwise move a pipe to another entry so that back-to-back takes
+  // stay possible. An entry that the other pipe needs is yielded after OFFER_HOLD cycles, and
+  // it skips a cycle before its new pipe, because the old pipe may take it in the yield cycle.
   always_comb begin
     for (int e = 0; e < VICTIMS; e++) begin
       offer_free[e] = !vb_busy[e];
       for (int p = 0; p < BK_PIPES; p++) begin
         if (offer_valid[p] && offer_index[p] == VICTIM_IDX_W'(e)) offer_free[e] = 1'b0;
-        if (last_offer_valid[p] && last_offer_index[p] == VICTIM_IDX_W'(e)) offer_free[e] = 1'b0;
+        if (victim_alloc_valid[p] && last_offer_index[p] == VICTIM_IDX_W'(e)) offer_free[e] = 1'b0;
         if (cap_valid[p] && cap_victim[p] == VICTIM_IDX_W'(e)) offer_free[e] = 1'b0;
       end
     end
@@ -383,28 +399,84 @@ module bk_evict_vb
     offer_two = offer_any && offer_low != offer_high;
   end
 
+  always_comb begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      offer_usable[p] = offer_valid[p] && !vb_busy[offer_index[p]] && !(offer_kept[p] && victim_alloc_valid[p]);
+    end
+    for (int p = 0; p < BK_PIPES; p++) begin
+      offer_yield[p] = offer_usable[p] && !offer_usable[1-p] && !offer_any && 32'(offer_age[p]) == OFFER_HOLD;
+      offer_keep[p] = offer_usable[p] && !offer_yield[p];
+    end
+
+    // a lone entry goes to the pipe that did not just take one
+    offer_pick = offer_turn;
+    if (victim_alloc_valid[0] && !victim_alloc_valid[1]) offer_pick = 1'b1;
+    if (victim_alloc_valid[1] && !victim_alloc_valid[0]) offer_pick = 1'b0;
+
+    next_offer_valid = offer_keep;
+    next_offer_kept  = offer_keep;
+    next_offer_turn  = offer_turn;
+    for (int p = 0; p < BK_PIPES; p++) next_offer_index[p] = offer_index[p];
+
+    // pipes without an offer first, then a move to a fresh entry
+    if (offer_keep == '0) begin
+      if (offer_two) begin
+        next_offer_valid    = '1;
+        next_offer_index[0] = offer_low;
+        next_offer_index[1] = offer_high;
+      end else if (offer_any) begin
+        next_offer_valid[offer_pick] = 1'b1;
+        next_offer_index[offer_pick] = offer_low;
+        next_offer_turn = !offer_pick;
+      end
+    end else if (offer_keep != '1) begin
+      for (int p = 0; p < BK_PIPES; p++) begin
+        if (!offer_keep[p] && offer_any) begin
+          next_offer_valid[p] = 1'b1;
+          next_offer_index[p] = offer_low;
+        end
+        if (offer_keep[p] && offer_two) begin
+          next_offer_kept[p]  = 1'b0;
+          next_offer_index[p] = offer_high;
+        end
+      end
+    end else if (offer_two) begin
+      next_offer_kept     = '0;
+      next_offer_index[0] = offer_low;
+      next_offer_index[1] = offer_high;
+    end
+    for (int p = 0; p < BK_PIPES; p++) begin
+      if (offer_yield[p]) next_offer_turn = 1'(1 - p);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_valid <= '0;
+      offer_kept <= '0;
       last_offer_valid <= '0;
       offer_turn <= 1'b0;
       for (int p = 0; p < BK_PIPES; p++) begin
         offer_index[p] <= '0;
+        offer_age[p] <= '0;
         last_offer_index[p] <= '0;
       end
     end else begin
       last_offer_valid <= offer_valid;
       last_offer_index <= offer_index;
-      offer_valid[0]   <= offer_two || (offer_any && !offer_turn);
-      offer_valid[1]   <= offer_two || (offer_any && offer_turn);
-      offer_index[0]   <= offer_low;
-      offer_index[1]   <= offer_two ? offer_high : offer_low;
-      if (offer_any && !offer_two) offer_turn <= !offer_turn;
+      offer_valid <= next_offer_valid;
+      offer_index <= next_offer_index;
+      offer_kept <= next_offer_kept;
+      offer_turn <= next_offer_turn;
+      for (int p = 0; p < BK_PIPES; p++) begin
+        if (!next_offer_kept[p]) offer_age[p] <= '0;
+        else if (32'(offer_age[p]) != OFFER_HOLD) offer_age[p] <= offer_age[p] + HOLD_W'(1);
+      end
     end
   end
 
-  assign vb_avail = offer_valid;
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_offer
+    assign vb_avail[p] = offer_valid[p] && !(offer_kept[p] && victim_alloc_valid[p]);
     assign vb_alloc_idx[p] = BK_VICTIM_W'(offer_index[p]);
   end
 
@@ -541,6 +613,33 @@ module bk_evict_vb
         vb_busy[e] == (vb_valid[e] || vb_inflight[e] != '0 || vb_snoop_read[e] != '0));
     a_empty_freed :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(empty_age[e]) < VICTIMS + 2);
+  end
+
+  // a pipe without an offer gets one within the yield time while some entry is idle
+  logic [VICTIMS-1:0] idle_entries;
+  logic [        7:0] offer_wait   [BK_PIPES];
+
+  always_comb begin
+    for (int e = 0; e < VICTIMS; e++) begin
+      idle_entries[e] = !vb_busy[e];
+      for (int p = 0; p < BK_PIPES; p++) begin
+        if (cap_valid[p] && cap_victim[p] == VICTIM_IDX_W'(e)) idle_entries[e] = 1'b0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_check_offer
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) offer_wait[p] <= '0;
+      else if (vb_avail[p] || idle_entries == '0) offer_wait[p] <= '0;
+      else if (offer_wait[p] != '1) offer_wait[p] <= offer_wait[p] + 8'd1;
+    end
+
+    a_offer_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offer_kept[p] |-> last_offer_valid[p] && offer_valid[p] && offer_index[p] == last_offer_index[p]);
+    a_offer_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(offer_wait[p]) <= OFFER_HOLD + 4);
   end
 `endif
 

@@ -249,8 +249,8 @@ module bk_tag_decide
     end else if (!present && !plru_victim_valid) begin
       wait_reason = BK_WAIT_WAYS;
     end else if (needs_victim_entry && !vb_avail && vb_spare) begin
-      // A victim entry is free but on offer to the other pipe or held back for a cycle, and no entry
-      // freeing will wake the op, so it replays at once.
+      // a victim entry is free but on offer to the other pipe, or this pipe took its offer last
+      // cycle. No entry freeing will wake the op, so it replays at once.
       wait_reason = BK_WAIT_ORDER;
     end else if (needs_victim_entry && !vb_avail) begin
       wait_reason = BK_WAIT_VICTIM;

@@ -16,6 +16,8 @@ module evict_check
   localparam int unsigned POOL = 6;
   localparam int unsigned DR4_ROUNDS = 12;
   localparam int unsigned DRAIN_LIMIT = 4000;
+  localparam int unsigned REPLAY_GAP = 6;
+  localparam int unsigned PROBE_TRIES = 8;
 
   logic                                  rst_n;
 
@@ -143,8 +145,10 @@ module evict_check
 
   int                               cycle;
   int                               drain_start;
+  int                               probe_start;
+  bit                               probe_seen      [BK_PIPES] [REPLAY_GAP];
   int                               phase;
-  logic             [BK_LINE_W-1:0] pool            [BK_PIPES] [POOL];
+  logic             [BK_LINE_W-1:0] pool            [BK_PIPES] [      POOL];
 
   // pending decisions made one cycle ahead
   bit                               next_alloc_valid[BK_PIPES];
@@ -338,6 +342,7 @@ module evict_check
     dr4_entry = 0;
     dr4_since = 0;
     drain_start = 0;
+    probe_start = 0;
     wb_host_count = 0;
     wb_mem_count = 0;
     host_sectors = 0;
@@ -421,11 +426,11 @@ module evict_check
     int grant_rate;
     int ready_rate;
 
-    // phases: random traffic, the DR4 rounds, then a drain with everything accepted
+    // phases: random traffic, the DR4 rounds, a drain with everything accepted, then offer probes
     allow_alloc = (phase == 0);
     allow_snoop = (phase == 0);
     grant_rate  = (phase == 0) ? ((cycle / 700) % 3 == 0 ? 15 : 60) : 100;
-    ready_rate  = (phase == 2) ? 100 : ((cycle / 500) % 4 == 1 ? 5 : 70);
+    ready_rate  = (phase >= 2) ? 100 : ((cycle / 500) % 4 == 1 ? 5 : 70);
 
     drive_inputs(grant_rate, ready_rate);
     #1;
@@ -435,6 +440,7 @@ module evict_check
     if (phase == 1) dr4_step();
     else plan_next(allow_alloc, allow_snoop);
 
+    if (phase == 3) probe_offers();
     if (phase == 0 && cycle >= CYCLES) phase = 1;
     if (phase == 1 && dr4_done >= DR4_ROUNDS) begin
       phase = 2;
@@ -446,8 +452,11 @@ module evict_check
       for (int t = 0; t < CFG.trackers; t++) if (t_busy[t]) busy_run = 1;
       for (int i = 0; i < 256; i++) if (s_left[i] != '0) busy_run = 1;
       if (err_code_q.size() != 0) busy_run = 1;
-      if (!busy_run && cycle - drain_start > 20) conclude();
-      else if (cycle - drain_start > DRAIN_LIMIT) begin
+      if (!busy_run && cycle - drain_start > 20) begin
+        phase = 3;
+        probe_start = cycle + 1;
+        for (int p = 0; p < BK_PIPES; p++) for (int k = 0; k < REPLAY_GAP; k++) probe_seen[p][k] = 0;
+      end else if (cycle - drain_start > DRAIN_LIMIT) begin
         fail("drain did not finish");
         conclude();
       end
@@ -938,6 +947,28 @@ module evict_check
       if (m_alive[e] && m_held[e] == '0 && !m_started[e] && !m_done_seen[e] && m_inflight[e] == '0 &&
           cycle - m_alloc_at[e] > 200)
         fail($sformatf("entry %0d emptied by snoops never reported capture done", e));
+    end
+  endtask
+
+  // an op replaying every REPLAY_GAP cycles into an idle buffer, from each phase, must meet an offer
+  task automatic probe_offers();
+    int since;
+    since = cycle - probe_start;
+    for (int p = 0; p < BK_PIPES; p++) if (vb_avail[p]) probe_seen[p][since%REPLAY_GAP] = 1;
+    if (since == REPLAY_GAP * PROBE_TRIES - 1) begin
+      for (int p = 0; p < BK_PIPES; p++) begin
+        for (int k = 0; k < REPLAY_GAP; k++) begin
+          if (!probe_seen[p][k])
+            fail($sformatf(
+                 "pipe %0d, sampled every %0d cycles at phase %0d, met no offer in %0d tries",
+                 p,
+                 REPLAY_GAP,
+                 k,
+                 PROBE_TRIES
+                 ));
+        end
+      end
+      conclude();
     end
   endtask
 
