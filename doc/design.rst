@@ -581,7 +581,9 @@ and drops a malformed message whole with error 4. A grant for an MSHR entry beco
 fill record per sector: sectors with data as their second half arrives, and sectors
 without data (every sector of an error grant among them) afterwards, one a cycle. The last
 record of a grant carries ``last``, and the MSHR file records error 6 for an error grant when
-that record leaves its fill queue.
+that record leaves its fill queue. Host fills (counter 2) are counted by the MSHR file as it
+takes each record with status OK for a sector that is outstanding, so the records that it drops
+as error 1 or 2 are not counted.
 Transaction ids 128 to 143 belong to the flip. Their grants and release acknowledges go to
 the flip sequencer, and the agent's own acknowledge of each flip grant is queued at the
 same time, so a flip grant is held on the channel while that queue is full. A flip grant

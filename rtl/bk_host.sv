@@ -70,7 +70,6 @@ module bk_host
   logic        fack_valid;
   bk_ack_t     fack;
   logic        fack_ready;
-  logic        fill_event;
   logic        rsp_err_valid;
   bk_err_t     rsp_err;
   logic        rsp_err_taken;
@@ -122,7 +121,6 @@ module bk_host
       .fack_valid     (fack_valid),
       .fack           (fack),
       .fack_ready     (fack_ready),
-      .fill_event     (fill_event),
       .err_valid      (rsp_err_valid),
       .err            (rsp_err),
       .err_taken      (rsp_err_taken)
@@ -174,10 +172,7 @@ module bk_host
     else if (rsp_err_valid && snp_err_valid) err_turn <= !err_turn;
   end
 
-  always_comb begin
-    evt = '0;
-    evt.fills_host = 2'(fill_event);
-  end
+  assign evt = '0;
 
 `ifndef SYNTHESIS
   a_ack_txn :

@@ -26,7 +26,6 @@ module bk_host_rsp
     output bk_ack_t     fack,
     input  logic        fack_ready,
 
-    output logic    fill_event,
     output logic    err_valid,
     output bk_err_t err,
     input  logic    err_taken
@@ -285,8 +284,6 @@ module bk_host_rsp
       .level    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
-
-  assign fill_event = hfill_valid && hfill_ready && hfill.status == BK_STATUS_OK;
 
   // acknowledges owed for flip grants
   bk_fifo #(

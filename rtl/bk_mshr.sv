@@ -253,6 +253,7 @@ module bk_mshr
   logic head_move;
   logic head_drop;
   logic head_dropped;
+  logic host_installed;
   logic retry_pick_valid;
   index_t retry_pick;
   logic [N-1:0] retry_req;
@@ -760,7 +761,16 @@ module bk_mshr
     end
   end
 
-  assign evt = '0;
+  // host fill sectors installed, which leaves out the records dropped above
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) host_installed <= 1'b0;
+    else host_installed <= head_move && head_host && !head_error;
+  end
+
+  always_comb begin
+    evt = '0;
+    evt.fills_host = 2'(host_installed);
+  end
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_fix_install

@@ -230,9 +230,7 @@ module host_env
   bk_srsp_flit_t                                          srsp_prev;
   logic                                                   hfill_hold;
   bk_fill_t                                               hfill_prev;
-  longint                                                 fills_ok;
   int                                                     errors_seen        [        16];
-  longint                                                 fill_events;
 
   function automatic logic [BK_FLIT_BITS-1:0] random_flit();
     logic [BK_FLIT_BITS-1:0] value;
@@ -700,7 +698,6 @@ module host_env
            fill.status
            ));
     end else exp_fill.delete(found);
-    if (fill.status == BK_STATUS_OK) fills_ok++;
     fills_seen++;
   endtask
 
@@ -751,8 +748,7 @@ module host_env
       if (hreq_valid && hreq_ready) check_hreq(hreq);
       if (srsp_valid && srsp_ready) check_srsp(srsp);
       if (hfill_valid && hfill_ready) check_fill(hfill);
-      fill_events += longint'(evt.fills_host);
-      if (evt.hits != '0 || evt.misses != '0 || evt.errors != '0) fail("event field not owned by the agent");
+      if (evt != '0) fail("event raised by the agent");
       if (wback_valid) begin
         if (exp_wback.size() == 0) fail("unexpected write-back acknowledge");
         else if (exp_wback.pop_front() != wback) fail("write-back acknowledge");
@@ -1112,7 +1108,6 @@ module host_env
       if (exp_err.size() != 0) begin
         foreach (exp_err[i]) fail($sformatf("error %s never reported", exp_err[i].code.name()));
       end
-      if (fill_events != fills_ok) fail($sformatf("fill events %0d, fills %0d", fill_events, fills_ok));
       $display(
           "agent %0d errors reported: flit count %0d, grant idle %0d, grant sector %0d, grant status %0d, write-back acknowledge %0d, device snoop %0d",
           AGENT, errors_seen[BK_ERR_FLIT_COUNT], errors_seen[BK_ERR_GRANT_IDLE],
@@ -1195,8 +1190,6 @@ module host_env
     srsp_open = 1'b0;
     outstanding_snoops = 0;
     next_id = 8'(SALT * 40);
-    fills_ok = 0;
-    fill_events = 0;
     for (int i = 0; i < 16; i++) errors_seen[i] = 0;
     hreq_hold  = 1'b0;
     srsp_hold  = 1'b0;

@@ -342,6 +342,8 @@ module mshr_env
   logic [BK_PIPES-1:0] last_install_valid;
   bk_install_t last_install[BK_PIPES];
   int count_bogus;
+  int host_fills_ok;
+  int host_fill_events;
   int count_capture_waits;
   int count_order_checks;
   int count_ways_queued;
@@ -1151,6 +1153,7 @@ module mshr_env
       if (grants[i].due <= cycle) begin
         if (grants[i].host) host_out.push_back(grants[i]);
         else mem_out.push_back(grants[i]);
+        if (grants[i].host && grants[i].fill.status == BK_STATUS_OK) host_fills_ok++;
         if (grants[i].host && grants[i].fill.status == BK_STATUS_ERR) begin
           int key;
           key = entry_by_txn(int'(grants[i].fill.txn));
@@ -1361,7 +1364,14 @@ module mshr_env
     #1;
 
     // outputs of the mshr file in this cycle
-    if (evt !== '0) fail("evt not zero");
+    if (evt.fills_host > 1) fail("more than one host fill counted in a cycle");
+    host_fill_events += int'(evt.fills_host);
+    begin
+      bk_evt_t others;
+      others = evt;
+      others.fills_host = '0;
+      if (others !== '0) fail("event other than a host fill");
+    end
     for (int p = 0; p < BK_PIPES; p++) begin
       for (int q = 0; q < BK_PORTS; q++) begin
         if (int'(wait_free[p][q]) != DEPTH - buffers[p][q].size()) begin
@@ -1650,6 +1660,29 @@ module mshr_env
       @(negedge clk);
       step();
     end
+
+    // three OK sectors under the index of a free entry: one error, and nothing installed or counted
+    for (int s = 0; s < 3; s++) begin
+      grant_t g;
+      g.due = cycle;
+      g.host = 1'b1;
+      g.bogus = 1'b1;
+      g.fill = '0;
+      g.fill.txn = '0;
+      g.fill.sector = 2'(s);
+      g.fill.status = BK_STATUS_OK;
+      g.fill.has_data = 1'b1;
+      g.fill.last = s == 2;
+      host_out.push_back(g);
+    end
+    expect_errs.push_back('{code: BK_ERR_GRANT_IDLE, addr: '0});
+    repeat (40) begin
+      @(negedge clk);
+      step();
+    end
+    if (host_fill_events != host_fills_ok)
+      fail($sformatf("host fills counted %0d, sectors installed from OK grants %0d", host_fill_events,
+                     host_fills_ok));
 
     if (outstanding() != 0) begin
       fail($sformatf("%0d requests, grants or entries left after the drain", outstanding()));
