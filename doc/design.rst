@@ -631,6 +631,12 @@ a cycle ahead from registered state and freezes it into the host or the memory s
 sectors into host write-back flits and AXI write beats and drives the tracker
 (``bk_evict_track``), which also raises error 8 with the line's address on a failed B.
 
+The tracker reports one error a cycle. Error 8 is reported two cycles after its B and never
+waits. Error 3, an unexpected write-back acknowledge, always has the same record, so the
+error 3 records that meet an error 8 are only counted and are reported in the following cycles
+without one. While eight or more wait, no tracker entry is offered, so at most one error 8 per
+tracker entry can still come ahead of them.
+
 Device memory
 -------------
 

@@ -54,33 +54,38 @@ module bk_evict_track
   localparam int unsigned TRACKERS = CFG.trackers;
   localparam int unsigned HALF = CFG.trackers / 2;
   localparam int unsigned TRACKER_IDX_W = bk_clog2(CFG.trackers);
+  localparam int unsigned ACK_WAIT_STOP = 8;
+  localparam int unsigned ACK_WAIT_MAX = ACK_WAIT_STOP + TRACKERS;
+  localparam int unsigned ACK_WAIT_W = bk_clog2(ACK_WAIT_MAX + 1);
 
-  logic    [     TRACKERS-1:0] entry_valid;
+  logic [TRACKERS-1:0] entry_valid;
 
   assign entries = entry_valid;
-  logic    [     TRACKERS-1:0] entry_sent;
-  logic    [     TRACKERS-1:0] entry_device;
-  logic    [     TRACKERS-1:0] valid_seen;
-  logic    [   BK_SECTORS-1:0] entry_mask       [TRACKERS];
-  logic    [    BK_LINE_W-1:0] entry_line       [TRACKERS];
+  logic [     TRACKERS-1:0] entry_sent;
+  logic [     TRACKERS-1:0] entry_device;
+  logic [     TRACKERS-1:0] valid_seen;
+  logic [   BK_SECTORS-1:0] entry_mask       [TRACKERS];
+  logic [    BK_LINE_W-1:0] entry_line       [TRACKERS];
 
-  logic                        ack_hit;
-  logic                        done_hit;
-  logic    [TRACKER_IDX_W-1:0] ack_index;
-  logic    [TRACKER_IDX_W-1:0] done_index;
-  logic                        ack_error;
-  logic                        write_error;
-  logic    [     TRACKERS-1:0] release_now;
+  logic                     ack_hit;
+  logic                     done_hit;
+  logic [TRACKER_IDX_W-1:0] ack_index;
+  logic [TRACKER_IDX_W-1:0] done_index;
+  logic                     ack_error;
+  logic                     write_error;
+  logic [     TRACKERS-1:0] release_now;
 
-  logic                        ack_error_seen;
-  logic                        write_error_seen;
-  logic    [TRACKER_IDX_W-1:0] write_index;
-  logic    [    BK_ADDR_W-1:0] write_addr;
-  logic                        held_valid;
-  bk_err_t                     held_err;
+  logic                     ack_error_seen;
+  logic                     write_error_seen;
+  logic [TRACKER_IDX_W-1:0] write_index;
+  logic [    BK_ADDR_W-1:0] write_addr;
+  logic [   ACK_WAIT_W-1:0] ack_waiting;
+  logic                     ack_out;
+  logic                     ack_stop;
 
   // the free entry of each pipe is found a cycle ahead and used a cycle after it is offered.
   // The offers of this cycle and the last one are skipped because either may still be taken.
+  // No entry is offered while many acknowledge errors wait, see the error report below.
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_free
     logic                     found;
     logic [TRACKER_IDX_W-1:0] found_index;
@@ -106,7 +111,7 @@ module bk_evict_track
         last_avail <= 1'b0;
         last_index <= '0;
       end else begin
-        free_avail[p] <= found;
+        free_avail[p] <= found && !ack_stop;
         free_index[p] <= found_index;
         last_avail <= free_avail[p];
         last_index <= free_index[p];
@@ -213,34 +218,28 @@ module bk_evict_track
 
   assign write_addr = {entry_line[write_index], 8'h00};
 
-  // errors leave one a cycle. When both kinds come at once the write error waits a cycle in a
-  // holding register, and a further error arriving while it is full is dropped.
+  // errors leave one a cycle, write errors first, so a write error never waits. Acknowledge
+  // errors all have the same record, so the ones that wait are only counted. While
+  // ACK_WAIT_STOP or more wait, no tracker entry is offered, so at most TRACKERS write errors
+  // can still come ahead of them and the count stays within ACK_WAIT_MAX.
+  assign ack_out = !write_error_seen && (ack_error_seen || ack_waiting != '0);
+  assign ack_stop = 32'(ack_waiting) >= ACK_WAIT_STOP;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid  <= 1'b0;
-      held_valid <= 1'b0;
+      err_valid   <= 1'b0;
+      ack_waiting <= '0;
     end else begin
-      err_valid <= held_valid || ack_error_seen || write_error_seen;
-      if (held_valid) begin
-        held_valid <= ack_error_seen || write_error_seen;
-      end else begin
-        held_valid <= ack_error_seen && write_error_seen;
-      end
+      err_valid   <= write_error_seen || ack_out;
+      ack_waiting <= ack_waiting + ACK_WAIT_W'(ack_error_seen) - ACK_WAIT_W'(ack_out);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (held_valid) begin
-      err <= held_err;
-    end else if (ack_error_seen) begin
-      err <= '{code: BK_ERR_WB_ACK, addr: '0};
-    end else if (write_error_seen) begin
-      err <= '{code: BK_ERR_AXI_WRITE, addr: write_addr};
-    end
     if (write_error_seen) begin
-      held_err <= '{code: BK_ERR_AXI_WRITE, addr: write_addr};
-    end else if (ack_error_seen) begin
-      held_err <= '{code: BK_ERR_WB_ACK, addr: '0};
+      err <= '{code: BK_ERR_AXI_WRITE, addr: write_addr};
+    end else if (ack_out) begin
+      err <= '{code: BK_ERR_WB_ACK, addr: '0};
     end
   end
 
@@ -297,12 +296,14 @@ module bk_evict_track
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !entry_sent[release_index]);
   a_done_known :
   assert property (@(posedge clk) disable iff (!rst_n) mwb_done_valid |-> done_hit);
-  a_ack_flagged :
+  a_write_error_flagged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ack_error && !write_error |-> ##[2:3] (err_valid && err.code == BK_ERR_WB_ACK));
-  a_flag_caused :
+      write_error |-> ##2 (err_valid && err.code == BK_ERR_AXI_WRITE));
+  a_ack_flag_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid && err.code == BK_ERR_WB_ACK |-> $past(ack_error, 2) || $past(ack_error, 3));
+      err_valid && err.code == BK_ERR_WB_ACK |-> $past(ack_out));
+  a_ack_waiting_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ack_waiting) <= ACK_WAIT_MAX);
 `endif
 
 endmodule

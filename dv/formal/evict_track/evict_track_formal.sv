@@ -204,23 +204,25 @@ module evict_track_formal
     always_comb if (rst_n) assume (waited[i] < WAIT_W'(PATIENCE));
   end
 
-  // error report history
-  logic [3:1] clean_bad_ack_q;
-  logic [3:1] bad_ack_q;
-  logic ack_flag_q;
+  // error report history: acknowledge errors owed, and write errors of the last two cycles
+  logic [7:0] acks_owed;
+  logic [2:1] write_failed_q;
+  logic bad_ack_q;
   logic ack_flag;
+  logic write_flag;
 
-  assign ack_flag = err_valid && err.code == BK_ERR_WB_ACK;
+  assign ack_flag   = err_valid && err.code == BK_ERR_WB_ACK;
+  assign write_flag = err_valid && err.code == BK_ERR_AXI_WRITE;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      clean_bad_ack_q <= '0;
-      bad_ack_q <= '0;
-      ack_flag_q <= 1'b0;
+      acks_owed <= '0;
+      write_failed_q <= '0;
+      bad_ack_q <= 1'b0;
     end else begin
-      clean_bad_ack_q <= {clean_bad_ack_q[2:1], bad_ack && !write_failed};
-      bad_ack_q <= {bad_ack_q[2:1], bad_ack};
-      ack_flag_q <= ack_flag;
+      acks_owed <= acks_owed + 8'(bad_ack) - 8'(ack_flag);
+      write_failed_q <= {write_failed_q[1], write_failed};
+      bad_ack_q <= bad_ack;
     end
   end
 
@@ -249,10 +251,13 @@ module evict_track_formal
         assert (entries[i] == (phase[i] != FREE));
         assert (32'(live_age[i]) < FREE_BOUND);
       end
-      // an acknowledge for an entry not in use is reported, two or three cycles later, unless
-      // an AXI write error arrived with it and the holding register was full
-      if (clean_bad_ack_q[3]) assert (ack_flag || ack_flag_q);
-      if (ack_flag) assert (bad_ack_q[2] || bad_ack_q[3]);
+      // a write error is reported two cycles later, and every acknowledge for an entry not in
+      // use is reported once: the report is never idle while one is owed from before the last
+      // cycle, and the count of those owed stays bounded
+      assert (write_flag == write_failed_q[2]);
+      if (!err_valid) assert (acks_owed == 8'(bad_ack_q));
+      assert (32'(acks_owed) == 32'(bad_ack_q) + 32'(u_track.ack_waiting) + 32'(ack_flag));
+      assert (32'(acks_owed) <= TRACKERS + 10);
     end
   end
 

@@ -18,6 +18,7 @@ module evict_check
   localparam int unsigned DRAIN_LIMIT = 4000;
   localparam int unsigned REPLAY_GAP = 6;
   localparam int unsigned PROBE_TRIES = 8;
+  localparam int unsigned BURST_WRITES = 4;
 
   logic                                  rst_n;
 
@@ -141,22 +142,22 @@ module evict_check
     int gen;
     int sector;
   } cap_ret_t;
-  cap_ret_t                         cap_returns     [       $];
+  cap_ret_t                         cap_returns       [       $];
 
   int                               cycle;
   int                               drain_start;
   int                               probe_start;
-  bit                               probe_seen      [BK_PIPES] [REPLAY_GAP];
+  bit                               probe_seen        [BK_PIPES] [REPLAY_GAP];
   int                               phase;
-  logic             [BK_LINE_W-1:0] pool            [BK_PIPES] [      POOL];
+  logic             [BK_LINE_W-1:0] pool              [BK_PIPES] [      POOL];
 
   // pending decisions made one cycle ahead
-  bit                               next_alloc_valid[BK_PIPES];
-  bk_victim_alloc_t                 next_alloc      [BK_PIPES];
-  int                               next_alloc_idx  [BK_PIPES];
-  bit                               next_take_valid [BK_PIPES];
-  bk_victim_take_t                  next_take       [BK_PIPES];
-  bit                               snoop_block     [BK_PIPES];
+  bit                               next_alloc_valid  [BK_PIPES];
+  bk_victim_alloc_t                 next_alloc        [BK_PIPES];
+  int                               next_alloc_idx    [BK_PIPES];
+  bit                               next_take_valid   [BK_PIPES];
+  bk_victim_take_t                  next_take         [BK_PIPES];
+  bit                               snoop_block       [BK_PIPES];
 
   // message in progress on each output
   bit                               host_active;
@@ -177,9 +178,9 @@ module evict_check
   bk_sector_data_t                  vsnp_prev;
 
   // expected errors and wake-ups
-  bk_err_e                          err_code_q      [       $];
-  logic             [BK_ADDR_W-1:0] err_addr_q      [       $];
-  int                               err_due_q       [       $];
+  bk_err_e                          err_code_q        [       $];
+  logic             [BK_ADDR_W-1:0] err_addr_q        [       $];
+  int                               err_due_q         [       $];
   logic             [ BK_PIPES-1:0] free_due;
 
   int                               dr4_done;
@@ -199,6 +200,11 @@ module evict_check
   int                               snoops_tracked;
   int                               unexpected_acks;
   int                               axi_errors;
+  bit                               burst_hold;
+  int                               burst_writes_left;
+  int                               burst_acks_left;
+  int                               burst_acks_delay;
+  int                               bursts;
   int                               shared_lines;
   int                               shared_open;
 
@@ -353,6 +359,11 @@ module evict_check
     snoops_tracked = 0;
     unexpected_acks = 0;
     axi_errors = 0;
+    burst_hold = 0;
+    burst_writes_left = 0;
+    burst_acks_left = 0;
+    burst_acks_delay = 0;
+    bursts = 0;
     shared_lines = 0;
     shared_open = 0;
     repeat (3) @(negedge clk);
@@ -402,6 +413,9 @@ module evict_check
     for (int i = 0; i < 256; i++) s_left[i] = '0;
     ack_queue.delete();
     cap_returns.delete();
+    burst_hold = 0;
+    burst_writes_left = 0;
+    burst_acks_left = 0;
     err_code_q.delete();
     err_addr_q.delete();
     err_due_q.delete();
@@ -473,14 +487,15 @@ module evict_check
     if (wb_mem_count != mem_sectors)
       fail($sformatf("wb_mem events %0d for %0d sectors", wb_mem_count, mem_sectors));
     if (host_sectors == 0 || mem_sectors == 0 || vsnp_beats == 0 || takes_bank == 0 || takes_array == 0 ||
-        unexpected_acks == 0 || axi_errors == 0 || snoops_tracked == 0 || shared_lines == 0 || resets != 1)
+        unexpected_acks == 0 || axi_errors == 0 || snoops_tracked == 0 || shared_lines == 0 || resets != 1 ||
+        bursts == 0)
       fail("a traffic class was never exercised");
     $display(
         "[victims=%0d] host sectors %0d, memory sectors %0d, snoop beats %0d, takes %0d/%0d, tracked %0d",
         VICTIMS, host_sectors, mem_sectors, vsnp_beats, takes_array, takes_bank, snoops_tracked);
     $display(
-        "[victims=%0d] unexpected acks %0d, write errors %0d, shared lines %0d (%0d looked up capturing), DR4 rounds %0d",
-        VICTIMS, unexpected_acks, axi_errors, shared_lines, shared_open, dr4_done);
+        "[victims=%0d] unexpected acks %0d, write errors %0d, error bursts %0d, shared lines %0d (%0d looked up capturing), DR4 rounds %0d",
+        VICTIMS, unexpected_acks, axi_errors, bursts, shared_lines, shared_open, dr4_done);
     sectors_sent = host_sectors + mem_sectors;
     done = 1'b1;
   endtask
@@ -555,21 +570,24 @@ module evict_check
     // acknowledges in random order, a few unexpected ones
     wback_valid = 1'b0;
     mwb_done_valid = 1'b0;
-    if (ack_queue.size() != 0 && rand_below(100) < 30) begin
+    drive_burst();
+    if (!mwb_done_valid && !wback_valid && ack_queue.size() != 0 && rand_below(100) < 30) begin
       int i;
       int t;
       i = rand_below(ack_queue.size());
       t = ack_queue[i];
-      if (t_device[t]) begin
+      // write responses wait while a burst gathers
+      if (t_device[t] && !burst_hold) begin
         mwb_done_valid = 1'b1;
         mwb_done.txn = BK_TRACKER_W'(t);
         mwb_done.status = (rand_below(100) < 10) ? BK_STATUS_ERR : BK_STATUS_OK;
-      end else begin
+        ack_queue.delete(i);
+      end else if (!t_device[t]) begin
         wback_valid = 1'b1;
         wback.txn = BK_TXN_W'(t);
         wback.status = BK_STATUS_OK;
+        ack_queue.delete(i);
       end
-      ack_queue.delete(i);
     end
     if (!wback_valid && phase == 0 && rand_below(1000) < 3) begin
       int t;
@@ -590,6 +608,47 @@ module evict_check
           pool[p][rand_below(POOL)] : {$urandom, 7'(rand_below(128)), 1'(p)};
     end
     if (phase == 1 && dr4_state == 2) vb_look_line[dr4_pipe] = m_line[dr4_entry];
+  endtask
+
+  // failed write responses in consecutive cycles, met by two or three acknowledges for free
+  // tracker entries in consecutive cycles from a random offset, so that both error kinds arrive
+  // together
+  task automatic drive_burst();
+    int device_waiting;
+    int t;
+    if (phase != 0) burst_hold = 0;
+    if (reset_hold == 0 && phase == 0 && !burst_hold && burst_writes_left == 0 && burst_acks_left == 0 &&
+        cycle % 1500 == 700)
+      burst_hold = 1;
+    device_waiting = 0;
+    foreach (ack_queue[i]) if (t_device[ack_queue[i]]) device_waiting++;
+    if (burst_hold && device_waiting >= BURST_WRITES) begin
+      burst_hold = 0;
+      burst_writes_left = BURST_WRITES;
+      burst_acks_left = 2 + rand_below(2);
+      burst_acks_delay = rand_below(4);
+      bursts++;
+    end
+    if (burst_writes_left > 0) begin
+      foreach (ack_queue[i]) begin
+        if (!mwb_done_valid && t_device[ack_queue[i]]) begin
+          t = ack_queue[i];
+          mwb_done_valid = 1'b1;
+          mwb_done.txn = BK_TRACKER_W'(t);
+          mwb_done.status = BK_STATUS_ERR;
+          ack_queue.delete(i);
+        end
+      end
+      burst_writes_left--;
+    end
+    if (burst_acks_left > 0 && burst_writes_left + burst_acks_delay < BURST_WRITES) begin
+      t = rand_below(1 << BK_TRACKER_W);
+      while (t < CFG.trackers && t_busy[t]) t = rand_below(1 << BK_TRACKER_W);
+      wback_valid = 1'b1;
+      wback.txn = BK_TXN_W'(t);
+      wback.status = BK_STATUS_OK;
+      burst_acks_left--;
+    end
   endtask
 
   // outputs of this cycle against the model state at its start
@@ -910,6 +969,8 @@ module evict_check
       t_busy[t] = 0;
       free_due[t/HALF] = 1'b1;
       if (mwb_done.status == BK_STATUS_ERR) begin
+        // a write error leaves first, so it can hold back each acknowledge error by a cycle
+        foreach (err_code_q[i]) if (err_code_q[i] == BK_ERR_WB_ACK) err_due_q[i]++;
         err_code_q.push_back(BK_ERR_AXI_WRITE);
         err_addr_q.push_back({t_line[t], 8'h00});
         err_due_q.push_back(cycle + 4);
