@@ -615,7 +615,8 @@ each pipe from registers. An offer stays with its pipe until the pipe takes it. 
 arrives a cycle after the take, so in that cycle the pipe sees no offer if the taken entry is
 still the registered one. A free entry that is on offer to neither pipe, is not being allocated
 and is not named by a capture goes first to a pipe without an offer, and otherwise moves a pipe
-to a new entry, so that a pipe can take entries in consecutive cycles.
+to a new entry, so that a pipe can take entries in consecutive cycles. When both pipes are
+without an offer and only one entry is free, it goes to the pipe that did not take an entry last.
 
 When the only free entry is on offer to one pipe and the other pipe has none, the entry is
 withdrawn after 16 cycles on offer. It is offered to the other pipe one cycle later, because the

@@ -408,14 +408,14 @@ module bk_evict_vb
       offer_keep[p] = offer_usable[p] && !offer_yield[p];
     end
 
-    // a lone entry goes to the pipe that did not just take one
+    // a lone entry goes to the pipe that did not take one last
     offer_pick = offer_turn;
     if (victim_alloc_valid[0] && !victim_alloc_valid[1]) offer_pick = 1'b1;
     if (victim_alloc_valid[1] && !victim_alloc_valid[0]) offer_pick = 1'b0;
 
     next_offer_valid = offer_keep;
     next_offer_kept  = offer_keep;
-    next_offer_turn  = offer_turn;
+    next_offer_turn  = offer_pick;
     for (int p = 0; p < BK_PIPES; p++) next_offer_index[p] = offer_index[p];
 
     // pipes without an offer first, then a move to a fresh entry
