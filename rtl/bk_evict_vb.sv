@@ -86,7 +86,6 @@ module bk_evict_vb
   logic [VICTIM_IDX_W-1:0] offer_index      [BK_PIPES];
   logic [    BK_PIPES-1:0] offer_kept;
   logic [      HOLD_W-1:0] offer_age        [BK_PIPES];
-  logic [    BK_PIPES-1:0] last_offer_valid;
   logic [VICTIM_IDX_W-1:0] last_offer_index [BK_PIPES];
   logic                    offer_turn;
   logic [     VICTIMS-1:0] offer_free;
@@ -453,16 +452,14 @@ module bk_evict_vb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_valid <= '0;
-      offer_kept <= '0;
-      last_offer_valid <= '0;
-      offer_turn <= 1'b0;
+      offer_kept  <= '0;
+      offer_turn  <= 1'b0;
       for (int p = 0; p < BK_PIPES; p++) begin
         offer_index[p] <= '0;
         offer_age[p] <= '0;
         last_offer_index[p] <= '0;
       end
     end else begin
-      last_offer_valid <= offer_valid;
       last_offer_index <= offer_index;
       offer_valid <= next_offer_valid;
       offer_index <= next_offer_index;
@@ -489,6 +486,13 @@ module bk_evict_vb
   end
 
 `ifndef SYNTHESIS
+  logic [BK_PIPES-1:0] last_offer_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_offer_valid <= '0;
+    else last_offer_valid <= offer_valid;
+  end
+
   a_offers_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
       offer_valid == '1 |-> offer_index[0] != offer_index[1]);
