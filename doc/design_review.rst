@@ -333,7 +333,7 @@ bk_home
 The plan of bk_home was reviewed against the requirements and the cache's host port before
 its design started, hunting faults in ordinary operation, at limits and mode changes, and
 against the budgets. Each case below was fixed in the plan and is covered by a directed test
-on the standalone bench of bk_home.
+on the standalone bench of bk_home. H6 was found in the RTL and fixed there.
 
 .. list-table::
    :header-rows: 1
@@ -383,6 +383,15 @@ on the standalone bench of bk_home.
      - The back-invalidation is a transaction on V in an eviction entry, and requests for V
        wait until it ends.
      - ``home_h5``
+   * - H6
+     - Agent 0 holds ``agt_rsp_ready`` low and its grants fill its response channel. Its next
+       grant waits in the one grant output of the tables, and every grant and acknowledge of
+       the other agents waits behind it.
+     - hang
+     - The tables count the free places of each agent's response queues as credits and offer
+       a grant or acknowledge, from an entry or from a per-agent queue of answers without an
+       entry, only for an agent with room.
+     - ``home_tt``
 
 Reading of the scatter-add target
 ---------------------------------

@@ -483,7 +483,8 @@ Responses
 
 ``bk_home_rsp`` routes each grant to its agent's channel (``bk_home_rsp_chan``), which
 keeps grants with data and one-flit messages (write-back acknowledges, error grants and
-grants without data) in two queues. The channel reads the sectors of the grant at the
+grants without data) in two queues of ``BKH_RSP_DATA_DEPTH`` (2) and
+``BKH_RSP_SHORT_DEPTH`` (3) places. The channel reads the sectors of the grant at the
 head of its data queue one by one, and a grant that reaches an empty queue has its first
 sector read in the same cycle. The first half of a sector leaves on the channel in
 the cycle its data returns, and the second half from a one-sector buffer. The next read
@@ -491,6 +492,16 @@ is issued as the second half is taken, so a grant of several sectors leaves with
 The channels share the data buffer's read port round-robin. ``grant_done`` is sent with
 the data of the last sector of a grant. The two queues of a channel take turns at message
 boundaries, and a flit that waits is kept until taken.
+
+The tables count the free places of each channel's two queues as credits. A grant takes a
+credit of its queue when it enters the tables' output register, and the channel gives the
+credit back (``data_freed``, ``short_freed``) as the message leaves the queue, so
+``grant_ready`` never falls and an agent that holds ``agt_rsp_ready`` low stops only its
+own messages. An entry offers a grant or acknowledge only for an agent that has a credit
+in both queues, and the answers that need no entry wait in a queue per agent
+(``bk_home_tt_respq``, 288 places, one request and one write-back per record). The short
+queue has three places because a credit takes three cycles to come back, and one-flit
+messages to one agent can then leave one a cycle.
 
 Registers and reset
 -------------------
@@ -531,7 +542,8 @@ indexed by record (the wait list links and the acknowledge map), which sit behin
    * - ``bk_home_tt_wake``
      - Wait list links, entry and way waiters, hand-over, woken requests, ``entry_waiting``
    * - ``bk_home_tt_resp``, ``bk_home_tt_respq``
-     - Grant and write-back acknowledge output, queue of answers that need no entry
+     - Grant and write-back acknowledge output, channel credits, per-agent queues of
+       answers that need no entry
    * - ``bk_home_tt_mem``
      - Memory read and write picks
    * - ``bk_home_tt_slots``
@@ -842,6 +854,9 @@ Every group is a valid/ready handshake unless marked as a pulse.
    * - ``grant_valid/ready/grant``
      - tables, responses
      - ``bkh_grant_t``, a grant or a write-back acknowledge
+   * - ``data_freed``, ``short_freed``
+     - responses, tables
+     - per agent, a place of the channel's data or one-flit queue given back, a pulse
    * - ``grant_done_valid``, ``grant_done``
      - responses, tables
      - ``bkh_grant_done_t`` when the last data sector of a grant with a nonzero

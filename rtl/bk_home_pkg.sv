@@ -390,6 +390,11 @@ package bk_home_pkg;
     logic [BKH_SECTORS-1:0]   datamask;
   } bkh_grant_done_t;
 
+  // places of a response channel's two queues, which the tables count as credits
+  localparam int unsigned BKH_RSP_DATA_DEPTH = 2;
+  localparam int unsigned BKH_RSP_SHORT_DEPTH = 3;
+  localparam int unsigned BKH_RSP_CREDIT_W = 2;
+
   // snoops from the tables to the snoop sender, and the map back
   typedef struct packed {
     logic [BKH_AGENT_W-1:0]   agent;

@@ -15,6 +15,10 @@ module bk_home_rsp
     output logic            grant_done_valid,
     output bkh_grant_done_t grant_done,
 
+    // channel queue places given back, per agent
+    output logic [AGENTS-1:0] data_freed,
+    output logic [AGENTS-1:0] short_freed,
+
     // data buffer
     output logic                       db_read_valid,
     input  logic                       db_read_ready,
@@ -53,7 +57,9 @@ module bk_home_rsp
         .rsp             (agt_rsp[a]),
         .rsp_ready       (agt_rsp_ready[a]),
         .grant_done_valid(done_valid[a]),
-        .grant_done      (done[a])
+        .grant_done      (done[a]),
+        .data_freed      (data_freed[a]),
+        .short_freed     (short_freed[a])
     );
   end
 

@@ -21,7 +21,11 @@ module bk_home_rsp_chan
     input  logic      rsp_ready,
 
     output logic            grant_done_valid,
-    output bkh_grant_done_t grant_done
+    output bkh_grant_done_t grant_done,
+
+    // a queue place given back, a pulse
+    output logic data_freed,
+    output logic short_freed
 );
 
   localparam int unsigned HALF_BITS = BKH_SECTOR_BITS / 2;
@@ -80,7 +84,7 @@ module bk_home_rsp_chan
 
   bk_fifo #(
       .T    (bkh_grant_t),
-      .DEPTH(2)
+      .DEPTH(BKH_RSP_DATA_DEPTH)
   ) u_data_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -97,7 +101,7 @@ module bk_home_rsp_chan
 
   bk_fifo #(
       .T    (bkh_grant_t),
-      .DEPTH(2)
+      .DEPTH(BKH_RSP_SHORT_DEPTH)
   ) u_short_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -198,6 +202,8 @@ module bk_home_rsp_chan
   assign short_fire = pick_short && rsp_ready;
   assign data_fire = !pick_short && data_flit_valid && rsp_ready;
   assign short_pop = short_fire;
+  assign data_freed = data_pop;
+  assign short_freed = short_pop;
 
   always_comb begin
     flit = '0;

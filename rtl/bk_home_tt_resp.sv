@@ -29,12 +29,21 @@ module bk_home_tt_resp
     input  logic       grant_ready,
     output bkh_grant_t grant,
 
+    // response channel places given back, and the agents with room for any message
+    input  logic [    CFG.agents-1:0] data_freed,
+    input  logic [    CFG.agents-1:0] short_freed,
+    output logic [BKH_AGENTS_MAX-1:0] grant_room,
+
     output logic error_grant
 );
 
+  localparam int unsigned AGENTS = CFG.agents;
+  localparam int unsigned AGENT_IDX_W = (AGENTS > 1) ? $clog2(AGENTS) : 1;
   localparam int unsigned ENTRY_IDX_W = $clog2(ENTRIES);
-  // every record of every agent, a request and a write-back each
-  localparam int unsigned QUEUE_DEPTH = CFG.agents * 2 * BKH_REQ_IDS;
+  // every record of the agent, a request and a write-back each
+  localparam int unsigned QUEUE_DEPTH = 2 * BKH_REQ_IDS;
+  localparam logic [BKH_RSP_CREDIT_W-1:0] DATA_PLACES = BKH_RSP_CREDIT_W'(BKH_RSP_DATA_DEPTH);
+  localparam logic [BKH_RSP_CREDIT_W-1:0] SHORT_PLACES = BKH_RSP_CREDIT_W'(BKH_RSP_SHORT_DEPTH);
 
   // entry pick
   logic [ENTRIES-1:0] req;
@@ -56,26 +65,64 @@ module bk_home_tt_resp
       .index(entry_index)
   );
 
-  // queue of answers without an entry
+  // per-agent queues of answers without an entry
+  logic [AGENTS-1:0] short_room;
+  logic [AGENTS-1:0] agent_in;
+  logic [AGENTS-1:0] agent_valid;
+  logic [AGENTS-1:0] agent_ready;
+  logic [AGENTS-1:0] agent_wback;
+  bkh_tt_waiter_t agent_out[AGENTS];
+  logic [AGENTS-1:0] agent_req;
+  logic [AGENTS-1:0] agent_pick;
   logic queue_valid;
   logic queue_ready;
   logic queue_wback;
   bkh_tt_waiter_t queue_out;
   bkh_grant_t queue_grant;
 
-  bk_home_tt_respq #(
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (now_valid),
-      .in_wback (now_wback),
-      .in_data  (now),
-      .out_valid(queue_valid),
-      .out_ready(queue_ready),
-      .out_wback(queue_wback),
-      .out_data (queue_out)
+  for (genvar a = 0; a < AGENTS; a++) begin : g_queue
+    assign agent_in[a] = now_valid && (32'(now.rec[BKH_REC_W-1:BKH_TXN_W]) == a);
+
+    bk_home_tt_respq #(
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (agent_in[a]),
+        .in_wback (now_wback),
+        .in_data  (now),
+        .out_valid(agent_valid[a]),
+        .out_ready(agent_ready[a]),
+        .out_wback(agent_wback[a]),
+        .out_data (agent_out[a])
+    );
+  end
+
+  // a queue head leaves only for an agent with room
+  assign agent_req   = agent_valid & short_room;
+  assign agent_ready = agent_pick & {AGENTS{queue_ready}};
+  assign queue_valid = agent_req != '0;
+
+  bk_rr_arb #(
+      .N(AGENTS)
+  ) u_queue_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (agent_req),
+      .grant(agent_pick),
+      .take (queue_ready)
   );
+
+  always_comb begin
+    queue_wback = 1'b0;
+    queue_out   = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (agent_pick[a]) begin
+        queue_wback = agent_wback[a];
+        queue_out   = agent_out[a];
+      end
+    end
+  end
 
   always_comb begin
     queue_grant = '0;
@@ -133,7 +180,83 @@ module bk_home_tt_resp
     end
   end
 
+  // channel places as credits, taken with the grant and given back as the channel's queue
+  // moves on, so the output register never holds a grant that its channel cannot take
+  logic [AGENT_IDX_W-1:0] take_agent;
+  logic take_data;
+  logic take_short;
+  logic [AGENTS-1:0][BKH_RSP_CREDIT_W-1:0] data_credits;
+  logic [AGENTS-1:0][BKH_RSP_CREDIT_W-1:0] short_credits;
+  logic [AGENTS-1:0][BKH_RSP_CREDIT_W-1:0] data_credits_d;
+  logic [AGENTS-1:0][BKH_RSP_CREDIT_W-1:0] short_credits_d;
+
+  always_comb begin
+    take_agent = '0;
+    take_data  = 1'b0;
+    if (take_queue) begin
+      for (int a = 0; a < AGENTS; a++) begin
+        if (agent_pick[a]) take_agent = AGENT_IDX_W'(a);
+      end
+    end else if (take_entry) begin
+      take_agent = AGENT_IDX_W'(gc[entry_index].agent);
+      take_data  = gc[entry_index].datamask != '0;
+    end
+    take_short = (take_queue || take_entry) && !take_data;
+
+    for (int a = 0; a < AGENTS; a++) begin
+      data_credits_d[a] = data_credits[a] + BKH_RSP_CREDIT_W'(data_freed[a]) -
+          BKH_RSP_CREDIT_W'(take_data && (32'(take_agent) == a));
+      short_credits_d[a] = short_credits[a] + BKH_RSP_CREDIT_W'(short_freed[a]) -
+          BKH_RSP_CREDIT_W'(take_short && (32'(take_agent) == a));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < AGENTS; a++) begin
+        data_credits[a]  <= DATA_PLACES;
+        short_credits[a] <= SHORT_PLACES;
+      end
+      short_room <= '1;
+      grant_room <= BKH_AGENTS_MAX'((1 << AGENTS) - 1);
+    end else begin
+      grant_room <= '0;
+      for (int a = 0; a < AGENTS; a++) begin
+        data_credits[a] <= data_credits_d[a];
+        short_credits[a] <= short_credits_d[a];
+        short_room[a] <= short_credits_d[a] != '0;
+        grant_room[a] <= (data_credits_d[a] != '0) && (short_credits_d[a] != '0);
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
+  a_grant_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> grant_ready);
+  a_now_agent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      now_valid |-> 32'(now.rec[BKH_REC_W-1:BKH_TXN_W]) < AGENTS);
+  a_entry_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take_entry |-> grant_room[gc[entry_index].agent]);
+  // no place taken twice or given back twice
+  for (genvar a = 0; a < AGENTS; a++) begin : g_credit_checks
+    logic data_take_here;
+    logic short_take_here;
+
+    assign data_take_here  = take_data && (32'(take_agent) == a);
+    assign short_take_here = take_short && (32'(take_agent) == a);
+
+    a_data_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) data_take_here |-> data_credits[a] != '0);
+    a_data_given :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        data_freed[a] && !data_take_here |-> data_credits[a] < DATA_PLACES);
+    a_short_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) short_take_here |-> short_credits[a] != '0);
+    a_short_given :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        short_freed[a] && !short_take_here |-> short_credits[a] < SHORT_PLACES);
+  end
   a_grant_stable :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid && !grant_ready |=> grant_valid && $stable(
       grant

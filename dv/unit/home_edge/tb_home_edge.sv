@@ -94,6 +94,8 @@ module tb_home_edge;
   logic                                                        grant_ready;
   logic                                                        grant_done_valid;
   bkh_grant_done_t                                             grant_done;
+  logic               [         AGENTS-1:0]                    data_freed;
+  logic               [         AGENTS-1:0]                    short_freed;
   logic                                                        slot_free_valid;
   logic               [     BKH_SLOT_W-1:0]                    slot_free;
   logic                                                        axi_ar_valid;
@@ -289,6 +291,8 @@ module tb_home_edge;
       .grant_ready     (grant_ready),
       .grant_done_valid(grant_done_valid),
       .grant_done      (grant_done),
+      .data_freed      (data_freed),
+      .short_freed     (short_freed),
       .db_read_valid   (rsp_read_valid),
       .db_read_ready   (rsp_read_ready),
       .db_read_slot    (rsp_read_slot),
@@ -443,6 +447,20 @@ module tb_home_edge;
         if (mem_err_valid[source]) err_seen.push_back(mem_err[source]);
       end
       if (grant_valid && grant_ready) void'(grant_queue.pop_front());
+    end
+  end
+
+  // every message gives its queue place back with its last flit
+  always @(posedge clk) begin
+    bit leaves;
+    if (rst_n) begin
+      for (int a = 0; a < AGENTS; a++) begin
+        leaves = agt_rsp_valid[a] && agt_rsp_ready[a] && agt_rsp[a].last;
+        if (data_freed[a] != (leaves && agt_rsp[a].datamask != '0) ||
+            short_freed[a] != (leaves && agt_rsp[a].datamask == '0)) begin
+          fail($sformatf("channel %0d gave back a queue place apart from a message's last flit", a));
+        end
+      end
     end
   end
 

@@ -66,6 +66,8 @@ module tb_home_tt;
   bkh_grant_t grant;
   logic grant_done_valid;
   bkh_grant_done_t grant_done;
+  logic [AGENTS-1:0] data_freed;
+  logic [AGENTS-1:0] short_freed;
   logic slot_free_valid;
   logic [BKH_SLOT_W-1:0] slot_free;
   bkh_evt_t evt;
@@ -122,6 +124,8 @@ module tb_home_tt;
       .grant           (grant),
       .grant_done_valid(grant_done_valid),
       .grant_done      (grant_done),
+      .data_freed      (data_freed),
+      .short_freed     (short_freed),
       .slot_free_valid (slot_free_valid),
       .slot_free       (slot_free),
       .evt             (evt),
@@ -243,6 +247,51 @@ module tb_home_tt;
       grant_done_valid <= 1'b1;
       grant_done <= reads_done.pop_front();
       void'(read_due.pop_front());
+    end
+  end
+
+  // response channels: an agent takes one message a cycle unless its case holds the channel,
+  // and every grant must find a place in its channel's queue
+  logic [AGENTS-1:0] rsp_hold = '0;
+  int data_queued[AGENTS];
+  int short_queued[AGENTS];
+
+  initial begin
+    foreach (data_queued[a]) begin
+      data_queued[a]  = 0;
+      short_queued[a] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    data_freed  <= '0;
+    short_freed <= '0;
+    if (!rst_n) begin
+      foreach (data_queued[a]) begin
+        data_queued[a]  = 0;
+        short_queued[a] = 0;
+      end
+    end else begin
+      for (int a = 0; a < AGENTS; a++) begin
+        if (!rsp_hold[a] && data_queued[a] != 0) begin
+          data_queued[a]--;
+          data_freed[a] <= 1'b1;
+        end else if (!rsp_hold[a] && short_queued[a] != 0) begin
+          short_queued[a]--;
+          short_freed[a] <= 1'b1;
+        end
+      end
+      if (grant_valid) begin
+        if (grant.op == BKH_RSP_GRANT && grant.datamask != '0) begin
+          data_queued[grant.agent]++;
+          check(data_queued[grant.agent] <= BKH_RSP_DATA_DEPTH, $sformatf(
+                "data grant to agent %0d beyond its channel's queue", grant.agent));
+        end else begin
+          short_queued[grant.agent]++;
+          check(short_queued[grant.agent] <= BKH_RSP_SHORT_DEPTH, $sformatf(
+                "one-flit message to agent %0d beyond its channel's queue", grant.agent));
+        end
+      end
     end
   end
 
@@ -1297,6 +1346,42 @@ module tb_home_tt;
     check(errs.size() == 2 && errs[0].code == BKH_ERR_SNP_MATCH && errs[1].code == BKH_ERR_ACK_MATCH,
           $sformatf("%0d errors recorded for a snoop response error and an acknowledge error", errs.size()));
     errs.delete();
+  // agent 0 holds its response channel: once its queue is full its next data grant waits,
+  // and agent 2's grants pass it, also the one for another sector of the same entry
+  task automatic serve_read(input bkh_req_t r);
+    bkh_dir_cmd_t c;
+    c = req_cmd(r);
+    c.serve = r.mask;
+    c.mem_read = r.mask;
+    c.excl = r.mask;
+    c.need_data = r.mask;
+    send_cmd(c);
+  endtask
+
+  task automatic test_held_channel();
+    bkh_grant_t got[$];
+    int held;
+    rsp_hold[0] = 1'b1;
+    serve_read(make_req(0, 40, BKH_REQ_RD_SHARED, BASE + 16 * 13, 4'b0001));
+    serve_read(make_req(0, 41, BKH_REQ_RD_SHARED, BASE + 16 * 13 + 1, 4'b0001));
+    expect_grant(0, 40, 4'b0001, got);
+    expect_grant(0, 41, 4'b0001, got);
+    serve_read(make_req(0, 42, BKH_REQ_RD_SHARED, BASE + 16 * 13 + 2, 4'b0001));
+    serve_read(make_req(2, 43, BKH_REQ_RD_SHARED, BASE + 16 * 13 + 2, 4'b0010));
+    serve_read(make_req(2, 44, BKH_REQ_RD_SHARED, BASE + 16 * 14, 4'b0100));
+    expect_grant(2, 43, 4'b0010, got);
+    expect_grant(2, 44, 4'b0100, got);
+    step(READ_LATENCY);
+    held = 0;
+    foreach (grants[i]) held += int'(grants[i].agent == 0);
+    check(held == 0, "a data grant sent to an agent whose channel queue is full");
+    rsp_hold[0] = 1'b0;
+    expect_grant(0, 42, 4'b0001, got);
+    for (int i = 0; i < 3; i++) send_ack(0, 40 + i, 4'b0001);
+    send_ack(2, 43, 4'b0010);
+    send_ack(2, 44, 4'b0100);
+    wait_idle();
+    reads.delete();
   endtask
 
   initial begin
@@ -1332,6 +1417,7 @@ module tb_home_tt;
     test_error_grant();
     test_snoop_misfit();
     test_two_errors();
+    test_held_channel();
 
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
     check(snoops.size() == 0, $sformatf("%0d unexpected snoops", snoops.size()));
