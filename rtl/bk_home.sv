@@ -148,6 +148,8 @@ module bk_home
   logic                                                     grant_ready;
   logic                                                     grant_done_valid;
   bkh_grant_done_t                                          grant_done;
+  logic            [         AGENTS-1:0]                    data_freed;
+  logic            [         AGENTS-1:0]                    short_freed;
   logic                                                     slot_free_valid;
   logic            [     BKH_SLOT_W-1:0]                    slot_free;
 
@@ -326,6 +328,8 @@ module bk_home
       .grant           (grant),
       .grant_done_valid(grant_done_valid),
       .grant_done      (grant_done),
+      .data_freed      (data_freed),
+      .short_freed     (short_freed),
       .slot_free_valid (slot_free_valid),
       .slot_free       (slot_free),
       .evt             (evt[EVT_TT]),
@@ -448,6 +452,8 @@ module bk_home
       .grant_ready     (grant_ready),
       .grant_done_valid(grant_done_valid),
       .grant_done      (grant_done),
+      .data_freed      (data_freed),
+      .short_freed     (short_freed),
       .db_read_valid   (rsp_read_valid),
       .db_read_ready   (rsp_read_ready),
       .db_read_slot    (rsp_read_slot),

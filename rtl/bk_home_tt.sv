@@ -61,6 +61,8 @@ module bk_home_tt
     output bkh_grant_t                       grant,
     input  logic                             grant_done_valid,
     input  bkh_grant_done_t                  grant_done,
+    input  logic            [CFG.agents-1:0] data_freed,
+    input  logic            [CFG.agents-1:0] short_freed,
     output logic                             slot_free_valid,
     output logic            [BKH_SLOT_W-1:0] slot_free,
 
@@ -550,6 +552,7 @@ module bk_home_tt
   logic now_wback;
   bkh_tt_waiter_t now;
   logic error_grant;
+  logic [BKH_AGENTS_MAX-1:0] grant_room;
 
   always_comb begin
     now_valid = wb_ack_now || is_bad_req;
@@ -579,6 +582,9 @@ module bk_home_tt
       .grant_valid(grant_valid),
       .grant_ready(grant_ready),
       .grant      (grant),
+      .data_freed (data_freed),
+      .short_freed(short_freed),
+      .grant_room (grant_room),
       .error_grant(error_grant)
   );
 
@@ -744,6 +750,7 @@ module bk_home_tt
         .gp_mask     (gp_mask),
         .gp_datamask (gp_datamask),
         .gp_wback    (gp_wback),
+        .grant_room  (grant_room),
         .rp_valid    (rp_valid),
         .rp_entry    (rp_entry),
         .rp_mask     (rp_mask),

@@ -92,6 +92,9 @@ module bk_home_tt_entry
     input logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] app_entry,
     input logic [  BKH_REC_W-1:0]                  app_rec,
 
+    // agents whose response channel can take a message
+    input logic [BKH_AGENTS_MAX-1:0] grant_room,
+
     // state and candidates
     output bkh_tt_view_t                                       view,
     output logic                                               gc_valid,
@@ -180,7 +183,17 @@ module bk_home_tt_entry
     end
   end
 
-  // grant or write-back acknowledge candidate
+  // grant or write-back acknowledge candidate, only to an agent with room
+  logic [BKH_SECTORS-1:0] grant_go;
+  logic [BKH_SECTORS-1:0] wback_go;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      grant_go[s] = grant_ready[s] && grant_room[sec_q[s].rec[BKH_REC_W-1:BKH_TXN_W]];
+      wback_go[s] = wback_ready[s] && grant_room[sec_q[s].wback_rec[BKH_REC_W-1:BKH_TXN_W]];
+    end
+  end
+
   always_comb begin
     logic [1:0] first;
     logic [BKH_REC_W-1:0] rec;
@@ -191,10 +204,10 @@ module bk_home_tt_entry
     gc = '0;
     gc_mask = '0;
     gc_wback = 1'b0;
-    gc_valid = (grant_ready != '0) || (wback_ready != '0);
+    gc_valid = (grant_go != '0) || (wback_go != '0);
     gc.entry = ME;
-    if (grant_ready != '0) begin
-      first = bkh_tt_first(grant_ready);
+    if (grant_go != '0) begin
+      first = bkh_tt_first(grant_go);
       rec   = sec_q[first].rec;
       err   = sec_q[first].data_err;
       for (int s = 0; s < BKH_SECTORS; s++) begin
@@ -212,7 +225,7 @@ module bk_home_tt_entry
         gc.datamask[s] = gc_mask[s] && !err && sec_q[s].need_data && sec_q[s].have_data && !sec_q[s].flip;
       end
     end else begin
-      first = bkh_tt_first(wback_ready);
+      first = bkh_tt_first(wback_go);
       rec   = sec_q[first].wback_rec;
       for (int s = 0; s < BKH_SECTORS; s++) begin
         gc_mask[s] = wback_ready[s] && (sec_q[s].wback_rec == rec);
@@ -623,6 +636,8 @@ module bk_home_tt_entry
     assert property (@(posedge clk) disable iff (!rst_n)
         sec_q[s].handed |-> !open[s] || (sec_q[s].wback_owed && !sec_q[s].grant_need && !sec_q[s].ack_pend));
   end
+  a_candidate_room :
+  assert property (@(posedge clk) disable iff (!rst_n) gc_valid |-> grant_room[gc.agent]);
 `endif
 
 endmodule
