@@ -484,7 +484,7 @@ Responses
 ``bk_home_rsp`` routes each grant to its agent's channel (``bk_home_rsp_chan``), which
 keeps grants with data and one-flit messages (write-back acknowledges, error grants and
 grants without data) in two queues of ``BKH_RSP_DATA_DEPTH`` (2) and
-``BKH_RSP_SHORT_DEPTH`` (3) places. The channel reads the sectors of the grant at the
+``BKH_RSP_SHORT_DEPTH`` (4) places. The channel reads the sectors of the grant at the
 head of its data queue one by one, and a grant that reaches an empty queue has its first
 sector read in the same cycle. The first half of a sector leaves on the channel in
 the cycle its data returns, and the second half from a one-sector buffer. The next read
@@ -499,9 +499,9 @@ credit back (``data_freed``, ``short_freed``) as the message leaves the queue, s
 ``grant_ready`` never falls and an agent that holds ``agt_rsp_ready`` low stops only its
 own messages. An entry offers a grant or acknowledge only for an agent that has a credit
 in both queues, and the answers that need no entry wait in a queue per agent
-(``bk_home_tt_respq``, 288 places, one request and one write-back per record). The short
-queue has three places because a credit takes three cycles to come back, and one-flit
-messages to one agent can then leave one a cycle.
+(``bk_home_tt_respq``, 288 places, one request and one write-back per record). A credit
+takes three cycles to come back, and the one-flit queue has four places, so one-flit
+messages to one agent can leave one a cycle.
 
 Registers and reset
 -------------------

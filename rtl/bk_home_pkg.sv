@@ -392,8 +392,8 @@ package bk_home_pkg;
 
   // places of a response channel's two queues, which the tables count as credits
   localparam int unsigned BKH_RSP_DATA_DEPTH = 2;
-  localparam int unsigned BKH_RSP_SHORT_DEPTH = 3;
-  localparam int unsigned BKH_RSP_CREDIT_W = 2;
+  localparam int unsigned BKH_RSP_SHORT_DEPTH = 4;
+  localparam int unsigned BKH_RSP_CREDIT_W = 3;
 
   // snoops from the tables to the snoop sender, and the map back
   typedef struct packed {
