@@ -391,7 +391,7 @@ on the standalone bench of bk_home. H6 was found in the RTL and fixed there.
      - The tables count the free places of each agent's response queues as credits and offer
        a grant or acknowledge, from an entry or from a per-agent queue of answers without an
        entry, only for an agent with room.
-     - ``home_tt``
+     - ``home_tt``, ``home_rsp_ready_hold``
 
 Reading of the scatter-add target
 ---------------------------------
