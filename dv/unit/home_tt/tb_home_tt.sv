@@ -1346,6 +1346,8 @@ module tb_home_tt;
     check(errs.size() == 2 && errs[0].code == BKH_ERR_SNP_MATCH && errs[1].code == BKH_ERR_ACK_MATCH,
           $sformatf("%0d errors recorded for a snoop response error and an acknowledge error", errs.size()));
     errs.delete();
+  endtask
+
   // agent 0 holds its response channel: once its queue is full its next data grant waits,
   // and agent 2's grants pass it, also the one for another sector of the same entry
   task automatic serve_read(input bkh_req_t r);
