@@ -228,7 +228,7 @@ module bk_home_tb_router
         rsp_held <= !c_rsp.last;
         if (c_rsp.last) rsp_turn_home <= !rsp_pick_home;
       end else begin
-        rsp_held <= c_rsp_valid;
+        rsp_held <= rsp_held || c_rsp_valid;
       end
     end
   end
