@@ -350,12 +350,13 @@ A command that needs a new entry takes the one named by ``free_txn_entry``,
 send a command that needs an entry while the count is zero.
 
 A command can name an entry that has ended since its line match was taken, as the line's
-transaction entry (``use_existing``) or in ``wait_on``. An entry that ends is therefore not
-reused for three cycles. A command with ``use_existing`` in that time reopens it, and a
-``wait_on`` that names it wakes the request at once. A request put on the way or entry wait
-list when a way or an entry is already free again is woken at once as well. A woken way
-waiter that is decided without waiting for a way again wakes the next way waiter of its
-set, because a way can be left over without any entry ending.
+transaction entry (``use_existing``) or in ``wait_on``. A served request then takes an entry
+as described under the commands below, a write-back goes to the entry that holds the sector
+at that time, and a ``wait_on`` that names the ended entry wakes the request at once. A
+request put on the way or entry wait list when a way or an entry is already free again is
+woken at once as well. A woken way waiter that is decided without waiting for a way again
+wakes the next way waiter of its set, because a way can be left over without any entry
+ending.
 
 Ingress
 -------
@@ -624,8 +625,12 @@ The tables carry out every command in the cycle it arrives.
        ``wait_sector`` sector joins the wait list of ``wait_on``. With ``evict`` set, the
        victim sectors that have holders start in a new eviction entry.
    * - ``BKH_DO_WB_ENTRY``, ``BKH_DO_WB_TO``
-     - The ``serve`` sectors go to a new write-back entry, which holds them until the B.
-       Each ``wait_sector`` sector goes to ``wait_on``. A sector that waits for this agent
+     - Each sector goes to the entry that holds it when the command is carried out, which
+       is ``wait_on`` or, if that entry has ended since the line match, a transaction entry
+       allocated for the line by one of the last three commands. A ``wait_sector`` sector
+       that no entry holds any more goes to such an entry if it is still open, which then
+       holds the sector again. Any other sector goes to a new write-back entry, which holds
+       it until the B. A sector that waits for this agent
        (``wb_wait``, or a snoop to it outstanding) takes the data as its own, and any other
        sector is held by that entry as a write-back of its own. The other sectors of the
        write-back are dropped. The write-back is acknowledged once, by the part whose B
@@ -644,9 +649,9 @@ sector is handed over only after the write's B. When the woken waiter is served 
 B, the write-back data serves its grant and no memory read is made. A write-back that finds
 the sector's own write still going is kept in the second write slot and written after that
 write's B, because AXI does not order two writes of one sector. A memory read of a sector
-waits until no write of it is left. A write-back for an entry that ended after the pipe
-read the line match goes to a new write-back entry, and one write-back entry is left out of
-``free_wbs`` for this.
+waits until no write of it is left. A ``wait_sector`` sector whose entry ended after the
+pipe read the line match, with no open entry of the line left to take it, goes to a new
+write-back entry, and one write-back entry is left out of ``free_wbs`` for this.
 
 The transaction entry of a served request is ``entry`` when ``use_existing`` is set and that
 entry still holds the line, else an entry allocated for the line by one of the last three

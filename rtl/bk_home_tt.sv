@@ -148,40 +148,6 @@ module bk_home_tt
   assign is_bad_req = cmd_valid && (cmd.action == BKH_DO_BAD) && (op.kind == BKH_OP_REQ);
   assign wb_cmd = cmd_valid && ((cmd.action == BKH_DO_WB_ENTRY) || (cmd.action == BKH_DO_WB_TO));
   assign wb_error = cmd_valid && (cmd.action == BKH_DO_WB_ERROR);
-  // a sector handed to a waiter, or waiting to be, stays with its entry, which takes the
-  // write-back of its last owner and hands the sector over after the B
-  logic [BKH_SECTORS-1:0] wb_redirect;
-
-  always_comb begin
-    for (int s = 0; s < BKH_SECTORS; s++) begin
-      wb_redirect[s] = cmd_valid && (cmd.action == BKH_DO_WB_ENTRY) && cmd.serve[s] && op.wb.mask[s] &&
-          (32'(cmd.wait_on[s]) < ENTRIES) && view[ENTRY_IDX_W'(cmd.wait_on[s])].held[s] &&
-          (view[ENTRY_IDX_W'(cmd.wait_on[s])].line[BKH_WLINE_W-1:0] == op.wb.line[BKH_WLINE_W-1:0]);
-    end
-  end
-
-  // an entry that ended after the pipe read the match cannot take the data, so those sectors
-  // go to a new write-back entry; one write-back entry is kept out of free_wbs for this
-  logic [BKH_SECTORS-1:0] wb_to_live;
-  logic [BKH_SECTORS-1:0] wb_orphan;
-
-  always_comb begin
-    for (int s = 0; s < BKH_SECTORS; s++) begin
-      wb_to_live[s] = (32'(cmd.wait_on[s]) < ENTRIES) && view[ENTRY_IDX_W'(cmd.wait_on[s])].valid &&
-          (view[ENTRY_IDX_W'(cmd.wait_on[s])].line[BKH_WLINE_W-1:0] == op.wb.line[BKH_WLINE_W-1:0]);
-      wb_orphan[s] = wb_cmd && cmd.wait_sector[s] && op.wb.mask[s] && !wb_to_live[s];
-    end
-  end
-
-  assign wb_new_mask = ((cmd_valid && (cmd.action == BKH_DO_WB_ENTRY)) ? (cmd.serve & op.wb.mask & ~wb_redirect) :
-      '0) | wb_orphan;
-  assign wb_to_mask = wb_cmd ? (((cmd.wait_sector & op.wb.mask) & ~wb_orphan) | wb_redirect) : '0;
-  assign wb_new = wb_new_mask != '0;
-  // a bad write-back holds no slots; a refused sector's data is dropped
-  assign wb_dropped = (wb_cmd || wb_error) ? (op.wb.mask & ~wb_new_mask & ~wb_to_mask) : '0;
-  assign wb_ack_now = wb_error || (cmd_valid && ((cmd.action == BKH_DO_RELEASE) ||
-      ((cmd.action == BKH_DO_BAD) && (op.kind == BKH_OP_WB))));
-
   // free entries
   logic [ENTRIES-1:0] free_q;
   logic [ENTRIES-1:0] txn_pool;
@@ -350,6 +316,79 @@ module bk_home_tt
   );
 
   assign fr_entry = BKH_ENTRY_W'(fr_index);
+
+  // write-back target of each sector: the entry that holds it now, which is the one the pipe
+  // named or, when that one ended after the decision, a transaction entry that the line's
+  // requests took in the last cycles
+  logic [BKH_SECTORS-1:0] wb_taken;
+  logic [BKH_SECTORS-1:0] wb_existing;
+  logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] wb_holder;
+
+  function automatic logic holds_sector(input logic [BKH_ENTRY_W-1:0] entry, input logic [1:0] sector,
+                                        input logic [BKH_WLINE_W-1:0] line);
+    return (32'(entry) < ENTRIES) && view[ENTRY_IDX_W'(entry)].held[sector] &&
+        (view[ENTRY_IDX_W'(entry)].line[BKH_WLINE_W-1:0] == line);
+  endfunction
+
+  function automatic logic entry_live(input logic [BKH_ENTRY_W-1:0] entry,
+                                      input logic [BKH_WLINE_W-1:0] line);
+    return (32'(entry) < ENTRIES) && view[ENTRY_IDX_W'(entry)].valid &&
+        (view[ENTRY_IDX_W'(entry)].line[BKH_WLINE_W-1:0] == line) && !(fr_valid && (fr_entry == entry));
+  endfunction
+
+  always_comb begin
+    logic [BKH_WLINE_W-1:0] line;
+    logic hist_live;
+    logic [BKH_ENTRY_W-1:0] hist_live_entry;
+    logic [BKH_SECTORS-1:0] hist_holds;
+    logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] hist_holder;
+    line = op.wb.line[BKH_WLINE_W-1:0];
+    hist_live = 1'b0;
+    hist_live_entry = '0;
+    for (int h = HISTORY - 1; h >= 0; h--) begin
+      if (hist_valid[h] && entry_live(hist_entry[h], line)) begin
+        hist_live = 1'b1;
+        hist_live_entry = hist_entry[h];
+      end
+    end
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      wb_taken[s] = wb_cmd && op.wb.mask[s] && (cmd.serve[s] || cmd.wait_sector[s]);
+      hist_holds[s] = 1'b0;
+      hist_holder[s] = '0;
+      for (int h = HISTORY - 1; h >= 0; h--) begin
+        if (hist_valid[h] && holds_sector(hist_entry[h], 2'(s), line)) begin
+          hist_holds[s]  = 1'b1;
+          hist_holder[s] = hist_entry[h];
+        end
+      end
+
+      // an awaited sector that is no longer held goes to a live entry of the line, which
+      // reopens it, so that a request behind the write-back in the pipe finds the data there
+      wb_existing[s] = 1'b1;
+      if (holds_sector(cmd.wait_on[s], 2'(s), line)) begin
+        wb_holder[s] = cmd.wait_on[s];
+      end else if (hist_holds[s]) begin
+        wb_holder[s] = hist_holder[s];
+      end else if (cmd.wait_sector[s] && entry_live(cmd.wait_on[s], line)) begin
+        wb_holder[s] = cmd.wait_on[s];
+      end else if (cmd.wait_sector[s] && hist_live) begin
+        wb_holder[s] = hist_live_entry;
+      end else begin
+        wb_existing[s] = 1'b0;
+        wb_holder[s]   = cmd.wait_on[s];
+      end
+    end
+  end
+
+  // a sector with no such entry takes a new write-back entry, and one is kept out of free_wbs
+  // for an awaited sector whose entry ended after the decision
+  assign wb_new_mask = wb_taken & ~wb_existing;
+  assign wb_to_mask = wb_taken & wb_existing;
+  assign wb_new = wb_new_mask != '0;
+  // a bad write-back holds no slots; a refused sector's data is dropped
+  assign wb_dropped = (wb_cmd || wb_error) ? (op.wb.mask & ~wb_new_mask & ~wb_to_mask) : '0;
+  assign wb_ack_now = wb_error || (cmd_valid && ((cmd.action == BKH_DO_RELEASE) ||
+      ((cmd.action == BKH_DO_BAD) && (op.kind == BKH_OP_WB))));
 
   // free pools and counts
   logic [ENTRIES-1:0] alloc_bits;
@@ -727,7 +766,7 @@ module bk_home_tt
         .wbd_entry   (new_wb),
         .wbd_new_mask(wb_new_mask),
         .wbd_to_mask (wb_to_mask),
-        .wbd_to_entry(cmd.wait_on),
+        .wbd_to_entry(wb_holder),
         .wbd         (op.wb),
         .snpa_valid  (snpa_valid),
         .snpa        (op.snp),
@@ -899,10 +938,28 @@ module bk_home_tt
   assert property (@(posedge clk) disable iff (!rst_n) evict_do |-> evict_pool != '0);
   a_wb_room :
   assert property (@(posedge clk) disable iff (!rst_n) wb_new |-> wb_pool != '0);
+  // write-back data goes to the sector's one holder, or to a new entry when it has none
+  logic [BKH_SECTORS-1:0] wb_other_holder;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      wb_other_holder[s] = 1'b0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (view[e].held[s] && (view[e].line[BKH_WLINE_W-1:0] == op.wb.line[BKH_WLINE_W-1:0]) &&
+            !(wb_to_mask[s] && (32'(wb_holder[s]) == e))) begin
+          wb_other_holder[s] = 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_wb_to
     a_wb_to_entry :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wb_to_mask[s] |-> (32'(cmd.wait_on[s]) < ENTRIES) && view[ENTRY_IDX_W'(cmd.wait_on[s])].valid);
+    assert property (@(posedge clk) disable iff (!rst_n) wb_to_mask[s] |-> entry_live(
+        wb_holder[s], op.wb.line[BKH_WLINE_W-1:0]
+    ));
+    a_wb_one_holder :
+    assert property (@(posedge clk) disable iff (!rst_n) wb_taken[s] |-> !wb_other_holder[s]);
   end
   // an entry is freed once: it is allocated again only after it was freed
   a_free_once :

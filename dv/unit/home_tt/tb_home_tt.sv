@@ -1152,6 +1152,120 @@ module tb_home_tt;
     wait_idle();
   endtask
 
+  // the transaction entry named by a read-shared ends before the command comes, so the read
+  // takes a new entry; the write-back of the snooped owner decided against the old entry must
+  // still reach the read, whose snoop is answered with wbpend
+  task automatic test_write_back_moved();
+    localparam logic [BKH_LINE_W-1:0] LINE = BASE + 16 * 11 + 6;
+    bkh_req_t filler;
+    bkh_req_t own;
+    bkh_req_t shared;
+    bkh_dir_cmd_t c;
+    bkh_dir_cmd_t w;
+    bkh_grant_t got[$];
+    bk_home_snp_t s;
+    bkh_srsp_t answer;
+    logic [BKH_ENTRY_W-1:0] old_entry;
+    logic [BKH_ENTRY_W-1:0] filler_entry;
+    int slot;
+    int start;
+
+    // a filler below the old entry is free again when the read comes, so the read's new
+    // entry differs from the old one
+    filler = make_req(2, 120, BKH_REQ_RD_SHARED, BASE + 16 * 12 + 6, 4'b0001);
+    c = req_cmd(filler);
+    c.serve = 4'b0001;
+    c.mem_read = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    look(BASE + 16 * 12 + 6);
+    filler_entry = match.txn_entry;
+
+    // agent 0 takes the sector from agent 1, whose dirty data is written
+    own = make_req(0, 121, BKH_REQ_RD_OWN, LINE, 4'b0001);
+    c = req_cmd(own);
+    c.serve = 4'b0001;
+    c.snoop_agents[0] = 16'b010;
+    c.snoop_op = BKH_SNP_INV;
+    c.mem_if_clean = 4'b0001;
+    c.excl = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    look(LINE);
+    old_entry = match.holder[0];
+    check(old_entry != filler_entry, "filler and owner share an entry");
+    expect_snoop(1, LINE, BKH_SNP_INV, 4'b0001, s);
+    answer = '0;
+    answer.agent = 1;
+    answer.id = s.id;
+    answer.mask = 4'b0001;
+    answer.datamask = 4'b0001;
+    answer.slot[0] = BKH_SLOT_W'(take_slot());
+    send_srsp(answer);
+    while (outcomes.size() == 0) step();
+    c = '0;
+    c.action = BKH_DO_SNPRES;
+    c.op = outcomes.pop_front();
+    send_cmd(c);
+    expect_grant(2, 120, 4'b0001, got);
+    send_ack(2, 120, 4'b0001);
+    expect_grant(0, 121, 4'b0001, got);
+    send_ack(0, 121, 4'b0001);
+    start = cycle;
+    while (32'(free_txns) != TXNS && cycle - start < TIMEOUT) step();
+    check(32'(free_txns) == TXNS, "old entry did not end after its B");
+    writes.delete();
+    reads.delete();
+
+    // the read of agent 2 names the ended entry, and the write-back of agent 0 follows it
+    shared = make_req(2, 122, BKH_REQ_RD_SHARED, LINE, 4'b0001);
+    c = req_cmd(shared);
+    c.serve = 4'b0001;
+    c.use_existing = 1'b1;
+    c.entry = old_entry;
+    c.snoop_agents[0] = 16'b001;
+    c.snoop_op = BKH_SNP_SHARED;
+    c.mem_if_clean = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    slot = take_slot();
+    w = '0;
+    w.action = BKH_DO_WB_TO;
+    w.op.kind = BKH_OP_WB;
+    w.op.wb.agent = 0;
+    w.op.wb.txn = 60;
+    w.op.wb.line = LINE;
+    w.op.wb.mask = 4'b0001;
+    w.op.wb.slot[0] = BKH_SLOT_W'(slot);
+    w.wait_sector = 4'b0001;
+    w.wait_on[0] = old_entry;
+    send_cmd(w);
+    look(LINE);
+    check(match.txn_hit && match.holder[0] == match.txn_entry && match.txn_entry != old_entry,
+          "read not held by a new transaction entry");
+    expect_snoop(0, LINE, BKH_SNP_SHARED, 4'b0001, s);
+    answer = '0;
+    answer.agent = 0;
+    answer.id = s.id;
+    answer.mask = 4'b0001;
+    answer.wbpend = 4'b0001;
+    send_srsp(answer);
+    while (outcomes.size() == 0) step();
+    c = '0;
+    c.action = BKH_DO_SNPRES;
+    c.op = outcomes.pop_front();
+    send_cmd(c);
+    expect_grant(2, 122, 4'b0001, got);
+    check(got.size() == 1 && got[0].datamask == 4'b0001 && got[0].slot[0] == BKH_SLOT_W'(slot),
+          "read not served the write-back data");
+    expect_wb_ack(0, 60);
+    check(writes.size() == 1 && writes[0].slot[0] == BKH_SLOT_W'(slot), "write-back data not written");
+    check(reads.size() == 0, "memory read although the write-back had the data");
+    writes.delete();
+    send_ack(2, 122, 4'b0001);
+    wait_idle();
+  endtask
+
   // a request one command behind another of its line, decided before the first had an entry,
   // joins that entry
   task automatic test_line_join();
@@ -1420,11 +1534,12 @@ module tb_home_tt;
     test_snoop_misfit();
     test_two_errors();
     test_held_channel();
+    test_write_back_moved();
 
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
     check(snoops.size() == 0, $sformatf("%0d unexpected snoops", snoops.size()));
     check(wakes.size() == 0, $sformatf("%0d unexpected wakes", wakes.size()));
-    check(snoop_count == 16, $sformatf("snoops counted %0d, sent 16", snoop_count));
+    check(snoop_count == 18, $sformatf("snoops counted %0d, sent 18", snoop_count));
     check(errs.size() == 0, "unexpected errors recorded");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
