@@ -1152,9 +1152,9 @@ module tb_home_tt;
     wait_idle();
   endtask
 
-  // the transaction entry named by a read-shared ends before the command comes, so the read
-  // takes a new entry; the write-back of the snooped owner decided against the old entry must
-  // still reach the read, whose snoop is answered with wbpend
+  // a read-shared names a transaction entry that ended before the command came, so it takes a
+  // new one. The write-back decided against the old entry must still reach the read, whose
+  // snoop is answered with wbpend.
   task automatic test_write_back_moved();
     localparam logic [BKH_LINE_W-1:0] LINE = BASE + 16 * 11 + 6;
     bkh_req_t filler;
