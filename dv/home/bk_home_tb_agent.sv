@@ -209,15 +209,16 @@ module bk_home_tb_agent
 
   // requests
   function automatic bit issue(input bkh_req_op_e op, input line_addr_t line, input logic [3:0] mask,
-                               input bit raw = 0);
+                               input bit raw = 0, input int wanted_txn = -1);
     int txn;
     touch(line);
     if (mask == 0 || (busy_of(line) & mask) != 0) return 0;
     if (op == BKH_REQ_UPGRADE && (with_state(line, ST_S) & mask) != mask) return 0;
     if (op != BKH_REQ_UPGRADE && (with_state(line, ST_I) & mask) != mask) return 0;
     txn = lines[line].txn;
+    if (wanted_txn >= 0 && (txn >= 0 ? txn != wanted_txn : mshr_live[wanted_txn])) return 0;
     if (txn < 0) begin
-      txn = free_id(mshr_live);
+      txn = wanted_txn >= 0 ? wanted_txn : free_id(mshr_live);
       if (txn < 0) return 0;
       mshr_live[txn] = 1;
       mshr_line[txn] = line;
@@ -396,7 +397,7 @@ module bk_home_tb_agent
     line_addr_t line = command.line;
     touch(line);
     case (command.kind)
-      CMD_REQUEST: return issue(command.op, line, command.mask);
+      CMD_REQUEST: return issue(command.op, line, command.mask, 0, command.txn);
       CMD_WRITEBACK: begin
         if ((busy_of(line) & command.mask) != 0) return 0;
         void'(start_writeback(line, command.mask));
@@ -546,9 +547,13 @@ module bk_home_tb_agent
     lines[line].owning &= ~granted;
     lines[line].unacked |= granted;
     ack.txn = txn;
-    ack.mask = int'(granted);
     ack.due = cycle + $urandom_range(k.ack_delay);
-    ack_q.push_back(ack);
+    for (int s = 0; s < 4; s++) begin
+      if (k.ack_split && !granted[s]) continue;
+      ack.mask = k.ack_split ? 1 << s : int'(granted);
+      ack_q.push_back(ack);
+      if (!k.ack_split) break;
+    end
   endfunction
 
   function automatic void take_wb_ack();
@@ -710,8 +715,13 @@ module bk_home_tb_agent
       return 1;
     end
     foreach (ack_q[i]) begin
+      if (k.ack_hold && (ack_q[i].txn != k.ack_pass_txn || k.ack_pass_count <= 0)) continue;
       if (ack_q[i].due <= cycle) begin
         bk_home_srsp_flit_t flit = '0;
+        if (k.ack_hold) begin
+          k.ack_pass_count--;
+          knobs[AGENT].ack_pass_count--;
+        end
         flit.agent = BKH_AGENT_W'(AGENT);
         flit.op = BKH_SRSP_COMPACK;
         flit.id = BKH_SNP_ID_W'(ack_q[i].txn);
@@ -825,7 +835,8 @@ module bk_home_tb_agent
       open_work[AGENT] = outstanding();
 
       // outputs of the next cycle
-      if (req_q.size() != 0 && (req_valid || !chance(k.req_gap))) begin
+      if (req_q.size() != 0 && ((req_valid && !req_ready) || (!k.req_hold && (req_valid || !chance(k.req_gap)))))
+      begin
         req_valid <= 1'b1;
         req <= req_q[0].flit;
       end else begin

@@ -242,7 +242,7 @@ module bk_home_tb_mem
 
       // B: the picked response is moved to the front so that the pop above takes it
       if (!(b_valid && !b_ready)) begin
-        automatic int pick = b_q.size() != 0 && !chance(mem_knobs.b_stall) ? pick_b() : -1;
+        automatic int pick = b_q.size() != 0 && !mem_knobs.b_hold && !chance(mem_knobs.b_stall) ? pick_b() : -1;
         if (pick >= 0) begin
           automatic b_item_t item = b_q[pick];
           b_q.delete(pick);

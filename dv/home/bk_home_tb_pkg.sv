@@ -145,6 +145,13 @@ package bk_home_tb_pkg;
     int      flip_hold;
     longint  flip_base;
     int      flip_lines;
+    // exact timing for directed tests. While ack_hold is set, up to ack_pass_count acknowledges
+    // of txn ack_pass_txn still go.
+    bit      req_hold;
+    bit      ack_hold;
+    int      ack_pass_txn;
+    int      ack_pass_count;
+    bit      ack_split;
   } agent_knobs_t;
 
   agent_knobs_t knobs[AGENTS_MAX];
@@ -162,6 +169,7 @@ package bk_home_tb_pkg;
     int w_stall;
     int r_stall;
     int b_stall;
+    bit b_hold;
   } mem_knobs_t;
 
   mem_knobs_t mem_knobs;
@@ -183,6 +191,7 @@ package bk_home_tb_pkg;
     logic [BKH_LINE_W-1:0] line;
     logic [3:0]         mask;
     int                 agent_field;
+    int                 txn;
     bk_home_srsp_flit_t srsp;
   } command_t;
 
@@ -197,6 +206,7 @@ package bk_home_tb_pkg;
     command.line = line;
     command.mask = mask;
     command.agent_field = agent_field < 0 ? agent : agent_field;
+    command.txn = -1;
     command.srsp = '0;
     commands[agent].push_back(command);
   endfunction
@@ -254,6 +264,11 @@ package bk_home_tb_pkg;
     k.flip_hold = 200;
     k.flip_base = 0;
     k.flip_lines = 0;
+    k.req_hold = 0;
+    k.ack_hold = 0;
+    k.ack_pass_txn = -1;
+    k.ack_pass_count = 0;
+    k.ack_split = 0;
     return k;
   endfunction
 
@@ -270,6 +285,7 @@ package bk_home_tb_pkg;
     k.w_stall = 0;
     k.r_stall = 0;
     k.b_stall = 0;
+    k.b_hold = 0;
     return k;
   endfunction
 
