@@ -461,3 +461,24 @@ HOME_TESTS += home_flip_clash
 home_flip_clash_TOP := tb_home
 home_flip_clash_ARGS := +test=flip_clash +cycles=20000
 home_flip_clash_SEED := 124
+
+# write-backs, acknowledges and held response channels against the ordering and flow-control rules
+HOME_TESTS += home_wb_owner_end
+home_wb_owner_end_TOP := tb_home
+home_wb_owner_end_ARGS := +test=wb_owner_end +offset_step=2 +gap_step=4 +max_cycles=400000
+home_wb_owner_end_SEED := 161
+
+HOME_TESTS += home_ack_txn_reuse
+home_ack_txn_reuse_TOP := tb_home
+home_ack_txn_reuse_ARGS := +test=ack_reuse +distance_step=4 +max_cycles=600000
+home_ack_txn_reuse_SEED := 162
+
+HOME_TESTS += home_rsp_ready_hold
+home_rsp_ready_hold_TOP := tb_home
+home_rsp_ready_hold_ARGS := +test=rsp_hold
+home_rsp_ready_hold_SEED := 163
+
+HOME_TESTS += home_snp_ready_hold
+home_snp_ready_hold_TOP := tb_home
+home_snp_ready_hold_ARGS := +test=snp_hold
+home_snp_ready_hold_SEED := 164

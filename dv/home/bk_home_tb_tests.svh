@@ -631,6 +631,10 @@
       "latency": test_latency();
       "cases": test_cases();
       "perf_rd": test_read_rate(8192, warmup, window, 8, 0.8);
+      "wb_owner_end": test_wb_owner_end();
+      "ack_reuse": test_ack_reuse();
+      "rsp_hold": test_rsp_hold();
+      "snp_hold": test_snp_hold();
       default: $fatal(1, "no test named %s", test_name);
     endcase
     finish_test();
