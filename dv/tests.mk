@@ -482,3 +482,15 @@ HOME_TESTS += home_snp_ready_hold
 home_snp_ready_hold_TOP := tb_home
 home_snp_ready_hold_ARGS := +test=snp_hold
 home_snp_ready_hold_SEED := 164
+
+# write-backs racing the owner's B and other agents' snoops with random delays, and random traffic
+# on a few lines with four txns per agent
+HOME_TESTS += home_wb_race
+home_wb_race_TOP := tb_home
+home_wb_race_ARGS := +test=wb_race +rounds=100
+home_wb_race_SEED := 165
+
+HOME_TESTS += home_race_random
+home_race_random_TOP := tb_home
+home_race_random_ARGS := +test=race_random +cycles=10000
+home_race_random_SEED := 166

@@ -161,9 +161,9 @@ module bk_home_tb_agent
     return mask;
   endfunction
 
-  function automatic int free_id(ref bit live[128]);
-    int start = $urandom_range(127);
-    for (int i = 0; i < 128; i++) if (!live[(start + i) % 128]) return (start + i) % 128;
+  function automatic int free_id(ref bit live[128], input int limit = 128);
+    int start = $urandom_range(limit - 1);
+    for (int i = 0; i < limit; i++) if (!live[(start + i) % limit]) return (start + i) % limit;
     return -1;
   endfunction
 
@@ -218,7 +218,7 @@ module bk_home_tb_agent
     txn = lines[line].txn;
     if (wanted_txn >= 0 && (txn >= 0 ? txn != wanted_txn : mshr_live[wanted_txn])) return 0;
     if (txn < 0) begin
-      txn = wanted_txn >= 0 ? wanted_txn : free_id(mshr_live);
+      txn = wanted_txn >= 0 ? wanted_txn : free_id(mshr_live, k.txn_limit);
       if (txn < 0) return 0;
       mshr_live[txn] = 1;
       mshr_line[txn] = line;

@@ -152,6 +152,7 @@ package bk_home_tb_pkg;
     int      ack_pass_txn;
     int      ack_pass_count;
     bit      ack_split;
+    int      txn_limit;
   } agent_knobs_t;
 
   agent_knobs_t knobs[AGENTS_MAX];
@@ -269,6 +270,7 @@ package bk_home_tb_pkg;
     k.ack_pass_txn = -1;
     k.ack_pass_count = 0;
     k.ack_split = 0;
+    k.txn_limit = MSHRS;
     return k;
   endfunction
 

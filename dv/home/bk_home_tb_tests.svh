@@ -632,6 +632,8 @@
       "cases": test_cases();
       "perf_rd": test_read_rate(8192, warmup, window, 8, 0.8);
       "wb_owner_end": test_wb_owner_end();
+      "wb_race": test_wb_race();
+      "race_random": test_race_random(cycles);
       "ack_reuse": test_ack_reuse();
       "rsp_hold": test_rsp_hold();
       "snp_hold": test_snp_hold();

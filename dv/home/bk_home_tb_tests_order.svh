@@ -123,6 +123,7 @@
     mem_knobs.read_max = 30;
     mem_knobs.write_min = 10;
     mem_knobs.write_max = 30;
+    if ($value$plusargs("snoop_delay=%d", at)) knobs[owner].snoop_delay = int'(at);
     bkh_ref_release(cycle);
     knobs[owner].victim_delay = 0;
     for (int offset = offset_first; offset <= offset_last && !stuck; offset += offset_step) begin
@@ -170,6 +171,7 @@
         flit_watched = owner;
         flit_seen_at = {};
         flit_stalls = 0;
+        b_seen_at = -1;
         fork
           begin
             repeat (10) @(negedge clk);
@@ -187,14 +189,13 @@
           end
         join
         at = 0;
-        while (flit_seen_at.size() < 2 && at < 200) begin
+        while ((flit_seen_at.size() < 2 || b_seen_at < 0) && at < 200) begin
           @(posedge clk);
           at++;
         end
         expect_that(flit_seen_at.size() == 2 && flit_seen_at[0] - b_seen_at >= offset &&
                     flit_seen_at[1] - b_seen_at == offset + gap + 1 + flit_stalls,
                     $sformatf("%s: the bench placed the B at %0d and the flits at %p", where, b_seen_at, flit_seen_at));
-        if (flit_stalls != 0) $display("%s: agt_req_ready low for %0d cycles inside the write-back", where, flit_stalls);
         flit_watched = -1;
 
         // the read, then a later request, must be served
@@ -214,6 +215,90 @@
     end
     figure("wb_owner_end_rounds", real'(round));
     if (stuck) finish_stuck();
+  endtask
+
+  // The same meeting left to the bench's random delays: the B comes 50 to 90 cycles after its
+  // write, and the owner's acknowledge, eviction and snoop answer and the reader's request each
+  // wait a random time.
+  task automatic test_wb_race();
+    int rounds;
+    int owner = 6;
+    int previous = 1;
+    int reader = 3;
+    bit done;
+    logic [BKH_LINE_W-1:0] line;
+    longint at;
+    string where;
+
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 100;
+    mem_knobs.read_min = 10;
+    mem_knobs.read_max = 30;
+    mem_knobs.write_min = 50;
+    mem_knobs.write_max = 160;
+    bkh_ref_release(cycle);
+    for (int round = 0; round < rounds; round++) begin
+      int reader_wait = $urandom_range(80);
+      line = window_line(12288 + 37 * round);
+      knobs[owner].ack_delay = $urandom_range(20);
+      knobs[owner].victim_delay = $urandom_range(120);
+      knobs[owner].snoop_delay = $urandom_range(20);
+      knobs[owner].req_gap = $urandom_range(60);
+      where = $sformatf("round %0d, line %h, reader after %0d cycles", round, line, reader_wait);
+
+      order(previous, CMD_REQUEST, line, 4'b0001, BKH_REQ_RD_OWN);
+      wait_idle(previous, 5000, done);
+      expect_that(done, {where, ": the first read-own never completed"});
+      if (!done) finish_stuck();
+
+      order(owner, CMD_REQUEST, line, 4'b0001, BKH_REQ_RD_OWN);
+      order(owner, CMD_WRITEBACK, line, 4'b0001);
+      wait_request(owner, BKH_REQ_RD_OWN, at);
+      repeat (reader_wait) @(posedge clk);
+      order(reader, CMD_REQUEST, line, 4'b0001, BKH_REQ_RD_SHARED);
+      wait_idle(reader, 5000, done);
+      expect_that(done, $sformatf("%s: agent %0d's read-shared of sector 0 not granted in 5000 cycles, busy agents%s",
+                                  where, reader, busy_agents()));
+      if (!done) finish_stuck();
+      wait_all_quiet(20000, done);
+      expect_that(done, $sformatf("%s: requests of the sector still open after 20000 cycles, busy agents%s", where,
+                                  busy_agents()));
+      if (!done) finish_stuck();
+    end
+    figure("wb_race_rounds", real'(rounds));
+    figure("wb_race_owner_snoops", real'(got_snoops[owner]));
+  endtask
+
+  // Every agent on a few lines with write-backs, snoops and a pool of four txns, so that
+  // write-backs meet snoops and txns are reused as soon as their acknowledges leave. Every
+  // request must complete with no error.
+  task automatic test_race_random(input int cycles);
+    bit done;
+    for (int a = 0; a < AGENTS; a++) begin
+      random_agent(a, 49152, 24, 100);
+      knobs[a].weight_rd_shared = 3;
+      knobs[a].weight_rd_own = 3;
+      knobs[a].weight_upgrade = 1;
+      knobs[a].weight_writeback = 4;
+      knobs[a].weight_drop = 1;
+      knobs[a].txn_limit = 4;
+      knobs[a].ack_split = 1;
+      knobs[a].ack_delay = 30;
+      knobs[a].snoop_delay = 20;
+      knobs[a].victim_delay = 30;
+    end
+    mem_knobs.write_min = 20;
+    mem_knobs.write_max = 150;
+    bkh_ref_release(cycle);
+    repeat (cycles) @(posedge clk);
+    for (int a = 0; a < AGENTS; a++) knobs[a].enable = 0;
+    wait_all_quiet(20000, done);
+    expect_that(done, $sformatf("requests still open 20000 cycles after the traffic stopped, busy agents%s",
+                                busy_agents()));
+    if (!done) finish_stuck();
+    expect_that(bkh_ref_stat("writebacks") > 100, $sformatf("only %0d write-backs", bkh_ref_stat("writebacks")));
+    figure({test_name, "_requests"}, real'(bkh_ref_stat("requests")));
+    figure({test_name, "_snoops"}, real'(bkh_ref_stat("snoops")));
+    figure({test_name, "_writebacks"}, real'(bkh_ref_stat("writebacks")));
   endtask
 
   // An acknowledge that waits in the home behind acknowledges of other txns of its agent, while
@@ -397,12 +482,13 @@
     expect_that(done, $sformatf("agent %0d not done in 5000 cycles after it raised agt_rsp_ready", holder));
 
     // grants and write-back acknowledges owed to the holder, the others busy elsewhere
-    for (int n = 0; n < 8; n++) order(holder, CMD_REQUEST, window_line(20000 + n), 4'b1111, BKH_REQ_RD_OWN);
+    for (int n = 0; n < 8; n++) order(holder, CMD_REQUEST, window_line(20032 + n), 4'b1111, BKH_REQ_RD_OWN);
     wait_idle(holder, 5000, done);
+    expect_that(done, $sformatf("agent %0d's read-own requests never completed", holder));
     @(negedge clk);
     knobs[holder].rsp_stall = 100;
-    for (int n = 0; n < 8; n++) order(holder, CMD_WRITEBACK, window_line(20000 + n), 4'b1111);
-    for (int n = 0; n < 24; n++) order(holder, CMD_REQUEST, window_line(20016 + n), n % 3 == 0 ? 4'b1111 : 4'b0101,
+    for (int n = 0; n < 8; n++) order(holder, CMD_WRITEBACK, window_line(20032 + n), 4'b1111);
+    for (int n = 0; n < 24; n++) order(holder, CMD_REQUEST, window_line(20048 + n), n % 3 == 0 ? 4'b1111 : 4'b0101,
                                        n % 2 == 0 ? BKH_REQ_RD_SHARED : BKH_REQ_RD_OWN);
     hold_with_traffic(holder, "agt_rsp_ready");
   endtask
@@ -432,6 +518,7 @@
     knobs[holder].snp_stall = 0;
     wait_idle(holder, 20000, done);
     expect_that(done, $sformatf("agent %0d not done 20000 cycles after it raised %s", holder, channel));
+    if (!done) finish_stuck();
     figure({test_name, "_requests"}, real'(bkh_ref_stat("requests")));
   endtask
 
