@@ -829,12 +829,15 @@ Bench
        specification's snoop table, with ``wbpend`` for a write-back on its way before or
        after the response. Acknowledges follow each grant within ``ack_delay`` cycles (20
        unless a test says otherwise), snoop responses go before acknowledges, and response
-       and snoop readiness and request valid are throttled at random.
+       and snoop readiness and request valid are throttled at random. Directed tests can
+       hold an agent's request flits and acknowledges (letting a set number of one txn's
+       acknowledges through), send one acknowledge per sector, choose a request's txn and
+       narrow the txn pool.
    * - memory model
      - AXI4 subordinate with random latency per read and per write, bursts of different ids
        returned in any order, a write visible only when its B is due so that reads pass
-       earlier writes, and SLVERR injected on reads and writes. It checks the burst format
-       and the W strobes and last.
+       earlier writes, and SLVERR injected on reads and writes. The B responses of writes
+       to one line can be held. It checks the burst format and the W strobes and last.
    * - APB driver
      - register reads and writes, the window and initialization.
    * - behavioural home
@@ -922,6 +925,38 @@ Tests
      - ``tb_home``
      - the random read-shared rate of the Performance section, after 45,000 cycles of
        warm-up over 65,536 lines, so the filter is full and every new line evicts
+   * - ``home_wb_owner_end``
+     - ``tb_home``
+     - the new owner's write-back of a sector around the B that ends its read-own (the
+       write of the old owner's snoop data), while a third agent's read-shared waits: the B
+       and the first flit are placed 10 cycles apart either way and the flits 0 to 20 cycles
+       apart, with five other agents busy on lines of their own. The reader must get the
+       write-back's data and a later read-own must complete.
+   * - ``home_wb_race``
+     - ``tb_home``
+     - the same meeting left to random delays of the acknowledge, eviction, snoop answer,
+       request and B (50 to 160 cycles)
+   * - ``home_ack_txn_reuse``
+     - ``tb_home``
+     - an agent acknowledges the last sector of a txn behind acknowledges of two other txns
+       while seven, three or no other agents release 64 acknowledges each, and reuses the
+       txn for another line 1 to 21 cycles later. No error, and the agent waiting for the
+       first line gets every sector.
+   * - ``home_rsp_ready_hold``
+     - ``tb_home``
+     - one agent holds ``agt_rsp_ready`` low with grants owed: another agent's read of an
+       unrelated line must meet the request-to-AR and R-to-grant budgets, then with write-back
+       acknowledges owed as well the other eight agents' random traffic must complete, and
+       the holder completes once it raises ready
+   * - ``home_snp_ready_hold``
+     - ``tb_home``
+     - the same with ``agt_snp_ready`` held low while back-invalidations of the holder's own
+       lines wait for it
+   * - ``home_race_random``
+     - ``tb_home``
+     - all nine agents on 24 lines with frequent write-backs, one acknowledge per sector and
+       four txns each, so that write-backs meet snoops and txns are reused at once; every
+       request must complete with no error
    * - ``home_system``
      - ``tb_top``
      - two ``bk_cache`` instances with bk_home as the home of the window lines (a router per

@@ -44,9 +44,10 @@ module bk_home_tb_mem
   } write_t;
 
   typedef struct {
-    int     id;
-    bit     failed;
-    longint order;
+    int                    id;
+    logic [BKH_LINE_W-1:0] line;
+    bit                    failed;
+    longint                order;
   } b_item_t;
 
   read_t           reads[$];
@@ -105,6 +106,7 @@ module bk_home_tb_mem
     int choices[$];
     foreach (b_q[i]) begin
       bit older = 0;
+      if (mem_knobs.b_hold && b_q[i].line == mem_knobs.b_hold_line) continue;
       for (int j = 0; j < i; j++) if (b_q[j].id == b_q[i].id) older = 1;
       if (!older) choices.push_back(i);
     end
@@ -151,6 +153,7 @@ module bk_home_tb_mem
       end
       if (writes[i].failed) write_errors++;
       done.id = writes[i].id;
+      done.line = writes[i].line;
       done.failed = writes[i].failed;
       done.order = sequence_count++;
       b_q.push_back(done);
@@ -242,7 +245,7 @@ module bk_home_tb_mem
 
       // B: the picked response is moved to the front so that the pop above takes it
       if (!(b_valid && !b_ready)) begin
-        automatic int pick = b_q.size() != 0 && !mem_knobs.b_hold && !chance(mem_knobs.b_stall) ? pick_b() : -1;
+        automatic int pick = b_q.size() != 0 && !chance(mem_knobs.b_stall) ? pick_b() : -1;
         if (pick >= 0) begin
           automatic b_item_t item = b_q[pick];
           b_q.delete(pick);

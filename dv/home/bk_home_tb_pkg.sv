@@ -170,7 +170,9 @@ package bk_home_tb_pkg;
     int w_stall;
     int r_stall;
     int b_stall;
+    // B responses of writes to b_hold_line wait while b_hold is set
     bit b_hold;
+    logic [BKH_LINE_W-1:0] b_hold_line;
   } mem_knobs_t;
 
   mem_knobs_t mem_knobs;
@@ -288,6 +290,7 @@ package bk_home_tb_pkg;
     k.r_stall = 0;
     k.b_stall = 0;
     k.b_hold = 0;
+    k.b_hold_line = '0;
     return k;
   endfunction
 

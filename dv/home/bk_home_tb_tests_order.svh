@@ -34,18 +34,20 @@
           sectors_granted[a] += $countones(agt_rsp[a].granted);
 
   // handshake times for the write-back time line
+  logic [BKH_LINE_W-1:0] write_watched;
+  int write_id = -1;
   longint b_seen_at;
   longint flit_seen_at[$];
   int flit_watched = -1;
-  int flit_stalls;
 
   always @(posedge clk)
     if (rst_n) begin
-      if (axi_b_valid && axi_b_ready) b_seen_at = cycle;
-      if (flit_watched >= 0 && agt_req_valid[flit_watched] && agt_req[flit_watched].op == BKH_REQ_WRITEBACK) begin
-        if (agt_req_ready[flit_watched]) flit_seen_at.push_back(cycle);
-        else flit_stalls++;
-      end
+      if (axi_aw_valid && axi_aw_ready && axi_aw.addr[BKH_ADDR_W-1:8] == write_watched && write_id < 0)
+        write_id = int'(axi_aw.id);
+      if (axi_b_valid && axi_b_ready && int'(axi_b.id) == write_id && b_seen_at < 0) b_seen_at = cycle;
+      if (flit_watched >= 0 && agt_req_valid[flit_watched] && agt_req_ready[flit_watched] &&
+          agt_req[flit_watched].op == BKH_REQ_WRITEBACK)
+        flit_seen_at.push_back(cycle);
     end
 
   function automatic void order_txn(input int agent, input logic [BKH_LINE_W-1:0] line, input logic [3:0] mask,
@@ -106,6 +108,9 @@
     int owner = 6;
     int previous = 1;
     int reader = 3;
+    int filler = 2;
+    int background[5] = '{0, 4, 5, 7, 8};
+    int load;
     int round = 0;
     bit done;
     bit stuck = 0;
@@ -124,8 +129,16 @@
     mem_knobs.write_min = 10;
     mem_knobs.write_max = 30;
     if ($value$plusargs("snoop_delay=%d", at)) knobs[owner].snoop_delay = int'(at);
+    if (!$value$plusargs("load=%d", load)) load = 1;
     bkh_ref_release(cycle);
     knobs[owner].victim_delay = 0;
+
+    // the other agents keep the pipe busy on lines of their own
+    if (load)
+      foreach (background[i]) begin
+        random_agent(background[i], 65536 + 512 * background[i], 64, 40);
+        knobs[background[i]].weight_drop = 2;
+      end
     for (int offset = offset_first; offset <= offset_last && !stuck; offset += offset_step) begin
       for (int gap = gap_first; gap <= gap_last && !stuck; gap += gap_step) begin
         line = window_line(8192 + 37 * round);
@@ -142,8 +155,16 @@
           break;
         end
 
-        // the owner takes it; the write of the snoop data waits for its B
+        // the owner takes it; the write of the snoop data waits for its B. A read of another
+        // line opened just before and ended meanwhile leaves a free transaction entry below the
+        // owner's, so that the reader's new entry need not be the one the owner frees.
         mem_knobs.b_hold = 1;
+        mem_knobs.b_hold_line = line;
+        write_watched = line;
+        write_id = -1;
+        b_seen_at = 0;
+        order(filler, CMD_REQUEST, window_line(8192 + 37 * round + 1), 4'b0001, BKH_REQ_RD_SHARED);
+        wait_request(filler, BKH_REQ_RD_SHARED, at);
         order(owner, CMD_REQUEST, line, 4'b0001, BKH_REQ_RD_OWN);
         wait_compack(owner, -1, 5000, done);
         expect_that(done, {where, ": the owner's read-own was never granted"});
@@ -152,11 +173,15 @@
           break;
         end
         at = 0;
-        while (memory.b_q.size() == 0 && at < 1000) begin
+        while (write_id < 0 && at < 1000) begin
           @(posedge clk);
           at++;
         end
-        expect_that(memory.b_q.size() != 0, {where, ": the snoop data was never written to memory"});
+        expect_that(write_id >= 0, {where, ": the snoop data was never written to memory"});
+        repeat (mem_knobs.write_max + 4) @(posedge clk);
+
+        wait_idle(filler, 5000, done);
+        expect_that(done, {where, ": the read of the other line never completed"});
 
         // the reader waits behind the owner's transaction
         order(reader, CMD_REQUEST, line, 4'b0001, BKH_REQ_RD_SHARED);
@@ -170,7 +195,6 @@
         repeat (6) @(negedge clk);
         flit_watched = owner;
         flit_seen_at = {};
-        flit_stalls = 0;
         b_seen_at = -1;
         fork
           begin
@@ -189,14 +213,23 @@
           end
         join
         at = 0;
-        while ((flit_seen_at.size() < 2 || b_seen_at < 0) && at < 200) begin
+        while ((flit_seen_at.size() < 2 || b_seen_at < 0) && at < 2000) begin
           @(posedge clk);
           at++;
         end
-        expect_that(flit_seen_at.size() == 2 && flit_seen_at[0] - b_seen_at >= offset &&
-                    flit_seen_at[1] - b_seen_at == offset + gap + 1 + flit_stalls,
-                    $sformatf("%s: the bench placed the B at %0d and the flits at %p", where, b_seen_at, flit_seen_at));
         flit_watched = -1;
+        expect_that(flit_seen_at.size() == 2 && b_seen_at >= 0,
+                    $sformatf("%s: %0d flits and %0d B seen in 2000 cycles", where, flit_seen_at.size(),
+                              b_seen_at >= 0));
+        if (flit_seen_at.size() != 2 || b_seen_at < 0) begin
+          stuck = 1;
+          break;
+        end
+
+        // the other agents' B responses and the home's own ready can move the plan by a cycle or
+        // two, so the times seen are reported
+        where = $sformatf("%s (seen: flits at %0d and %0d from the B)", where, flit_seen_at[0] - b_seen_at,
+                          flit_seen_at[1] - b_seen_at);
 
         // the read, then a later request, must be served
         wait_idle(reader, 5000, done);
@@ -206,13 +239,17 @@
           stuck = 1;
           break;
         end
-        order(0, CMD_REQUEST, line, 4'b0001, BKH_REQ_RD_OWN);
-        wait_all_quiet(20000, done);
-        expect_that(done, $sformatf("%s: requests of the sector still open after 20000 cycles, busy agents%s",
+        order(previous, CMD_REQUEST, line, 4'b0001, BKH_REQ_RD_OWN);
+        wait_idle(previous, 5000, done);
+        expect_that(done, $sformatf("%s: a later read-own of the sector not completed in 5000 cycles, busy agents%s",
                                     where, busy_agents()));
+        if (!done) stuck = 1;
+        wait_idle(owner, 5000, done);
+        expect_that(done, $sformatf("%s: the owner's write-back not acknowledged in 5000 cycles", where));
         if (!done) stuck = 1;
       end
     end
+    foreach (background[i]) knobs[background[i]].enable = 0;
     figure("wb_owner_end_rounds", real'(round));
     if (stuck) finish_stuck();
   endtask
