@@ -262,14 +262,6 @@ These items are open in release 1.0. Figures name the make target that measured 
        held new requests back. With 32 eviction entries this rate means an eviction lives about
        64 cycles, most of it the snoop-invalidate round trip. The 0.8 target needs a shorter
        round trip or more eviction entries. The test is listed in ``dv/known_failing.txt``.
-   * - ``home_system`` fails
-     - With bk_home as the home of the window lines behind a router per instance, the two
-       caches stop completing engine requests after about 15,000 cycles, host-line requests
-       included, with every channel idle and one granted window sector never acknowledged by
-       its cache (``make test TESTS=home_system``, 6,000 cycles of traffic, stopped at 22,000).
-       Which block stops first is not known yet. The same bench with the
-       behavioural home of ``dv/home/fake`` passes (``home_system_bench``). The test is listed
-       in ``dv/known_failing.txt``.
    * - bk_home bench under Verilator
      - ``home_bench`` built by Verilator reports that a response held by the behavioural home
        changed before its ready, which the default simulator does not report for the same
