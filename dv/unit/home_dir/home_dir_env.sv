@@ -7,7 +7,9 @@ module home_dir_env
     parameter int unsigned USED_SETS = 4,
     parameter int unsigned TAGS = 6,
     parameter int unsigned FLIP_RATE = 5,
-    parameter int unsigned REQ_PERCENT = 30
+    parameter int unsigned REQ_PERCENT = 30,
+    // directed rounds of a write-back whose entry ends as it is decided, instead of random traffic
+    parameter bit DIRECTED = 1'b0
 ) (
     input  logic clk,
     output logic finished,
@@ -236,6 +238,7 @@ module home_dir_env
   int                            count_flips_done;
   int                            count_bad_releases;
   int                            count_forwarded;
+  int                            count_wb_orphans;
 
   function automatic bkh_match_t table_match(input logic [BKH_LINE_W-1:0] line);
     bkh_match_t result;
@@ -272,6 +275,17 @@ module home_dir_env
       if (e_valid[e] && e_held[e][s] && e_line[e][BKH_WLINE_W-1:0] == line[BKH_WLINE_W-1:0]) begin
         return e;
       end
+    end
+    return -1;
+  endfunction
+
+  // the named entry if it is still open for the line, else the line's open transaction entry
+  function automatic int live_entry(input logic [BKH_ENTRY_W-1:0] named, input logic [BKH_LINE_W-1:0] line);
+    if (int'(named) < ENTRIES && e_valid[named] && e_line[named][BKH_WLINE_W-1:0] == line[BKH_WLINE_W-1:0]) begin
+      return int'(named);
+    end
+    for (int e = 0; e < TXNS; e++) begin
+      if (e_valid[e] && e_line[e][BKH_WLINE_W-1:0] == line[BKH_WLINE_W-1:0]) return e;
     end
     return -1;
   endfunction
@@ -1046,15 +1060,41 @@ module home_dir_env
           try_end(e);
         end
       end
-    end else if (cmd.action == BKH_DO_WB_ENTRY) begin
-      wb_entry = free_wb_q.pop_front();
-      last_alloc_wb = 1;
-      if (BKH_ENTRY_W'(wb_entry) != free_wb_entry) fail("new write-back entry is not the one offered");
-      open_entry(wb_entry, KIND_WB, op.wb.line, cmd.way);
-      for (int s = 0; s < BKH_SECTORS; s++) begin
-        if (cmd.serve[s]) hold_sector(wb_entry, s, '0);
+    end else if (cmd.action == BKH_DO_WB_ENTRY || cmd.action == BKH_DO_WB_TO) begin
+      if (cmd.action == BKH_DO_WB_ENTRY) begin
+        wb_entry = free_wb_q.pop_front();
+        last_alloc_wb = 1;
+        if (BKH_ENTRY_W'(wb_entry) != free_wb_entry) fail("new write-back entry is not the one offered");
+        open_entry(wb_entry, KIND_WB, op.wb.line, cmd.way);
+        for (int s = 0; s < BKH_SECTORS; s++) begin
+          if (cmd.serve[s]) hold_sector(wb_entry, s, '0);
+        end
+        for (int s = 0; s < BKH_SECTORS; s++) e_end[wb_entry][s] = cycle + 20;
       end
-      for (int s = 0; s < BKH_SECTORS; s++) e_end[wb_entry][s] = cycle + 20;
+
+      // an awaited sector that no entry holds any more reopens in a live entry of the line, else in a
+      // write-back entry, and stays held until the write's B
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        int taker;
+        if (!cmd.wait_sector[s] || holder_of(op.wb.line, s) >= 0) continue;
+        taker = live_entry(cmd.wait_on[s], op.wb.line);
+        if (taker < 0) begin
+          if (wb_entry < 0) begin
+            if (free_wb_q.size() == 0) begin
+              fail("no write-back entry left for an awaited sector");
+              continue;
+            end
+            wb_entry = free_wb_q.pop_front();
+            last_alloc_wb = 1;
+            if (BKH_ENTRY_W'(wb_entry) != free_wb_entry) fail("new write-back entry is not the one offered");
+            open_entry(wb_entry, KIND_WB, op.wb.line, cmd.way);
+          end
+          taker = wb_entry;
+          count_wb_orphans++;
+        end
+        hold_sector(taker, s, '0);
+        e_end[taker][s] = cycle + 20;
+      end
     end
     log_cmd.push_back(cmd);
     log_cycle.push_back(cycle);
@@ -1109,7 +1149,7 @@ module home_dir_env
     end
     rec = {req.agent, req.txn};
     if (records.exists(rec)) return;
-    req.bad = chance(1);
+    req.bad = !DIRECTED && chance(1);
     new_q[agent].push_back(req);
     if (kind != BKH_REQ_RELEASE && !req.bad) begin
       records[rec] = req;
@@ -1207,6 +1247,76 @@ module home_dir_env
   endfunction
 
   //
+  // directed rounds
+  //
+  // Agent 0 is granted sector 0 of a new line and writes it back while its transaction still holds it. The
+  // sector ends script_delay cycles after the write-back is picked, and agent 1 asks for it one or two
+  // operations behind the write-back (a refused write-back of agent 2 in between).
+  localparam int ROUNDS = 8;
+
+  int                    round;
+  int                    script_state;
+  int                    script_holder;
+  int                    script_delay;
+  int                    script_gap;
+  int                    script_settle;
+  logic [BKH_LINE_W-1:0] script_line;
+  bit                    script_done;
+
+  function automatic void directed_traffic();
+    bkh_wb_t item;
+    case (script_state)
+      0: begin
+        if (round == ROUNDS) begin
+          script_done = 1'b1;
+          return;
+        end
+        script_gap = 1 + round % 2;
+        script_delay = round / 2;
+        script_line = make_line(1 + round, round % USED_SETS);
+        queue_request(0, BKH_REQ_RD_OWN, script_line, 4'b0001, 1'b0, -1);
+        script_state = 1;
+      end
+      1: begin
+        if (records.size() == 0 && pipe_empty()) begin
+          script_holder = holder_of(script_line, 0);
+          if (script_holder < 0) begin
+            fail("directed sector not held after its grant");
+            script_state = 3;
+            return;
+          end
+          e_end[script_holder][0] = cycle + 1000;
+          item = '0;
+          item.agent = BKH_AGENT_W'(0);
+          item.line = script_line;
+          item.mask = 4'b0001;
+          wb_q[0].push_back(item);
+          if (script_gap == 1) queue_request(1, BKH_REQ_RD_SHARED, script_line, 4'b0001, 1'b0, -1);
+          script_state = 2;
+        end
+      end
+      2: begin
+        if (script_gap == 2) begin
+          item = '0;
+          item.agent = BKH_AGENT_W'(2);
+          item.line = make_line(1 + round, (round + 1) % USED_SETS);
+          item.mask = 4'b0001;
+          wb_q[2].push_back(item);
+          queue_request(1, BKH_REQ_RD_SHARED, script_line, 4'b0001, 1'b0, -1);
+        end
+        script_settle = cycle + 60;
+        script_state = 3;
+      end
+      default: begin
+        if (records.size() == 0 && pipe_empty() && cycle >= script_settle) begin
+          round++;
+          script_state = 0;
+        end
+      end
+    endcase
+  endfunction
+
+  //
   // one cycle of the bench, at the falling edge
   //
   bkh_match_t              match_next;
@@ -1265,6 +1375,11 @@ module home_dir_env
       end
     end
     match_next = table_match(match_line);
+    if (DIRECTED && picked_any && picked.kind == BKH_OP_WB && script_holder >= 0 &&
+        picked.wb.line == script_line) begin
+      e_end[script_holder][0] = cycle + script_delay;
+      script_holder = -1;
+    end
     if (picked_any) begin
       if (match_line[BKH_WLINE_W-1:0] != op_wline(picked)) fail("line match asked for another line");
       sent_op.push_back(picked);
@@ -1289,11 +1404,16 @@ module home_dir_env
 
     end_sectors();
     release_rested();
-    if (!stop_traffic) make_traffic();
+    if (stop_traffic) begin
+    end else if (DIRECTED) begin
+      directed_traffic();
+    end else begin
+      make_traffic();
+    end
 
     // inputs for the next cycle
     for (int a = 0; a < AGENTS; a++) begin
-      new_valid_next[a] = new_q[a].size() != 0 && chance(80);
+      new_valid_next[a] = new_q[a].size() != 0 && (DIRECTED || chance(80));
       new_next[a] = new_q[a].size() != 0 ? new_q[a][0] : '0;
       if (new_valid[a] && !new_ready[a]) new_valid_next[a] = 1'b1;
       wb_valid_next[a] = wb_q[a].size() != 0;
@@ -1323,7 +1443,8 @@ module home_dir_env
       match = match_next;
       free_txns = BKH_ENTRY_W'(free_txn_q.size());
       free_evicts = BKH_ENTRY_W'(free_evict_q.size());
-      free_wbs = BKH_ENTRY_W'(free_wb_q.size());
+      // one write-back entry is kept for an awaited sector whose entry has ended
+      free_wbs = free_wb_q.size() != 0 ? BKH_ENTRY_W'(free_wb_q.size() - 1) : '0;
       free_txn_entry = free_txn_q.size() != 0 ? BKH_ENTRY_W'(free_txn_q[0]) : '0;
       free_evict_entry = free_evict_q.size() != 0 ? BKH_ENTRY_W'(free_evict_q[0]) : '0;
       free_wb_entry = free_wb_q.size() != 0 ? BKH_ENTRY_W'(free_wb_q[0]) : '0;
@@ -1338,6 +1459,11 @@ module home_dir_env
     stop_traffic = 1'b0;
     cycle = 0;
     entry_wakes_out = 0;
+    count_wb_orphans = 0;
+    round = 0;
+    script_state = 0;
+    script_holder = -1;
+    script_done = 1'b0;
     rst_n = 1'b0;
     pt_init = 1'b0;
     init_done = 1'b0;
@@ -1372,7 +1498,7 @@ module home_dir_env
     for (int e = 0; e < WBS; e++) free_wb_q.push_back(TXNS + EVICTS + e);
     free_txns = BKH_ENTRY_W'(TXNS);
     free_evicts = BKH_ENTRY_W'(EVICTS);
-    free_wbs = BKH_ENTRY_W'(WBS);
+    free_wbs = BKH_ENTRY_W'(WBS - 1);
     free_txn_entry = '0;
     free_evict_entry = BKH_ENTRY_W'(TXNS);
     free_wb_entry = BKH_ENTRY_W'(TXNS + EVICTS);
@@ -1397,7 +1523,7 @@ module home_dir_env
     pt_init   = 1'b0;
     init_done = 1'b1;
 
-    while (cycle < CYCLES) begin
+    while (cycle < CYCLES && !script_done) begin
       @(negedge clk);
       cycle++;
       bench_cycle();
@@ -1427,6 +1553,12 @@ module home_dir_env
     $display("[%0d] write-backs to entries %0d, new entries %0d, refused %0d; flips done %0d, bad releases %0d; forwarded %0d",
              SEED, count_wb_to, count_wb_entry, count_wb_error, count_flips_done, count_bad_releases, count_forwarded);
     if (count_cmds == 0 || count_served == 0) fail("nothing was checked");
+    if (DIRECTED) begin
+      $display("[%0d] directed rounds %0d, awaited sectors whose entry had ended %0d", SEED, round, count_wb_orphans);
+      if (!script_done || count_wb_to != ROUNDS) fail($sformatf("%0d of %0d directed write-backs went to an entry",
+                                                                 count_wb_to, ROUNDS));
+      if (count_wb_orphans == 0) fail("no directed write-back found its entry ended");
+    end
     finished = 1'b1;
   end
 

@@ -2,8 +2,8 @@ module tb_home_dir;
   import bk_home_pkg::*;
 
   logic clk;
-  int   errors  [3];
-  logic finished[3];
+  int   errors  [4];
+  logic finished[4];
 
   initial begin
     clk = 1'b0;
@@ -50,17 +50,30 @@ module tb_home_dir;
       .errors  (errors[2])
   );
 
+  // a write-back whose entry ends as it is decided, with a request for its sector close behind
+  home_dir_env #(
+      .CFG      (BKH_CFG_SMALL),
+      .SEED     (41),
+      .CYCLES   (20000),
+      .USED_SETS(4),
+      .DIRECTED (1'b1)
+  ) u_directed (
+      .clk     (clk),
+      .finished(finished[3]),
+      .errors  (errors[3])
+  );
+
   initial begin
     repeat (2) @(posedge clk);
     fork
-      wait (finished[0] && finished[1] && finished[2]);
+      wait (finished[0] && finished[1] && finished[2] && finished[3]);
       begin
         #20000000;
         $fatal(1, "timeout");
       end
     join_any
-    if (errors[0] + errors[1] + errors[2] != 0) begin
-      $fatal(1, "%0d errors", errors[0] + errors[1] + errors[2]);
+    if (errors.sum() != 0) begin
+      $fatal(1, "%0d errors", errors.sum());
     end
     $display("PASS");
     $finish;
