@@ -85,19 +85,24 @@ module bk_home_dir_fwd
         end
       end
     end
-    if (valid && command.action == BKH_DO_WB_ENTRY) begin
-      if (same_line) begin
-        for (int s = 0; s < BKH_SECTORS; s++) begin
-          if (command.serve[s]) begin
-            later.busy[s] = 1'b1;
-            later.holder[s] = wb_entry;
-            later.wb_from[s] = '0;
-          end
+    // An awaited sector stays busy under wait_on even if that entry has ended, because the tables
+    // then give the sector to another entry until the write's B. A request told to wait on an
+    // ended entry is woken at once.
+    if (valid && (command.action == BKH_DO_WB_ENTRY || command.action == BKH_DO_WB_TO) &&
+        same_line) begin
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        if (command.serve[s]) begin
+          later.busy[s] = 1'b1;
+          later.holder[s] = wb_entry;
+          later.wb_from[s] = '0;
+        end else if (command.wait_sector[s]) begin
+          later.busy[s]   = 1'b1;
+          later.holder[s] = command.wait_on[s];
         end
       end
-      if (same_set) begin
-        later.way_open[command.way] = 1'b1;
-      end
+    end
+    if (valid && command.action == BKH_DO_WB_ENTRY && same_set) begin
+      later.way_open[command.way] = 1'b1;
     end
     return later;
   endfunction

@@ -465,18 +465,20 @@ module home_dir_env
         end
       end
     end
-    if (old.action == BKH_DO_WB_ENTRY) begin
-      if (op_wline(old.op) == line[BKH_WLINE_W-1:0]) begin
-        for (int s = 0; s < BKH_SECTORS; s++) begin
-          if (old.serve[s]) begin
-            result.busy[s] = 1'b1;
-            result.holder[s] = BKH_ENTRY_W'(log_wb[index]);
-            result.wb_from[s] = '0;
-          end
+    // an awaited sector is held again by the tables if its entry has ended, so it stays busy under wait_on
+    if ((old.action == BKH_DO_WB_ENTRY || old.action == BKH_DO_WB_TO) && op_wline(old.op) == line[BKH_WLINE_W-1:0]) begin
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        if (old.serve[s]) begin
+          result.busy[s] = 1'b1;
+          result.holder[s] = BKH_ENTRY_W'(log_wb[index]);
+          result.wb_from[s] = '0;
+        end else if (old.wait_sector[s]) begin
+          result.busy[s] = 1'b1;
+          result.holder[s] = old.wait_on[s];
         end
       end
-      if (set_of(old.op.wb.line) == set_of(line)) result.way_open[old.way] = 1'b1;
     end
+    if (old.action == BKH_DO_WB_ENTRY && set_of(old.op.wb.line) == set_of(line)) result.way_open[old.way] = 1'b1;
     return result;
   endfunction
 
