@@ -300,9 +300,13 @@ the same set, and the newer of their page words at the same address. It replays 
 then the D3 command on the line match. The sectors that a request serves or refuses become
 busy under its transaction entry, with its snooped agents in ``wb_from``. The sectors of an
 evicted line become busy under the eviction entry, with its holders in ``wb_from``. Sectors
-served by a write-back become busy under the write-back entry. The way of every command
-that opens or extends an entry is marked open in its set. A new entry number is taken from
-``free_*_entry`` while the command is in D3 and is kept with the command in D4. The
+served by a write-back become busy under the write-back entry, and the sectors it sends to an
+existing entry become busy under ``wait_on``. The latter holds even when that entry has ended
+since the line match, because the tables then give the sector to another entry until the
+write's B, and a request told to wait on the ended entry is woken at once. The way of every
+command that opens or extends an entry is marked open in its set, except for
+``BKH_DO_WB_TO``, whose line may have left the filter. A new entry number is taken
+from ``free_*_entry`` while the command is in D3 and is kept with the command in D4. The
 operation three ahead wrote its bank in the cycle of this operation's D0, which the bank
 check prevents, so it needs no forwarding.
 
@@ -325,9 +329,13 @@ The bench ``tb_home_dir`` runs the pipe against a behavioural model of the table
 with random sector lifetimes, per-sector wait lists, way and entry waiters, snoop outcomes
 after random delays) and a reference of the decisions with its own filter, page table,
 flip records and forwarding. It compares every field of every command and error, and
-fails when a sector is held by two entries or a request is never answered. It runs three
-benches: the small configuration on four sets, the small configuration on one set, and
-the default configuration with nine agents.
+fails when a sector is held by two entries or a request is never answered. The model carries
+out a write-back's awaited sectors as the tables do, so a sector whose entry has ended is held
+again. It runs four benches: the small configuration on four sets, the small configuration on
+one set, the default configuration with nine agents, and directed rounds on the small
+configuration. In each round an agent writes back a sector of its own granted transaction,
+the transaction ends zero to three cycles after the write-back is picked, and another agent
+asks for the sector one or two operations behind the write-back.
 
 Line match and command
 ----------------------
