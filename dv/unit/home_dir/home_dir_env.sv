@@ -1253,8 +1253,10 @@ module home_dir_env
   //
   // Agent 0 is granted sector 0 of a new line and writes it back while its transaction still holds it. The
   // sector ends script_delay cycles after the write-back is picked, and agent 1 asks for it one or two
-  // operations behind the write-back (a refused write-back of agent 2 in between).
-  localparam int ROUNDS = 8;
+  // operations behind the write-back (a refused write-back of agent 2 in between). In the second half of
+  // the rounds agent 0 also owns sector 1, whose transaction has ended, and writes back both sectors, so
+  // that the write-back opens an entry for sector 1 and sends sector 0 to the transaction.
+  localparam int ROUNDS = 16;
 
   int                    round;
   int                    script_state;
@@ -1264,6 +1266,7 @@ module home_dir_env
   int                    script_settle;
   logic [BKH_LINE_W-1:0] script_line;
   bit                    script_done;
+  bit                    script_both;
 
   function automatic void directed_traffic();
     bkh_wb_t item;
@@ -1274,9 +1277,10 @@ module home_dir_env
           return;
         end
         script_gap = 1 + round % 2;
-        script_delay = round / 2;
+        script_delay = (round / 2) % 4;
+        script_both = round >= ROUNDS / 2;
         script_line = make_line(1 + round, round % USED_SETS);
-        queue_request(0, BKH_REQ_RD_OWN, script_line, 4'b0001, 1'b0, -1);
+        queue_request(0, BKH_REQ_RD_OWN, script_line, script_both ? 4'b0011 : 4'b0001, 1'b0, -1);
         script_state = 1;
       end
       1: begin
@@ -1288,10 +1292,16 @@ module home_dir_env
             return;
           end
           e_end[script_holder][0] = cycle + 1000;
+          if (script_both) e_end[script_holder][1] = cycle + 1;
+          script_state = 4;
+        end
+      end
+      4: begin
+        if (!e_held[script_holder][1]) begin
           item = '0;
           item.agent = BKH_AGENT_W'(0);
           item.line = script_line;
-          item.mask = 4'b0001;
+          item.mask = script_both ? 4'b0011 : 4'b0001;
           wb_q[0].push_back(item);
           if (script_gap == 1) queue_request(1, BKH_REQ_RD_SHARED, script_line, 4'b0001, 1'b0, -1);
           script_state = 2;
@@ -1557,8 +1567,10 @@ module home_dir_env
     if (count_cmds == 0 || count_served == 0) fail("nothing was checked");
     if (DIRECTED) begin
       $display("[%0d] directed rounds %0d, awaited sectors whose entry had ended %0d", SEED, round, count_wb_orphans);
-      if (!script_done || count_wb_to != ROUNDS) fail($sformatf("%0d of %0d directed write-backs went to an entry",
-                                                                 count_wb_to, ROUNDS));
+      if (!script_done || count_wb_to != ROUNDS / 2 || count_wb_entry != ROUNDS / 2) begin
+        fail($sformatf("directed write-backs: %0d to entries and %0d with a new entry, want %0d each", count_wb_to,
+                       count_wb_entry, ROUNDS / 2));
+      end
       if (count_wb_orphans == 0) fail("no directed write-back found its entry ended");
     end
     finished = 1'b1;
