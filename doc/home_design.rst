@@ -335,7 +335,9 @@ again. It runs four benches: the small configuration on four sets, the small con
 one set, the default configuration with nine agents, and directed rounds on the small
 configuration. In each round an agent writes back a sector of its own granted transaction,
 the transaction ends zero to three cycles after the write-back is picked, and another agent
-asks for the sector one or two operations behind the write-back.
+asks for the sector one or two operations behind the write-back. In half of the rounds the
+write-back also carries a sector that the agent owns with no entry, so that it opens a
+write-back entry as well.
 
 Line match and command
 ----------------------
