@@ -384,8 +384,9 @@ request table holds one record per transaction id: the line, and per sector the 
 whether the request was bad. The table is kept twice. One copy is read as the flit is
 taken, to check the id against the open record, and the other serves ``rec_read``. A
 one-deep bypass covers a record written in the cycle of that read. The open sectors of
-every record are kept in flops, set by a request and cleared by the acknowledges seen on
-the same agent's snoop-response channel.
+every record are kept in flops, set by a request and cleared one cycle after an
+acknowledge of the same agent has been handed to the tables. A request that reuses the id
+therefore reaches the tables after that acknowledge has read its entry.
 
 .. list-table::
    :header-rows: 1

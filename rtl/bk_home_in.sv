@@ -402,6 +402,59 @@ module bk_home_in
       ack_valid && !ack_ready |=> ack_valid && $stable(
       ack
   ));
+  // an acknowledge of open sectors reaches the tables before a request reopens its id
+  for (genvar a = 0; a < AGENTS; a++) begin : g_ack_order
+    logic                   pushed;
+    logic [  BKH_TXN_W-1:0] pushed_txn;
+    logic [BKH_SECTORS-1:0] pushed_open;
+    logic                   handed;
+    logic                   handed_counted;
+    int unsigned            on_way         [BKH_REQ_IDS];
+
+    assign pushed = g_agent[a].u_srsp.ack_push;
+    assign pushed_txn = g_agent[a].u_srsp.ack_next.txn;
+    assign pushed_open = (32'(pushed_txn) < BKH_REQ_IDS) ?
+        g_agent[a].u_req.open_mask[32'(pushed_txn)] & g_agent[a].u_srsp.ack_next.mask : '0;
+    assign handed = ack_pending[a] && ack_grant[a] && ack_ready;
+
+    // whether each queued acknowledge was counted, in step with the agent's queue
+    bk_fifo #(
+        .T    (logic),
+        .DEPTH(2)
+    ) u_counted (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (pushed),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .in_ready (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .in_data  (pushed_open != '0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .out_valid(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .out_ready(handed),
+        .out_data (handed_counted),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .level    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int id = 0; id < BKH_REQ_IDS; id++) on_way[id] <= 0;
+      end else begin
+        for (int id = 0; id < BKH_REQ_IDS; id++) begin
+          on_way[id] <= on_way[id] + 32'(pushed && pushed_open != '0 && 32'(pushed_txn) == id)
+              - 32'(handed && handed_counted && 32'(ack_head[a].txn) == id);
+        end
+      end
+    end
+
+    a_ack_before_reuse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arrive_valid[a] && arrive_ready[a] && !g_agent[a].u_req.record_open
+            && 32'(arrive[a].txn) < BKH_REQ_IDS |-> on_way[32'(arrive[a].txn)] == 0);
+  end
   a_rec_agent_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_read |-> 32'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]) < AGENTS

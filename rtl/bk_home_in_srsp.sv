@@ -211,9 +211,23 @@ module bk_home_in_srsp
     endcase
   end
 
-  assign ack_seen = ack_push;
-  assign ack_seen_txn = ack_next.txn;
-  assign ack_seen_mask = ack_next.mask;
+  // A record closes only once its acknowledge has been handed to the tables, one cycle
+  // after the handshake. A reuse of the id then reaches the tables after the acknowledge has
+  // read its entry, never before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_seen <= 1'b0;
+    end else begin
+      ack_seen <= ack_valid && ack_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ack_valid && ack_ready) begin
+      ack_seen_txn  <= ack.txn;
+      ack_seen_mask <= ack.mask;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,6 +359,8 @@ module bk_home_in_srsp
   assert property (@(posedge clk) disable iff (!rst_n) srsp_push |-> srsp_room);
   a_data_has_sectors :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_DATA |-> remaining != '0);
+  a_ack_seen_handed :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_seen |-> $past(ack_valid && ack_ready));
   a_data_in_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
       srsp_push |-> (srsp_next.datamask & ~srsp_next.mask) == '0);

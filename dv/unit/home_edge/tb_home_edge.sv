@@ -414,7 +414,8 @@ module tb_home_edge;
   assign wb_ready   = '1;
   bit srsp_stall = 1'b0;
   assign srsp_ready = !srsp_stall;
-  assign ack_ready  = 1'b1;
+  bit ack_stall = 1'b0;
+  assign ack_ready = !ack_stall;
   // random backpressure on the response channels in the random phase
   bit rsp_stall = 1'b0;
 
@@ -991,6 +992,23 @@ module tb_home_edge;
     ack_seen.delete();
     send_request(1, 1, BKH_REQ_RD_SHARED, 3, window_line(10), 4'b1000, 1'b0);
     `WAIT_FOR("request on a closed record", new_seen[1].size() >= 1)
+    new_seen[1].delete();
+
+    // a reuse of the id waits until its acknowledge has been handed to the tables
+    @(negedge clk);
+    ack_stall = 1'b1;
+    send_ack(1, 3, 4'b1000);
+    send_request(1, 1, BKH_REQ_RD_OWN, 3, window_line(13), 4'b1111, 1'b0);
+    idle(30);
+    check(new_seen[1].size() == 0 && err_seen.size() == 0, "reuse waits for its acknowledge");
+    @(negedge clk);
+    ack_stall = 1'b0;
+    `WAIT_FOR("held acknowledge", ack_seen.size() >= 1)
+    check(ack_seen[0].txn == 8'd3 && ack_seen[0].mask == 4'b1000, "held acknowledge");
+    check(new_seen[1].size() == 0, "acknowledge handed before the reuse");
+    ack_seen.delete();
+    `WAIT_FOR("reused id", new_seen[1].size() >= 1)
+    check(new_seen[1][0].line == window_line(13) && err_seen.size() == 0, "reused id taken");
     new_seen[1].delete();
 
     // wrong agent field and a line outside the window are answered as bad requests
