@@ -432,13 +432,13 @@ bad data flit, one cycle after the flit was handled.
 Data buffer
 -----------
 
-The data buffer holds ``db_slots`` sectors (192 at the default size) in two halves of
-256 bits, each a ``bk_ram_2p``. An R beat writes both halves of its slot. Data flits
-write one half, and one flit per half can be written in a cycle, so two agents can write
-at once. The memory unit raises a claim from a register in the cycle that an R beat is
-written, and flits wait in that cycle, because R is never held back. One whole sector is read per cycle,
-the response unit and the AXI write path taking turns when both ask, and the data comes
-the cycle after the read.
+The data buffer holds ``db_slots`` sectors (192 at the default size) in three
+``bk_ram_2p`` arrays. R beats write whole sectors into one array, and data flits write
+two arrays of 256-bit halves, one flit per half a cycle, so two agents can write at once.
+R beats and flits therefore never wait for each other, which costs a second copy of the
+slot storage. A flag per slot, set by an R beat and cleared by a flit, selects the array
+that a read returns. One whole sector is read per cycle, the response unit and the AXI
+write path taking turns when both ask, and the data comes the cycle after the read.
 
 Free slots are kept in a ring of slot numbers that starts full after reset. The ring is
 read eight deep, so a memory read and a write-back or snoop response can both take up to

@@ -33,8 +33,7 @@ module bk_home_db
     input logic [BKH_SECTORS-1:0]                 in_free_valid,
     input logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_free,
 
-    // whole sectors of R beats; claim comes from a register with every beat, wanted or not,
-    // and keeps the half writes off the RAMs in that cycle
+    // whole sectors of R beats; claim comes from a register with every beat, wanted or not
     input logic                       mem_claim,
     input logic                       mem_write,
     input logic [     BKH_SLOT_W-1:0] mem_write_slot,
@@ -98,6 +97,10 @@ module bk_home_db
   logic                  read_fire;
   logic [SLOT_IDX_W-1:0] read_slot;
   logic [           1:0] half_fire;
+  logic [     SLOTS-1:0] from_memory;
+  logic                  read_memory;
+  logic [BKH_SECTOR_BITS-1:0] memory_data;
+  logic [BKH_SECTOR_BITS-1:0] flit_data;
 
   // free list, read ahead eight deep
   always_comb begin
@@ -223,21 +226,39 @@ module bk_home_db
     end
   end
 
-  // an R beat takes both halves, flits wait behind it
-  assign half_write_ready = mem_claim ? 2'b00 : half_write_valid;
+  // R beats and data flits write separate RAMs, so a flit never waits for an R beat. Each
+  // slot remembers which of the two its data was last written to.
+  assign half_write_ready = half_write_valid;
   assign half_fire = half_write_ready;
 
-  // sector halves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      from_memory <= '0;
+      read_memory <= 1'b0;
+    end else begin
+      for (int half = 0; half < 2; half++) begin
+        if (half_fire[half]) from_memory[SLOT_IDX_W'(half_write_slot[half])] <= 1'b0;
+      end
+      if (mem_write) from_memory[SLOT_IDX_W'(mem_write_slot)] <= 1'b1;
+      if (read_fire) read_memory <= from_memory[read_slot];
+    end
+  end
+
+  bk_ram_2p #(
+      .DEPTH(SLOTS),
+      .WIDTH(BKH_SECTOR_BITS)
+  ) u_memory_ram (
+      .clk  (clk),
+      .re   (read_fire),
+      .raddr(read_slot),
+      .rdata(memory_data),
+      .we   (mem_write),
+      .waddr(SLOT_IDX_W'(mem_write_slot)),
+      .wdata(mem_write_data)
+  );
+
+  // sector halves of data flits
   for (genvar half = 0; half < 2; half++) begin : g_half
-    logic                  write_enable;
-    logic [SLOT_IDX_W-1:0] write_slot;
-    logic [ HALF_BITS-1:0] write_data;
-
-    assign write_enable = mem_write || half_fire[half];
-    assign write_slot = SLOT_IDX_W'(mem_write ? mem_write_slot : half_write_slot[half]);
-    assign write_data = mem_write ? mem_write_data[half*HALF_BITS+:HALF_BITS]
-                                  : half_write_data[half];
-
     bk_ram_2p #(
         .DEPTH(SLOTS),
         .WIDTH(HALF_BITS)
@@ -245,12 +266,14 @@ module bk_home_db
         .clk  (clk),
         .re   (read_fire),
         .raddr(read_slot),
-        .rdata(read_data[half*HALF_BITS+:HALF_BITS]),
-        .we   (write_enable),
-        .waddr(write_slot),
-        .wdata(write_data)
+        .rdata(flit_data[half*HALF_BITS+:HALF_BITS]),
+        .we   (half_fire[half]),
+        .waddr(SLOT_IDX_W'(half_write_slot[half])),
+        .wdata(half_write_data[half])
     );
   end
+
+  assign read_data = read_memory ? memory_data : flit_data;
 
 `ifndef SYNTHESIS
   // every slot is out at most once, and only an allocated slot comes back
@@ -293,6 +316,10 @@ module bk_home_db
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + $countones(
       slot_out
   ) == SLOTS);
+  a_writes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_write |-> !(half_fire[0] && half_write_slot[0] == mem_write_slot)
+          && !(half_fire[1] && half_write_slot[1] == mem_write_slot));
   a_claim_before_write :
   assert property (@(posedge clk) disable iff (!rst_n) mem_write |-> mem_claim);
   a_read_slot_range :

@@ -489,6 +489,22 @@ module tb_home_edge;
     grant = grant_queue.size() != 0 ? grant_queue[0] : '0;
   end
 
+  // cycles in which an agent channel holds a flit that ingress does not take
+  bit watch_ready = 1'b0;
+  int req_refused[AGENTS];
+  int srsp_refused[AGENTS];
+  int r_beside_req = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_ready) begin
+      for (int a = 0; a < AGENTS; a++) begin
+        if (agt_req_valid[a] && !agt_req_ready[a]) req_refused[a]++;
+        if (agt_srsp_valid[a] && !agt_srsp_ready[a]) srsp_refused[a]++;
+      end
+      if (axi_r_valid && axi_r_ready && agt_req_valid[0]) r_beside_req++;
+    end
+  end
+
   // agent channel drivers
   bk_home_req_flit_t  req_queue [AGENTS][$];
   bk_home_srsp_flit_t srsp_queue[AGENTS][$];
@@ -1124,6 +1140,36 @@ module tb_home_edge;
                       srsp_seen[index-1].agent));
     end
     srsp_seen.delete();
+
+    // write-back flits during a stream of R beats are taken at once
+    wb_seen.delete();
+    rdata_seen.delete();
+    rdata_cycle.delete();
+    r_handshake_cycle.delete();
+    watch_ready = 1'b1;
+    fork
+      for (int index = 0; index < 4; index++) memory_read(50 + index, window_line(20 + index), 4'b1111);
+    join_none
+    `WAIT_FOR("first R beat", r_handshake_cycle.size() >= 1)
+    send_writeback(0, 13, window_line(30), 4'b1111, 4);
+    `WAIT_FOR("write-back during R beats", wb_seen.size() >= 1)
+    // the header waits one cycle for its slots, no flit waits for an R beat
+    check(req_refused[0] <= 1, $sformatf("write-back flits refused for %0d cycles during R beats",
+                                         req_refused[0]));
+    check(r_beside_req >= 6, $sformatf("%0d R beats beside write-back flits", r_beside_req));
+    `WAIT_FOR("read data", rdata_seen.size() >= 16)
+    w = wb_seen.pop_front();
+    check(!w.bad && w.mask == 4'b1111, "write-back during R beats");
+    free_slots(w.mask, w.slot);
+    while (rdata_seen.size() != 0) begin
+      r = rdata_seen.pop_front();
+      void'(rdata_cycle.pop_front());
+      slots = '0;
+      slots[r.sector] = r.slot;
+      free_slots(BKH_SECTORS'(1) << r.sector, slots);
+    end
+
+    watch_ready = 1'b0;
 
     // every slot is back in the free list
     idle(4);
