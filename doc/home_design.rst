@@ -373,8 +373,29 @@ Ingress
 
 Each agent has a request channel unit (``bk_home_in_req``) and a snoop-response channel
 unit (``bk_home_in_srsp``). A flit is taken into a one-flit register and handled there in
-the next cycle, so the ready of an agent channel depends only on registered state. Ready
-is low before ``init_done`` and while a flit waits in the register.
+the next cycle. Ready is low before ``init_done`` and while a flit waits in the register,
+which it does only for the reasons in the table below. The queues behind the register,
+except the acknowledge queue, have room for everything that an agent keeping the rules can
+have outstanding, so they never hold a flit up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Flit waits for
+     - At most
+   * - slots of a write-back or a snoop response with data (allocation port)
+     - 2 × ``agents`` + 1 cycles, one of them always, to take the slots. The port takes
+       one message a cycle, snoop responses round-robin over agents, and takes turns with
+       write-back headers while both wait. A write-back header also waits while the data
+       buffer has no room.
+   * - a half write port of the data buffer (data flits)
+     - 2 × ``agents`` - 1 cycles, round-robin over the two channels of every agent. R
+       beats use a RAM of their own.
+   * - room in the agent's two-entry acknowledge queue
+     - ``agents`` cycles, the tables taking one acknowledge a cycle round-robin over agents
+   * - the free port after a message cut short
+     - 2 × ``agents`` - 1 cycles
 
 A request without data is checked and written to the request table and to the agent's
 arrival queue in one cycle. The queue (``bk_home_in_queue``) holds up to 144 requests in a
@@ -399,28 +420,39 @@ therefore reaches the tables after that acknowledge has read its entry.
    * - ``txn`` out of range or not fitting the op
      - dropped with error 10, no answer
    * - ``txn`` of an open record of another line, or with one of the sectors open
-     - waits up to 255 cycles for acknowledges to close the record, then is taken, or
-       dropped with error 10
+     - held, together with every later request of the agent, until acknowledges close
+       the record, and dropped with error 10 after 255 cycles
    * - wrong ``agent``, outside the window, or a malformed flit
      - queued with ``bad`` set (errors 1, 2 or 6), answered by the pipe
    * - anything else
      - queued, and the record opened on its sectors (a release opens nothing)
 
+A clashing request is taken off the channel into the agent's held queue
+(``bk_home_in_queue``, 144 entries), and every later request of the agent follows it there
+until the queue is empty, so requests keep their arrival order. The oldest held request
+moves to a wait register, which reads its record from the checked copy of the table in
+that cycle and compares it with the open sectors each cycle. Once the record no longer
+clashes, the request is written to the table and the arrival queue like a new one. After
+255 cycles it is dropped with error 10. Errors of a held request are recorded as it leaves
+the wait register.
+
 A write-back header takes a data-buffer slot for each sector of ``mask`` through the
 shared allocation port, then its data flits are written half by half. The write-back
-reaches the pipe on ``wb_valid`` once its final flit is written. A header with a wrong
-``agent`` or outside the window takes no slots, its data flits are dropped and the
-write-back is passed on at once with ``bad`` set. A data flit out of sequence or with a
-changed header ends the message: the write-back is passed on with ``bad`` set, its slots
-go back to the free list, and flits are dropped up to the next ``last``.
+reaches the pipe on ``wb_valid`` once its final flit is written, through a queue of 128
+entries, one for each write-back id. A header with a wrong ``agent`` or outside the window
+takes no slots, its data flits are dropped and the write-back is passed on at once with
+``bad`` set. A data flit out of sequence or with a changed header ends the message: the
+write-back is passed on with ``bad`` set, its slots go back to the free list, and flits
+are dropped up to the next ``last``.
 
 Snoop responses pass the allocation port as well, with or without data, because each
 gives back the reservation its snoop took (see `Data buffer`_) and takes its data slots
 out of it. A response whose ``kept_s``, ``datamask`` or ``wbpend`` lies outside its
 ``mask``, or with ``datamask`` and ``wbpend`` on one sector, is passed on as I without data
-(error 6). Acknowledges go to a queue of their own. Snoop responses and acknowledges of
-all agents are merged round-robin onto ``srsp`` and ``ack``, and a choice that waits is
-kept until it is taken.
+(error 6). Snoop responses wait in a queue of eight, one for each snoop the agent can have
+outstanding, and acknowledges in a two-entry queue of their own. Snoop responses and
+acknowledges of all agents are merged round-robin onto ``srsp`` and ``ack``, and a choice
+that waits is kept until it is taken.
 
 A clashing request waits because an agent may reuse an id as soon as it has sent the
 acknowledge that closes it, and that acknowledge travels on the other channel, behind

@@ -212,11 +212,13 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - bk_home channel flow control
      - The specification lets ``agt_req_ready`` fall only in reset, initialization and while
        a write-back has no data-buffer room, and ``agt_srsp_ready`` only in reset and
-       initialization. In the RTL both can also fall for a few cycles while a flit waits for
-       the slot allocation port, which serves one message a cycle over every agent, for a
-       data-buffer write port, which R beats take first, or for room in the two-entry queues
-       toward the directory pipe and the tables. None of these waits depends on a message of
-       an agent.
+       initialization. In the RTL both can also fall while a flit waits in the ingress flit
+       register: a write-back or a snoop response with data for one cycle to take its slots
+       and up to 2 × ``agents`` cycles more while other messages use the allocation port,
+       a data flit up to 2 × ``agents`` - 1 cycles for its half write port of the data
+       buffer, and an acknowledge up to ``agents`` cycles for room in its two-entry queue.
+       A low ready therefore lasts at most 4 × ``agents`` cycles (36 at the default size),
+       whatever the agents send.
    * - bk_home memory error agent
      - Errors 7 and 8 are recorded with agent 0, not with the agent whose request or
        write-back the access served, because the memory requests from the tables

@@ -78,6 +78,9 @@ module bk_home_in
   logic      [      WRITERS-1:0]                 writer_alloc_grant;
   logic      [      WRITERS-1:0]                 writer_alloc_pick;
   logic                                          srsp_alloc_any;
+  logic                                          wb_alloc_any;
+  logic                                          srsp_alloc_turn;
+  logic                                          wb_alloc_turn;
   logic      [      WRITERS-1:0]                 writer_write_valid;
   logic      [      WRITERS-1:0]                 writer_write_half;
   logic      [   BKH_SLOT_W-1:0]                 writer_write_slot   [WRITERS];
@@ -219,9 +222,21 @@ module bk_home_in
     end
   end
 
-  // slot allocation, one writer a cycle; snoop responses go first, because they draw on
-  // reserved room and must not wait behind a write-back that finds none
+  // Slot allocation, one writer a cycle. Snoop responses draw on reserved room and go first,
+  // but when write-backs wait as well the two classes take turns, so that a write-back header
+  // is tried every other cycle and a snoop response waits at most one cycle for a write-back
+  // that finds no room.
   assign srsp_alloc_any = |writer_alloc_valid[WRITERS-1:AGENTS];
+  assign wb_alloc_any = |writer_alloc_valid[AGENTS-1:0];
+  assign srsp_alloc_turn = srsp_alloc_any && !(wb_alloc_any && wb_alloc_turn);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_alloc_turn <= 1'b0;
+    end else if (srsp_alloc_any && wb_alloc_any) begin
+      wb_alloc_turn <= srsp_alloc_turn;
+    end
+  end
 
   bk_rr_arb #(
       .N(AGENTS)
@@ -230,7 +245,7 @@ module bk_home_in
       .rst_n(rst_n),
       .req  (writer_alloc_valid[AGENTS-1:0]),
       .grant(writer_alloc_grant[AGENTS-1:0]),
-      .take (alloc_ready && !srsp_alloc_any)
+      .take (alloc_ready && !srsp_alloc_turn)
   );
 
   bk_rr_arb #(
@@ -240,11 +255,11 @@ module bk_home_in
       .rst_n(rst_n),
       .req  (writer_alloc_valid[WRITERS-1:AGENTS]),
       .grant(writer_alloc_grant[WRITERS-1:AGENTS]),
-      .take (alloc_ready && srsp_alloc_any)
+      .take (alloc_ready && srsp_alloc_turn)
   );
 
-  assign writer_alloc_pick = srsp_alloc_any ? {writer_alloc_grant[WRITERS-1:AGENTS], AGENTS'(0)}
-                                            : writer_alloc_grant;
+  assign writer_alloc_pick = srsp_alloc_turn ? {writer_alloc_grant[WRITERS-1:AGENTS], AGENTS'(0)}
+                                             : {AGENTS'(0), writer_alloc_grant[AGENTS-1:0]};
 
   always_comb begin
     alloc_mask = '0;

@@ -59,6 +59,7 @@ module bk_home_in_req
   localparam logic [BKH_SECTORS-1:0] ALL_SECTORS = '1;
   localparam int unsigned CLASH_WAIT = 255;
   localparam int unsigned CLASH_COUNT_W = 8;
+  localparam int unsigned HELD_COUNT_W = $clog2(BKH_REQ_IDS + 2);
 
   typedef enum logic [1:0] {
     ST_HEAD,
@@ -84,6 +85,18 @@ module bk_home_in_req
     logic                        nodata;
   } record_t;
 
+  // a request held behind a clash, with the error it is answered with when it leaves
+  typedef struct packed {
+    logic [BKH_TXN_W-1:0]   txn;
+    logic [BKH_LINE_W-1:0]  line;
+    logic [BKH_SECTORS-1:0] mask;
+    bkh_req_op_e            op;
+    logic                   nodata;
+    logic                   flip;
+    logic                   bad;
+    bkh_err_e               code;
+  } held_t;
+
   state_e                                state;
   logic                                  hold_valid;
   req_flit_t                             hold;
@@ -100,12 +113,37 @@ module bk_home_in_req
   logic                                  window_bad;
   logic                                  shape_bad;
   logic                                  drop_silent;
-  logic                                  id_bad;
   logic                                  id_misfit;
   logic                                  id_clash;
-  logic                                  clash_wait;
-  logic              [CLASH_COUNT_W-1:0] clash_count;
+  logic              [  BKH_SECTORS-1:0] flit_open;
   logic                                  record_open;
+  logic                                  record_release;
+  logic                                  is_new;
+  logic                                  to_held;
+  logic                                  arrive_flit;
+  logic                                  arrive_wait;
+  logic                                  held_busy;
+  logic              [ HELD_COUNT_W-1:0] held_count;
+  logic                                  held_push;
+  logic                                  held_room;
+  held_t                                 held_in;
+  logic                                  held_valid;
+  logic                                  held_pop;
+  held_t                                 held_out;
+  logic                                  wait_valid;
+  logic                                  wait_fresh;
+  held_t                                 wait_request;
+  record_t                               wait_record;
+  record_t                               wait_old;
+  logic              [  BKH_SECTORS-1:0] wait_open;
+  logic                                  wait_clash;
+  logic                                  wait_timeout;
+  logic                                  wait_leave;
+  bkh_err_e                              wait_code;
+  logic              [CLASH_COUNT_W-1:0] wait_count;
+  logic              [RECORD_ADDR_W-1:0] shadow_address;
+  logic                                  flit_err_new;
+  logic              [   BKH_LINE_W-1:0] err_line;
   logic                                  bad;
   bkh_err_e                              head_code;
   logic                                  head_error;
@@ -176,45 +214,46 @@ module bk_home_in_req
 
   // transaction ids: flips use 128 + line[3:0] on a closed record, other requests 0 to 127,
   // and may join an open record of the same line on sectors that are not open
+  function automatic logic clashes(input logic [BKH_TXN_W-1:0] txn,
+                                   input logic [BKH_LINE_W-1:0] line,
+                                   input logic [BKH_SECTORS-1:0] mask, input logic flip,
+                                   input logic [BKH_SECTORS-1:0] open,
+                                   input logic [BKH_LINE_W-1:0] open_line);
+    if (32'(txn) >= BKH_REQ_IDS || open == '0) return 1'b0;
+    return flip || (open_line != line) || ((open & mask) != '0);
+  endfunction
+
+  function automatic record_t merged(input record_t old, input logic open,
+                                     input logic [BKH_LINE_W-1:0] line,
+                                     input logic [BKH_SECTORS-1:0] mask, input bkh_req_op_e op,
+                                     input logic nodata, input logic request_bad);
+    record_t result;
+    result = open ? old : '0;
+    result.line = line;
+    result.nodata = nodata;
+    for (int index = 0; index < BKH_SECTORS; index++) begin
+      if (mask[index]) begin
+        result.bad[index] = request_bad;
+        result.op[index]  = 3'(op);
+      end
+    end
+    return result;
+  endfunction
+
   assign old_record = (last_write && last_txn == flit.txn) ? last_record : shadow_data;
-  assign record_open = (32'(flit.txn) < BKH_REQ_IDS) && (open_mask[RECORD_ADDR_W'(flit.txn)] != '0);
-  always_comb begin
-    if (32'(flit.txn) >= BKH_REQ_IDS) begin
-      id_misfit = 1'b1;
-      id_clash  = 1'b0;
-    end else if (is_flip) begin
-      id_misfit = flit.txn != BKH_TXN_W'(BKH_FLIP_TXN_BASE + 32'(flit.line[3:0]));
-      id_clash  = record_open;
-    end else begin
-      id_misfit = 32'(flit.txn) >= BKH_FLIP_TXN_BASE;
-      id_clash = record_open && ((old_record.line != flit.line)
-          || ((open_mask[RECORD_ADDR_W'(flit.txn)] & flit.mask) != '0));
-    end
-  end
-
-  // An agent may reuse an id as soon as it has sent the acknowledge that closes it, and that
-  // acknowledge can arrive after the request on the other channel. A clashing request
-  // therefore waits up to CLASH_WAIT cycles for its record to close before it is refused.
-  assign clash_wait = is_request && !drop_silent && !id_misfit && id_clash
-      && (clash_count != CLASH_COUNT_W'(CLASH_WAIT));
-  assign id_bad = id_misfit || (id_clash && !clash_wait);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clash_count <= '0;
-    end else if (hold_valid && state == ST_HEAD && clash_wait) begin
-      clash_count <= clash_count + CLASH_COUNT_W'(1);
-    end else begin
-      clash_count <= '0;
-    end
-  end
+  assign flit_open = (32'(flit.txn) < BKH_REQ_IDS) ? open_mask[RECORD_ADDR_W'(flit.txn)] : '0;
+  assign record_open = flit_open != '0;
+  assign id_misfit = (32'(flit.txn) >= BKH_REQ_IDS)
+      || (is_flip ? flit.txn != BKH_TXN_W'(BKH_FLIP_TXN_BASE + 32'(flit.line[3:0]))
+                  : 32'(flit.txn) >= BKH_FLIP_TXN_BASE);
+  assign id_clash = clashes(flit.txn, flit.line, flit.mask, is_flip, flit_open, old_record.line);
 
   assign bad = agent_bad || window_bad || shape_bad;
 
   always_comb begin
     head_code = BKH_ERR_NONE;
     if (drop_silent) head_code = BKH_ERR_FLIT;
-    else if (is_request && id_bad) head_code = BKH_ERR_REQ_ID;
+    else if (is_request && id_misfit) head_code = BKH_ERR_REQ_ID;
     else if (agent_bad) head_code = BKH_ERR_AGENT;
     else if (window_bad) head_code = BKH_ERR_WINDOW;
     else if (shape_bad) head_code = BKH_ERR_FLIT;
@@ -222,32 +261,113 @@ module bk_home_in_req
 
   assign head_error = head_code != BKH_ERR_NONE;
 
-  // requests without data
-  assign arrive_valid = hold_valid && (state == ST_HEAD) && is_request && !drop_silent && !id_bad
-      && !clash_wait;
-  always_comb begin
-    arrive.bad = bad;
-    arrive.agent = BKH_AGENT_W'(AGENT);
-    arrive.txn = flit.txn;
-    arrive.op = flit.op;
-    arrive.line = flit.line;
-    arrive.mask = flit.mask;
-    arrive.nodata = flit.nodata;
-  end
+  // An agent may reuse an id as soon as it has sent the acknowledge that closes it, and that
+  // acknowledge can arrive after the request on the other channel. A clashing request is
+  // therefore taken off the channel into the held queue, and every later request of the agent
+  // joins it there while the queue is not empty. Its errors are recorded when it leaves.
+  assign held_busy = held_count != '0;
+  assign is_new = hold_valid && (state == ST_HEAD) && is_request && !drop_silent && !id_misfit;
+  assign to_held = is_new && (held_busy || id_clash);
+  assign arrive_flit = is_new && !to_held;
+  assign held_push = to_held && held_room;
 
   always_comb begin
-    record_next = record_open ? old_record : '0;
-    record_next.line = flit.line;
-    record_next.nodata = flit.nodata;
-    for (int index = 0; index < BKH_SECTORS; index++) begin
-      if (flit.mask[index]) begin
-        record_next.bad[index] = bad;
-        record_next.op[index]  = 3'(flit.op);
+    held_in.txn = flit.txn;
+    held_in.line = flit.line;
+    held_in.mask = flit.mask;
+    held_in.op = flit.op;
+    held_in.nodata = flit.nodata;
+    held_in.flip = is_flip;
+    held_in.bad = bad;
+    held_in.code = head_code;
+  end
+
+  bk_home_in_queue #(
+      .T    (held_t),
+      .DEPTH(BKH_REQ_IDS)
+  ) u_held (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (held_push),
+      .in_ready (held_room),
+      .in_data  (held_in),
+      .out_valid(held_valid),
+      .out_ready(held_pop),
+      .out_data (held_out)
+  );
+
+  // The oldest held request moves to the wait register, which reads its record in the cycle
+  // it is loaded, and waits up to CLASH_WAIT cycles for the record to close before it is
+  // refused. A flit taken in that cycle goes to the held queue, so it needs no record read.
+  assign held_pop = held_valid && !wait_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid <= 1'b0;
+      wait_fresh <= 1'b0;
+      wait_count <= '0;
+      held_count <= '0;
+    end else begin
+      if (held_pop) begin
+        wait_valid <= 1'b1;
+      end else if (wait_leave) begin
+        wait_valid <= 1'b0;
       end
+      wait_fresh <= held_pop;
+      if (held_pop || !wait_valid) begin
+        wait_count <= '0;
+      end else if (wait_clash && !wait_timeout) begin
+        wait_count <= wait_count + CLASH_COUNT_W'(1);
+      end
+      held_count <= held_count + HELD_COUNT_W'(held_push) - HELD_COUNT_W'(wait_leave);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_pop) wait_request <= held_out;
+    if (wait_valid) wait_record <= wait_old;
+  end
+
+  assign wait_old = !wait_fresh ? wait_record
+      : (last_write && last_txn == wait_request.txn) ? last_record : shadow_data;
+  assign wait_open = open_mask[RECORD_ADDR_W'(wait_request.txn)];
+  assign wait_clash = clashes(wait_request.txn, wait_request.line, wait_request.mask,
+                              wait_request.flip, wait_open, wait_old.line);
+  assign wait_timeout = wait_count == CLASH_COUNT_W'(CLASH_WAIT);
+  assign wait_code = wait_clash ? BKH_ERR_REQ_ID : wait_request.code;
+  // the error port goes to the flit register first, the wait register waits a cycle
+  assign wait_leave = wait_valid && (!wait_clash || wait_timeout)
+      && !(wait_code != BKH_ERR_NONE && flit_err_new);
+  assign arrive_wait = wait_leave && !wait_clash;
+
+  // requests without data, from the flit register while nothing is held, else from the wait
+  // register
+  assign arrive_valid = arrive_flit || arrive_wait;
+  always_comb begin
+    arrive.agent = BKH_AGENT_W'(AGENT);
+    if (arrive_wait) begin
+      arrive.bad = wait_request.bad;
+      arrive.txn = wait_request.txn;
+      arrive.op = wait_request.op;
+      arrive.line = wait_request.line;
+      arrive.mask = wait_request.mask;
+      arrive.nodata = wait_request.nodata;
+      record_next = merged(wait_old, wait_open != '0, wait_request.line, wait_request.mask,
+                           wait_request.op, wait_request.nodata, wait_request.bad);
+    end else begin
+      arrive.bad = bad;
+      arrive.txn = flit.txn;
+      arrive.op = flit.op;
+      arrive.line = flit.line;
+      arrive.mask = flit.mask;
+      arrive.nodata = flit.nodata;
+      record_next = merged(old_record, record_open, flit.line, flit.mask, flit.op, flit.nodata,
+                           bad);
     end
   end
 
   assign record_write = arrive_valid && arrive_ready;
+  assign record_release = arrive.op == BKH_REQ_RELEASE;
 
   // open sectors of every record; a release opens nothing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,7 +379,8 @@ module bk_home_in_req
         logic [BKH_SECTORS-1:0] next;
         next = open_mask[id];
         if (ack_seen && ack_seen_txn == BKH_TXN_W'(id)) next = next & ~ack_seen_mask;
-        if (record_write && !is_release && flit.txn == BKH_TXN_W'(id)) next = next | flit.mask;
+        if (record_write && !record_release && arrive.txn == BKH_TXN_W'(id))
+          next = next | arrive.mask;
         open_mask[id] <= next;
       end
       last_write <= record_write;
@@ -268,13 +389,14 @@ module bk_home_in_req
 
   always_ff @(posedge clk) begin
     if (record_write) begin
-      last_txn <= flit.txn;
+      last_txn <= arrive.txn;
       last_record <= record_next;
     end
   end
 
   // two copies of the records: one checked at arrival, one read for woken requests
-  assign shadow_read = take && (32'(agt_req.txn) < BKH_REQ_IDS);
+  assign shadow_read = held_pop || (take && (32'(agt_req.txn) < BKH_REQ_IDS));
+  assign shadow_address = held_pop ? RECORD_ADDR_W'(held_out.txn) : RECORD_ADDR_W'(agt_req.txn);
 
   bk_ram_2p #(
       .DEPTH(BKH_REQ_IDS),
@@ -282,10 +404,10 @@ module bk_home_in_req
   ) u_shadow (
       .clk  (clk),
       .re   (shadow_read),
-      .raddr(RECORD_ADDR_W'(agt_req.txn)),
+      .raddr(shadow_address),
       .rdata(shadow_data),
       .we   (record_write),
-      .waddr(RECORD_ADDR_W'(flit.txn)),
+      .waddr(RECORD_ADDR_W'(arrive.txn)),
       .wdata(record_next)
   );
 
@@ -298,7 +420,7 @@ module bk_home_in_req
       .raddr(RECORD_ADDR_W'(rec_txn)),
       .rdata(rec_data),
       .we   (record_write),
-      .waddr(RECORD_ADDR_W'(flit.txn)),
+      .waddr(RECORD_ADDR_W'(arrive.txn)),
       .wdata(record_next)
   );
 
@@ -357,8 +479,8 @@ module bk_home_in_req
     hold_done = 1'b0;
     case (state)
       ST_HEAD: begin
-        if (arrive_valid) hold_done = arrive_ready;
-        else if (clash_wait) hold_done = 1'b0;
+        if (to_held) hold_done = held_room;
+        else if (arrive_flit) hold_done = arrive_ready;
         else if (is_writeback && !bad) hold_done = 1'b0;
         else if (is_writeback) hold_done = wb_room;
         else hold_done = 1'b1;
@@ -444,9 +566,11 @@ module bk_home_in_req
     end
   end
 
-  bk_fifo #(
+  // write-backs for the pipe, deep enough for every write-back id, so that one waiting for a
+  // write-back entry never holds up the channel
+  bk_home_in_queue #(
       .T    (bkh_wb_t),
-      .DEPTH(2)
+      .DEPTH(BKH_WB_IDS)
   ) u_wb_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -455,21 +579,23 @@ module bk_home_in_req
       .in_data  (wb_next),
       .out_valid(wb_valid),
       .out_ready(wb_ready),
-      .out_data (wb),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .level    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_data (wb)
   );
 
   // one error a message, at its header or at its first bad data flit
   always_comb begin
-    err_new  = 1'b0;
-    err_code = head_code;
+    flit_err_new = 1'b0;
     if (hold_valid && state == ST_HEAD) begin
-      err_new = hold_done && head_error;
+      flit_err_new = hold_done && head_error && !to_held;
     end else if (hold_valid && state == ST_DATA) begin
-      err_new  = data_bad && hold_done;
-      err_code = BKH_ERR_FLIT;
+      flit_err_new = data_bad && hold_done;
+    end
+    err_new  = flit_err_new || (wait_leave && wait_code != BKH_ERR_NONE);
+    err_code = (state == ST_DATA) ? BKH_ERR_FLIT : head_code;
+    err_line = flit.line;
+    if (!flit_err_new) begin
+      err_code = wait_code;
+      err_line = wait_request.line;
     end
   end
 
@@ -485,7 +611,7 @@ module bk_home_in_req
     if (err_new) begin
       err.code  <= err_code;
       err.agent <= BKH_AGENT_W'(AGENT);
-      err.addr  <= {flit.line, 8'd0};
+      err.addr  <= {err_line, 8'd0};
     end
   end
 
@@ -516,6 +642,12 @@ module bk_home_in_req
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_DATA |-> remaining != '0);
   a_write_in_data :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> state == ST_DATA);
+  a_request_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) is_new |-> hold_done || !held_room);
+  a_held_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_count) <= BKH_REQ_IDS + 1);
+  a_held_behind_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid || wait_valid |-> held_busy);
   a_arrival_taken :
   assert property (@(posedge clk) disable iff (!rst_n) arrive_valid |-> arrive_ready);
   a_free_stable :

@@ -280,9 +280,10 @@ module bk_home_in_srsp
     end
   end
 
+  // one place for every snoop the agent can have outstanding
   bk_fifo #(
       .T    (bkh_srsp_t),
-      .DEPTH(2)
+      .DEPTH(BKH_SNOOPS_OUT)
   ) u_srsp_queue (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -22,6 +22,8 @@ package bk_home_pkg;
   localparam int unsigned BKH_AGENTS_MAX = 16;
   localparam int unsigned BKH_REQ_IDS = 144;
   localparam int unsigned BKH_FLIP_TXN_BASE = 128;
+  // write-back ids an agent can have outstanding
+  localparam int unsigned BKH_WB_IDS = 128;
   localparam int unsigned BKH_REC_W = BKH_AGENT_W + BKH_TXN_W;
   localparam int unsigned BKH_ENTRY_W = 9;
   localparam int unsigned BKH_SLOT_W = 8;

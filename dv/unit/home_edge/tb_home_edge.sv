@@ -410,8 +410,9 @@ module tb_home_edge;
   int flit_cycle[AGENTS][$];
   bkh_grant_t grant_queue[$];
 
-  assign new_ready  = '1;
-  assign wb_ready   = '1;
+  assign new_ready = '1;
+  bit wb_stall = 1'b0;
+  assign wb_ready = wb_stall ? '0 : '1;
   bit srsp_stall = 1'b0;
   assign srsp_ready = !srsp_stall;
   bit ack_stall = 1'b0;
@@ -1027,6 +1028,25 @@ module tb_home_edge;
     check(new_seen[1][0].line == window_line(13) && err_seen.size() == 0, "reused id taken");
     new_seen[1].delete();
 
+    // a held request and the requests behind it leave the channel free and keep their order
+    watch_ready = 1'b1;
+    req_refused[1] = 0;
+    send_request(1, 1, BKH_REQ_RD_SHARED, 3, window_line(14), 4'b0001, 1'b0);
+    send_request(1, 1, BKH_REQ_RD_SHARED, 4, window_line(15), 4'b0001, 1'b0);
+    send_request(1, 1, BKH_REQ_RD_OWN, 5, window_line(16), 4'b0011, 1'b0);
+    idle(20);
+    check(req_refused[1] == 0, $sformatf("held requests refused for %0d cycles", req_refused[1]));
+    check(new_seen[1].size() == 0 && err_seen.size() == 0, "requests behind a held one wait");
+    send_ack(1, 3, 4'b1111);
+    `WAIT_FOR("held requests", new_seen[1].size() >= 3)
+    check(new_seen[1][0].txn == 8'd3 && new_seen[1][0].line == window_line(14)
+          && new_seen[1][1].txn == 8'd4 && new_seen[1][2].txn == 8'd5
+          && new_seen[1][2].op == BKH_REQ_RD_OWN && err_seen.size() == 0,
+          "held requests in arrival order");
+    new_seen[1].delete();
+    ack_seen.delete();
+    watch_ready = 1'b0;
+
     // wrong agent field and a line outside the window are answered as bad requests
     send_request(2, 0, BKH_REQ_RD_SHARED, 7, window_line(11), 4'b0001, 1'b0);
     send_request(2, 2, BKH_REQ_RD_SHARED, 8, {20'h1, 20'h0}, 4'b0001, 1'b0);
@@ -1169,6 +1189,44 @@ module tb_home_edge;
       free_slots(BKH_SECTORS'(1) << r.sector, slots);
     end
 
+    // write-backs that the pipe does not take yet do not hold up their channel beyond the
+    // header's cycle for its slots
+    @(negedge clk);
+    wb_stall = 1'b1;
+    req_refused[1] = 0;
+    for (int index = 0; index < 4; index++) begin
+      send_writeback(1, 20 + index, window_line(40 + index), 4'b0001, 5);
+    end
+    idle(40);
+    check(wb_seen.size() == 0, "pipe held back");
+    check(req_refused[1] <= 4, $sformatf("write-backs refused for %0d cycles", req_refused[1]));
+    @(negedge clk);
+    wb_stall = 1'b0;
+    `WAIT_FOR("held write-backs", wb_seen.size() >= 4)
+    for (int index = 0; index < 4; index++) begin
+      w = wb_seen.pop_front();
+      check(!w.bad && w.txn == 8'(20 + index), "held write-backs in order");
+      free_slots(w.mask, w.slot);
+    end
+
+    // nor do snoop responses that the tables do not take yet
+    @(negedge clk);
+    srsp_stall = 1'b1;
+    srsp_refused[2] = 0;
+    for (int index = 0; index < 4; index++) begin
+      send_snoop_response(2, 30 + index, 4'b0001, 4'b0000, window_line(50 + index), 0);
+    end
+    idle(40);
+    check(srsp_seen.size() == 0, "tables held back");
+    check(srsp_refused[2] == 0, $sformatf("snoop responses refused for %0d cycles",
+                                          srsp_refused[2]));
+    @(negedge clk);
+    srsp_stall = 1'b0;
+    `WAIT_FOR("held snoop responses", srsp_seen.size() >= 4)
+    for (int index = 0; index < 4; index++) begin
+      s = srsp_seen.pop_front();
+      check(s.id == 8'(30 + index) && s.datamask == '0, "held snoop responses in order");
+    end
     watch_ready = 1'b0;
 
     // every slot is back in the free list
