@@ -63,42 +63,42 @@ module bk_home_db
   localparam int unsigned PUSHES = BKH_SECTORS + 1;
   localparam int unsigned HALF_BITS = BKH_SECTOR_BITS / 2;
 
-  logic [BKH_SLOT_W-1:0] ring            [  RING];
-  logic [SLOT_IDX_W-1:0] head;
-  logic [SLOT_IDX_W-1:0] tail;
-  logic [   COUNT_W-1:0] free_count;
-  logic [   COUNT_W-1:0] reserved;
-  logic [   COUNT_W-1:0] spare;
-  logic                  in_first;
+  logic [     BKH_SLOT_W-1:0] ring            [  RING];
+  logic [     SLOT_IDX_W-1:0] head;
+  logic [     SLOT_IDX_W-1:0] tail;
+  logic [        COUNT_W-1:0] free_count;
+  logic [        COUNT_W-1:0] reserved;
+  logic [        COUNT_W-1:0] spare;
+  logic                       in_first;
 
-  logic [BKH_SLOT_W-1:0] pop_list        [  POPS];
-  logic [   COUNT_W-1:0] mem_need;
-  logic [   COUNT_W-1:0] in_need;
-  logic [   COUNT_W-1:0] in_release;
-  logic [   COUNT_W-1:0] after_reserve;
-  logic                  mem_grant;
-  logic                  in_grant;
-  logic [           3:0] mem_base;
-  logic [           3:0] in_base;
-  logic [           3:0] popped;
+  logic [     BKH_SLOT_W-1:0] pop_list        [  POPS];
+  logic [        COUNT_W-1:0] mem_need;
+  logic [        COUNT_W-1:0] in_need;
+  logic [        COUNT_W-1:0] in_release;
+  logic [        COUNT_W-1:0] after_reserve;
+  logic                       mem_grant;
+  logic                       in_grant;
+  logic [                3:0] mem_base;
+  logic [                3:0] in_base;
+  logic [                3:0] popped;
 
-  logic [    AGENTS-1:0] held;
-  logic [    AGENTS-1:0] reserve_request;
-  logic [    AGENTS-1:0] reserve_pick;
-  logic [   COUNT_W-1:0] reserve_need;
-  logic                  reserve_grant;
+  logic [         AGENTS-1:0] held;
+  logic [         AGENTS-1:0] reserve_request;
+  logic [         AGENTS-1:0] reserve_pick;
+  logic [        COUNT_W-1:0] reserve_need;
+  logic                       reserve_grant;
 
-  logic [           3:0] pushed;
-  logic [BKH_SLOT_W-1:0] push_list       [PUSHES];
-  logic [    PUSHES-1:0] push_valid;
-  logic [BKH_SLOT_W-1:0] push_slot       [PUSHES];
+  logic [                3:0] pushed;
+  logic [     BKH_SLOT_W-1:0] push_list       [PUSHES];
+  logic [         PUSHES-1:0] push_valid;
+  logic [     BKH_SLOT_W-1:0] push_slot       [PUSHES];
 
-  logic                  read_wr_turn;
-  logic                  read_fire;
-  logic [SLOT_IDX_W-1:0] read_slot;
-  logic [           1:0] half_fire;
-  logic [     SLOTS-1:0] from_memory;
-  logic                  read_memory;
+  logic                       read_wr_turn;
+  logic                       read_fire;
+  logic [     SLOT_IDX_W-1:0] read_slot;
+  logic [                1:0] half_fire;
+  logic [          SLOTS-1:0] from_memory;
+  logic                       read_memory;
   logic [BKH_SECTOR_BITS-1:0] memory_data;
   logic [BKH_SECTOR_BITS-1:0] flit_data;
 

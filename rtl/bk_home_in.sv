@@ -419,12 +419,12 @@ module bk_home_in
   ));
   // an acknowledge of open sectors reaches the tables before a request reopens its id
   for (genvar a = 0; a < AGENTS; a++) begin : g_ack_order
-    logic                   pushed;
-    logic [  BKH_TXN_W-1:0] pushed_txn;
-    logic [BKH_SECTORS-1:0] pushed_open;
-    logic                   handed;
-    logic                   handed_counted;
-    int unsigned            on_way         [BKH_REQ_IDS];
+    logic                          pushed;
+    logic        [  BKH_TXN_W-1:0] pushed_txn;
+    logic        [BKH_SECTORS-1:0] pushed_open;
+    logic                          handed;
+    logic                          handed_counted;
+    int unsigned                   on_way         [BKH_REQ_IDS];
 
     assign pushed = g_agent[a].u_srsp.ack_push;
     assign pushed_txn = g_agent[a].u_srsp.ack_next.txn;
@@ -467,8 +467,9 @@ module bk_home_in
 
     a_ack_before_reuse :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arrive_valid[a] && arrive_ready[a] && !g_agent[a].u_req.record_open
-            && 32'(arrive[a].txn) < BKH_REQ_IDS |-> on_way[32'(arrive[a].txn)] == 0);
+        arrive_valid[a] && arrive_ready[a] && 32'(arrive[a].txn) < BKH_REQ_IDS
+            && g_agent[a].u_req.open_mask[32'(arrive[a].txn)] == '0
+            |-> on_way[32'(arrive[a].txn)] == 0);
   end
   a_rec_agent_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -148,7 +148,7 @@ module bk_home_in_req
   bkh_err_e                              head_code;
   logic                                  head_error;
 
-  logic              [  BKH_SECTORS-1:0] open_mask    [BKH_REQ_IDS];
+  logic              [  BKH_SECTORS-1:0] open_mask      [BKH_REQ_IDS];
   logic                                  shadow_read;
   record_t                               shadow_data;
   record_t                               old_record;
@@ -214,11 +214,10 @@ module bk_home_in_req
 
   // transaction ids: flips use 128 + line[3:0] on a closed record, other requests 0 to 127,
   // and may join an open record of the same line on sectors that are not open
-  function automatic logic clashes(input logic [BKH_TXN_W-1:0] txn,
-                                   input logic [BKH_LINE_W-1:0] line,
-                                   input logic [BKH_SECTORS-1:0] mask, input logic flip,
-                                   input logic [BKH_SECTORS-1:0] open,
-                                   input logic [BKH_LINE_W-1:0] open_line);
+  function automatic logic clashes(
+      input logic [BKH_TXN_W-1:0] txn, input logic [BKH_LINE_W-1:0] line,
+      input logic [BKH_SECTORS-1:0] mask, input logic flip, input logic [BKH_SECTORS-1:0] open,
+      input logic [BKH_LINE_W-1:0] open_line);
     if (32'(txn) >= BKH_REQ_IDS || open == '0) return 1'b0;
     return flip || (open_line != line) || ((open & mask) != '0);
   endfunction
@@ -331,8 +330,14 @@ module bk_home_in_req
   assign wait_old = !wait_fresh ? wait_record
       : (last_write && last_txn == wait_request.txn) ? last_record : shadow_data;
   assign wait_open = open_mask[RECORD_ADDR_W'(wait_request.txn)];
-  assign wait_clash = clashes(wait_request.txn, wait_request.line, wait_request.mask,
-                              wait_request.flip, wait_open, wait_old.line);
+  assign wait_clash = clashes(
+      wait_request.txn,
+      wait_request.line,
+      wait_request.mask,
+      wait_request.flip,
+      wait_open,
+      wait_old.line
+  );
   assign wait_timeout = wait_count == CLASH_COUNT_W'(CLASH_WAIT);
   assign wait_code = wait_clash ? BKH_ERR_REQ_ID : wait_request.code;
   // the error port goes to the flit register first, the wait register waits a cycle
@@ -352,8 +357,15 @@ module bk_home_in_req
       arrive.line = wait_request.line;
       arrive.mask = wait_request.mask;
       arrive.nodata = wait_request.nodata;
-      record_next = merged(wait_old, wait_open != '0, wait_request.line, wait_request.mask,
-                           wait_request.op, wait_request.nodata, wait_request.bad);
+      record_next = merged(
+        wait_old,
+        wait_open != '0,
+        wait_request.line,
+        wait_request.mask,
+        wait_request.op,
+        wait_request.nodata,
+        wait_request.bad
+      );
     end else begin
       arrive.bad = bad;
       arrive.txn = flit.txn;
@@ -361,12 +373,12 @@ module bk_home_in_req
       arrive.line = flit.line;
       arrive.mask = flit.mask;
       arrive.nodata = flit.nodata;
-      record_next = merged(old_record, record_open, flit.line, flit.mask, flit.op, flit.nodata,
-                           bad);
+      record_next =
+          merged(old_record, record_open, flit.line, flit.mask, flit.op, flit.nodata, bad);
     end
   end
 
-  assign record_write = arrive_valid && arrive_ready;
+  assign record_write   = arrive_valid && arrive_ready;
   assign record_release = arrive.op == BKH_REQ_RELEASE;
 
   // open sectors of every record; a release opens nothing
