@@ -232,14 +232,20 @@ Flow control
 bk_home takes every message off the agent channels without waiting for any other message
 of any agent, so it keeps the host's flow-control obligation of the cache specification.
 
-* ``agt_req_ready`` is low only during reset, initialization and a page-table clear, and
-  while the data buffer has no room for the data flits of a write-back. That room is freed by AXI writes
-  and by grants reading forwarded data, never by a message of an agent. Requests without
-  data are always taken, because every transaction id an agent can have open has its own
-  record.
-* ``agt_srsp_ready`` is low only during reset, initialization and a page-table clear. Room
-  for the data of
-  every sector a snoop names is reserved before the snoop is sent.
+* ``agt_req_ready`` is low only during reset, initialization and a page-table clear, while
+  the data buffer has no room for the data flits of a write-back, and for the short waits
+  below. That room is freed by AXI writes and by grants reading forwarded data, never by
+  a message of an agent. Requests without data are always taken, because every
+  transaction id an agent can have open has its own record.
+* ``agt_srsp_ready`` is low only during reset, initialization and a page-table clear, and
+  for the short waits below. Room for the data of every sector a snoop names is reserved
+  before the snoop is sent.
+* Outside these cases either ready can be low for at most 4 · ``AGENTS`` cycles at a time
+  (36 in the default configuration), while a flit waits for the data-buffer slot
+  allocation, for a data-buffer write port or for room toward the directory and the
+  tables, which the agents share in turn. These waits depend on no message of any agent.
+  The first flit of a write-back or of a snoop response with data is held for at least
+  one cycle while its slots are taken.
 * ``axi_r_ready`` and ``axi_b_ready`` are low only during reset and initialization and,
   for a few cycles, while earlier errors are being recorded. Room for every requested R
   beat is reserved before its AR.
