@@ -210,15 +210,15 @@ These items are open in release 1.0. Figures name the make target that measured 
        The read is masked by the check that the acknowledge matches a record, so no answer changes,
        but the array should be sized to a power of two or the index bounded.
    * - bk_home channel flow control
-     - The specification lets ``agt_req_ready`` fall only in reset, initialization and while
-       a write-back has no data-buffer room, and ``agt_srsp_ready`` only in reset and
-       initialization. In the RTL both can also fall while a flit waits in the ingress flit
-       register: a write-back or a snoop response with data for one cycle to take its slots
-       and up to 2 × ``agents`` cycles more while other messages use the allocation port,
-       a data flit up to 2 × ``agents`` - 1 cycles for its half write port of the data
-       buffer, and an acknowledge up to ``agents`` cycles for room in its two-entry queue.
-       A low ready therefore lasts at most 4 × ``agents`` cycles (36 at the default size),
-       whatever the agents send.
+     - The agent channels' readies can still fall outside reset, initialization, a page-table
+       clear and a write-back without data-buffer room: a write-back or a snoop response with
+       data for one cycle to take its slots and up to 2 × ``agents`` cycles more while other
+       messages use the allocation port, a data flit up to 2 × ``agents`` - 1 cycles for its
+       half write port of the data buffer, and an acknowledge up to ``agents`` cycles for room
+       in its two-entry queue, at most 4 × ``agents`` cycles in all (36 at the default size).
+       The specification now states this bound. An earlier version allowed no such wait, and
+       removing the one-cycle slot wait would need each writer to write both halves of a
+       sector in one cycle.
    * - bk_home memory error agent
      - Errors 7 and 8 are recorded with agent 0, not with the agent whose request or
        write-back the access served, because the memory requests from the tables
