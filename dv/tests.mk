@@ -494,3 +494,9 @@ HOME_TESTS += home_race_random
 home_race_random_TOP := tb_home
 home_race_random_ARGS := +test=race_random +cycles=10000
 home_race_random_SEED := 166
+
+# one agent's held response channel with more read data owed than the data buffer holds
+HOME_TESTS += home_slots_held
+home_slots_held_TOP := tb_home
+home_slots_held_ARGS := +test=slots_held
+home_slots_held_SEED := 167

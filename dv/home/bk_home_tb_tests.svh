@@ -637,6 +637,7 @@
       "ack_reuse": test_ack_reuse();
       "rsp_hold": test_rsp_hold();
       "snp_hold": test_snp_hold();
+      "slots_held": test_slots_held();
       default: $fatal(1, "no test named %s", test_name);
     endcase
     finish_test();
