@@ -348,9 +348,10 @@ package bk_home_pkg;
 
   // memory requests from the tables, completions back
   typedef struct packed {
-    logic [BKH_ENTRY_W-1:0]   entry;
-    logic [BKH_LINE_W-1:0]    line;
-    logic [BKH_SECTORS-1:0]   mask;
+    logic [BKH_ENTRY_W-1:0]                    entry;
+    logic [BKH_LINE_W-1:0]                     line;
+    logic [BKH_SECTORS-1:0]                    mask;
+    logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0]   agent;
   } bkh_mem_rd_t;
 
   typedef struct packed {
