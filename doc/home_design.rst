@@ -41,8 +41,9 @@ Units
      - ``bk_home_mem``, ``bk_home_mem_*``
      - AXI reads with an id pool freed by the last beat, writes, B matching, errors.
    * - Data buffer and responses
-     - ``bk_home_db``, ``bk_home_rsp``, ``bk_home_rsp_*``
-     - Sector slots with a free list, grants with two data flits per sector, write-back
+     - ``bk_home_db``, ``bk_home_db_room``, ``bk_home_rsp``, ``bk_home_rsp_*``
+     - Sector slots with a free list and per-agent read minimums, grants with two data
+       flits per sector, write-back
        acknowledges, per-agent response channels.
    * - Registers
      - ``bk_home_regs``
@@ -485,6 +486,21 @@ write-backs may only take slots beyond the reserved count, while a snoop respons
 its data slots from its snoop's reservation and gives back the rest. Snoop responses
 therefore never wait for room.
 
+Read data waits in its slots until the grant that carries it has left, and an agent can hold
+its response channel for any time, so the slots of memory reads are counted per agent
+(``bk_home_db_room``). Each slot of a read is charged to the agent in the record of its
+sector and given back to that agent's count when the tables free it. Every agent is owed a
+minimum of 8 slots (8 × ⌊``db_slots`` / (16 × ``agents``)⌋ when that is more), less what it
+holds. An agent may start a read while it holds no more than its minimum less 8, or while
+the free slots not reserved for snoops cover what all agents are owed plus 8. The read that
+waits in the memory unit counts as taken. The 8 leave room for the read being admitted and
+for the one picked in the cycle before, which the registered flags have not yet seen.
+
+The tables offer a sector for a memory read only when its agent has room, so a read of an
+agent without room never waits in front of the others. Agents that hold their response
+channels therefore leave every other agent at least a four-sector read at a time, and
+write-backs take slots that AXI writes give back.
+
 Memory
 ------
 
@@ -589,7 +605,7 @@ indexed by record (the wait list links and the acknowledge map), which sit behin
      - Grant and write-back acknowledge output, channel credits, per-agent queues of
        answers that need no entry
    * - ``bk_home_tt_mem``
-     - Memory read and write picks
+     - Memory read and write picks, reads only for agents with data-buffer room
    * - ``bk_home_tt_slots``
      - Data buffer slots given back, one a cycle
    * - ``bk_home_tt_pick``
@@ -918,6 +934,10 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - memory and ingress, data buffer
      - up to four slots for the sectors of a mask, given in the cycle of the request;
        ``in_alloc_release`` gives back a snoop's reservation
+   * - ``read_room``
+     - data buffer, tables
+     - per agent, room for a memory read of four sectors, registered. ``mem_alloc_agent``
+       names the agent charged for each sector, from the ``agent`` field of ``bkh_mem_rd_t``.
    * - ``mem_write``, ``half_write_*``
      - memory and ingress, data buffer
      - a whole sector of an R beat, never refused, and one half-sector flit per half

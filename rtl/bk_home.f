@@ -15,6 +15,7 @@ rtl/bk_home_dir_pick.sv
 rtl/bk_home_dir_fwd.sv
 rtl/bk_home_dir_decide.sv
 rtl/bk_home_dir.sv
+rtl/bk_home_db_room.sv
 rtl/bk_home_db.sv
 rtl/bk_home_mem_ids.sv
 rtl/bk_home_mem_rd.sv

@@ -8,10 +8,15 @@ module bk_home_db
     input logic rst_n,
 
     // slot allocation for memory reads
-    input  logic                                   mem_alloc_valid,
-    input  logic [BKH_SECTORS-1:0]                 mem_alloc_mask,
-    output logic                                   mem_alloc_ready,
-    output logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] mem_alloc_slot,
+    input  logic                                    mem_alloc_valid,
+    input  logic [BKH_SECTORS-1:0]                  mem_alloc_mask,
+    output logic                                    mem_alloc_ready,
+    output logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] mem_alloc_slot,
+    input  logic                                    mem_alloc_pending,
+    input  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] mem_alloc_agent,
+
+    // agents whose memory reads may take slots
+    output logic [AGENTS-1:0] read_room,
 
     // slot allocation for write-backs and snoop data; a snoop response takes its data slots
     // out of its snoop's reservation and gives back the rest, counted by release
@@ -211,6 +216,23 @@ module bk_home_db
       else if (in_grant) in_first <= 1'b0;
     end
   end
+
+  // slots held for each agent's grants
+  bk_home_db_room #(
+      .CFG(CFG)
+  ) u_room (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pending        (mem_alloc_pending),
+      .charge_valid   (mem_grant),
+      .charge_mask    (mem_alloc_mask),
+      .charge_slot    (mem_alloc_slot),
+      .charge_agent   (mem_alloc_agent),
+      .slot_free_valid(slot_free_valid),
+      .slot_free      (slot_free),
+      .spare          (spare),
+      .read_room      (read_room)
+  );
 
   // one sector read a cycle, the two readers take turns when both ask
   assign rsp_read_ready = rsp_read_valid && !(wr_read_valid && read_wr_turn);

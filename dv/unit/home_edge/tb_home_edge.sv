@@ -203,6 +203,9 @@ module tb_home_edge;
       .mem_alloc_mask  (mem_alloc_mask),
       .mem_alloc_ready (mem_alloc_ready),
       .mem_alloc_slot  (mem_alloc_slot),
+      .mem_alloc_pending(rd_valid),
+      .mem_alloc_agent (rd.agent),
+      .read_room       (),
       .in_alloc_valid  (in_alloc_valid),
       .in_alloc_mask   (in_alloc_mask),
       .in_alloc_release(in_alloc_release),
@@ -634,6 +637,7 @@ module tb_home_edge;
     rd.entry = 9'(entry);
     rd.line  = line;
     rd.mask  = mask;
+    rd.agent = '0;
     do @(posedge clk); while (!rd_ready);
     @(negedge clk);
     rd_valid = 1'b0;
@@ -1115,6 +1119,7 @@ module tb_home_edge;
       item.entry = 9'(index);
       item.line  = window_line(200 + index);
       item.mask  = 4'b1111;
+      item.agent = '0;
       read_queue.push_back(item);
     end
     begin

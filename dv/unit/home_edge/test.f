@@ -4,6 +4,7 @@ rtl/bk_ram_sp.sv
 rtl/bk_ram_2p.sv
 rtl/bk_fifo.sv
 rtl/bk_rr_arb.sv
+rtl/bk_home_db_room.sv
 rtl/bk_home_db.sv
 rtl/bk_home_mem_ids.sv
 rtl/bk_home_mem_rd.sv
