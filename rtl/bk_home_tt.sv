@@ -66,6 +66,9 @@ module bk_home_tt
     output logic                             slot_free_valid,
     output logic            [BKH_SLOT_W-1:0] slot_free,
 
+    // agents whose memory reads may take data-buffer slots
+    input logic [CFG.agents-1:0] read_room,
+
     // registers, snoop response errors first, then acknowledge errors
     output bkh_evt_t       evt,
     output logic     [1:0] err_valid,
@@ -635,13 +638,30 @@ module bk_home_tt
   logic [BKH_ENTRY_W-1:0] wp_entry;
   logic [BKH_SECTORS-1:0] wp_mask;
 
+  // A sector is read from memory only for an agent with room in the data buffer, so that the
+  // read of an agent without room never waits in front of the others.
+  bkh_mem_rd_t rc_room[ENTRIES];
+  logic [BKH_AGENTS_MAX-1:0] room_of;
+
+  assign room_of = BKH_AGENTS_MAX'(read_room);
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      rc_room[e] = rc[e];
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        rc_room[e].agent[s] = view[e].rec[s][BKH_REC_W-1-:BKH_AGENT_W];
+        rc_room[e].mask[s]  = rc[e].mask[s] && room_of[rc_room[e].agent[s]];
+      end
+    end
+  end
+
   bk_home_tt_mem #(
       .CFG    (CFG),
       .ENTRIES(ENTRIES)
   ) u_mem (
       .clk     (clk),
       .rst_n   (rst_n),
-      .rc      (rc),
+      .rc      (rc_room),
       .wc      (wc),
       .rp_valid(rp_valid),
       .rp_entry(rp_entry),

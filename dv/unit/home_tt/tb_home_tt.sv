@@ -128,6 +128,7 @@ module tb_home_tt;
       .short_freed     (short_freed),
       .slot_free_valid (slot_free_valid),
       .slot_free       (slot_free),
+      .read_room       ('1),
       .evt             (evt),
       .err_valid       (err_valid),
       .err             (err)
