@@ -158,6 +158,7 @@ module bk_home
   logic            [    BKH_SECTORS-1:0]                    mem_alloc_mask;
   logic                                                     mem_alloc_ready;
   logic            [    BKH_SECTORS-1:0][   BKH_SLOT_W-1:0] mem_alloc_slot;
+  logic            [         AGENTS-1:0]                    read_room;
   logic                                                     in_alloc_valid;
   logic            [    BKH_SECTORS-1:0]                    in_alloc_mask;
   logic            [                2:0]                    in_alloc_release;
@@ -332,6 +333,7 @@ module bk_home
       .short_freed     (short_freed),
       .slot_free_valid (slot_free_valid),
       .slot_free       (slot_free),
+      .read_room       (read_room),
       .evt             (evt[EVT_TT]),
       .err_valid       (err_valid[ERR_TT+:2]),
       .err             (err[ERR_TT:ERR_TT+1])
@@ -353,40 +355,43 @@ module bk_home
   bk_home_db #(
       .CFG(CFG)
   ) u_db (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .mem_alloc_valid (mem_alloc_valid),
-      .mem_alloc_mask  (mem_alloc_mask),
-      .mem_alloc_ready (mem_alloc_ready),
-      .mem_alloc_slot  (mem_alloc_slot),
-      .in_alloc_valid  (in_alloc_valid),
-      .in_alloc_mask   (in_alloc_mask),
-      .in_alloc_release(in_alloc_release),
-      .in_alloc_ready  (in_alloc_ready),
-      .in_alloc_slot   (in_alloc_slot),
-      .snoop_valid     (snoop_valid),
-      .snoop_mask      (snoop_mask),
-      .snoop_sent      (snoop_sent),
-      .snoop_open      (snoop_open),
-      .slot_free_valid (slot_free_valid),
-      .slot_free       (slot_free),
-      .in_free_valid   (in_free_valid),
-      .in_free         (in_free),
-      .mem_claim       (mem_claim),
-      .mem_write       (mem_write),
-      .mem_write_slot  (mem_write_slot),
-      .mem_write_data  (mem_write_data),
-      .half_write_valid(half_write_valid),
-      .half_write_ready(half_write_ready),
-      .half_write_slot (half_write_slot),
-      .half_write_data (half_write_data),
-      .rsp_read_valid  (rsp_read_valid),
-      .rsp_read_ready  (rsp_read_ready),
-      .rsp_read_slot   (rsp_read_slot),
-      .wr_read_valid   (wr_read_valid),
-      .wr_read_ready   (wr_read_ready),
-      .wr_read_slot    (wr_read_slot),
-      .read_data       (read_data)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .mem_alloc_valid  (mem_alloc_valid),
+      .mem_alloc_mask   (mem_alloc_mask),
+      .mem_alloc_ready  (mem_alloc_ready),
+      .mem_alloc_slot   (mem_alloc_slot),
+      .mem_alloc_pending(rd_valid),
+      .mem_alloc_agent  (rd.agent),
+      .read_room        (read_room),
+      .in_alloc_valid   (in_alloc_valid),
+      .in_alloc_mask    (in_alloc_mask),
+      .in_alloc_release (in_alloc_release),
+      .in_alloc_ready   (in_alloc_ready),
+      .in_alloc_slot    (in_alloc_slot),
+      .snoop_valid      (snoop_valid),
+      .snoop_mask       (snoop_mask),
+      .snoop_sent       (snoop_sent),
+      .snoop_open       (snoop_open),
+      .slot_free_valid  (slot_free_valid),
+      .slot_free        (slot_free),
+      .in_free_valid    (in_free_valid),
+      .in_free          (in_free),
+      .mem_claim        (mem_claim),
+      .mem_write        (mem_write),
+      .mem_write_slot   (mem_write_slot),
+      .mem_write_data   (mem_write_data),
+      .half_write_valid (half_write_valid),
+      .half_write_ready (half_write_ready),
+      .half_write_slot  (half_write_slot),
+      .half_write_data  (half_write_data),
+      .rsp_read_valid   (rsp_read_valid),
+      .rsp_read_ready   (rsp_read_ready),
+      .rsp_read_slot    (rsp_read_slot),
+      .wr_read_valid    (wr_read_valid),
+      .wr_read_ready    (wr_read_ready),
+      .wr_read_slot     (wr_read_slot),
+      .read_data        (read_data)
   );
 
   bk_home_mem #(
