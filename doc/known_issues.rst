@@ -264,12 +264,13 @@ These items are open in release 1.0. Figures name the make target that measured 
        held new requests back. With 32 eviction entries this rate means an eviction lives about
        64 cycles, most of it the snoop-invalidate round trip. The 0.8 target needs a shorter
        round trip or more eviction entries. The test is listed in ``dv/known_failing.txt``.
-   * - ``home_slots_held`` fails
-     - Read data owed to an agent that holds ``agt_rsp_ready`` low keeps its data-buffer
-       slots until the grant leaves. About 48 four-sector read-shareds of such an agent fill
-       the 192 slots, and then the memory reads and write-backs of every other agent wait,
-       against the flow-control rule of the bk_home specification. The test is listed in
-       ``dv/known_failing.txt``.
+   * - bk_home data buffer, held response channels
+     - Only the slots of memory reads are counted per agent. Snoop data and write-back data
+       that a grant to an agent takes wait in slots taken from the shared free list, so an
+       agent that holds ``agt_rsp_ready`` low while many of its reads are served from other
+       agents' caches can still fill the data buffer. The reservation of a snoop that waits
+       for ``agt_snp_ready`` also stays out of the spare count while it is held, so several
+       agents holding both channels can take more than their share.
    * - bk_home bench under Verilator
      - ``home_bench`` built by Verilator reports that a response held by the behavioural home
        changed before its ready, which the default simulator does not report for the same
