@@ -43,8 +43,7 @@ Units
    * - Data buffer and responses
      - ``bk_home_db``, ``bk_home_db_room``, ``bk_home_rsp``, ``bk_home_rsp_*``
      - Sector slots with a free list and per-agent read minimums, grants with two data
-       flits per sector, write-back
-       acknowledges, per-agent response channels.
+       flits per sector, write-back acknowledges, per-agent response channels.
    * - Registers
      - ``bk_home_regs``
      - APB registers, page table initialization, counters, error capture, interrupt.
@@ -494,7 +493,9 @@ minimum of 8 slots (8 × ⌊``db_slots`` / (16 × ``agents``)⌋ when that is mo
 holds. An agent may start a read while it holds no more than its minimum less 8, or while
 the free slots not reserved for snoops cover what all agents are owed plus 8. The read that
 waits in the memory unit counts as taken. The 8 leave room for the read being admitted and
-for the one picked in the cycle before, which the registered flags have not yet seen.
+for the one picked in the cycle before, which the registered flags have not yet seen. With
+``BKH_CFG_SMALL`` the minimums take all 24 slots, so each agent has at most one memory read
+in flight.
 
 The tables offer a sector for a memory read only when its agent has room, so a read of an
 agent without room never waits in front of the others. Agents that hold their response
