@@ -28,22 +28,26 @@ These items are open in release 1.0. Figures name the make target that measured 
        to spare. Figures of unrelated groups move by up to about 200 ps from one change to
        the next, because high fan-out nets are buffered differently.
    * - sign-off layout by unit
-     - ``make pnr`` lays out the units one at a time at full size. ``bk_regs``,
-       ``bk_maint`` and ``bk_rst_sync`` meet every figure and are proved equal. ``bk_host``
-       (first attempt) is routed with no DRC violation and meets setup with 45.6 ps, but
-       misses hold at the fast corner by 2.9 ps (TNS -115 ps) on ``srsp`` and ``hfill``
-       outputs, and its proof was not run. ``bk_mem``, ``bk_evict``, ``bk_mshr``, both tag
-       pipes, ``bk_data`` and ``bk_port`` have not been laid out, because the layouts run one
-       at a time and had not reached them. The ``bk_regs`` and ``bk_maint`` layouts are of the
-       RTL before the merge of the timing fixes, which changed only the shared package among
-       their files.
-   * - port clock latency at outputs
+     - ``make pnr`` lays out the units one at a time at full size. ``bk_regs``, ``bk_maint``,
+       ``bk_rst_sync`` and ``bk_host`` meet setup and hold at both corners, with every net
+       routed and no DRC violation, and their routed netlists are proved equal to their RTL.
+       ``bk_evict`` misses setup at the slow corner by 280.3 ps after two layouts (291.9 ps in
+       the first, on the RTL before the last change to the victim offers), and ``bk_mshr`` by
+       144.6 ps in its one layout. Their worst paths run from input to output through the
+       victim buffer, tracker and wait-order lookups that the tag pipe reads in T2
+       (``vb_look_line`` to ``vb_look``, ``flip_page`` to ``flip_page_busy``, ``wo_look_op`` to
+       ``wo_conflict``), which the rule of 40 % of the cycle for each side of a port between
+       units leaves 375 ps. Both routed netlists are proved equal to their RTL. ``bk_mem``,
+       both tag pipes, ``bk_data`` and ``bk_port`` have not been laid out.
+   * - port clock latency in the repair
      - The timer applies the port clock's early and late latency by the clock's role in a
-       check, not by corner. An output's setup check at the slow corner therefore captures on
-       the fast corner's tree arrival, and its hold check at the fast corner on the slow
-       corner's, which makes both pessimistic by the difference of the trees (about 100 ps
-       in ``bk_host``, whose hold miss is of this kind). One set of constraints cannot give the
-       port clock a latency of its own per corner in this timer.
+       check, not by corner, so the repair after the clock tree works with the slow corner's
+       tree arrival as the late latency and the fast corner's as the early one at both corners.
+       Input hold at the slow corner, input setup at the fast corner, output setup at the slow
+       corner and output hold at the fast corner are then tighter than they are, by the
+       difference of the trees, and the repair may add cells that they do not need. The final
+       report times each corner with that corner's own arrival, which gives the figures that
+       sign-off judges.
    * - port budgets between units
      - Each side of a port between two units gets 40 % of the cycle by rule. The budgets
        are not taken from the boundary slacks of a ``make synth`` run of the full design, and
@@ -85,12 +89,17 @@ These items are open in release 1.0. Figures name the make target that measured 
        to one walk of the set. An AXI write error of a walk's write-back can be recorded a
        cycle or two after done is set.
    * - error records
-     - The tracker drops an error when an acknowledge for a free entry and an AXI write
-       error arrive in the same cycle while its holding register is full (found by the
-       ``evict_track`` proof). The specification records every unexpected message once and
-       says nothing of several errors in one cycle. It also names only an acknowledge for an
-       entry not in use, while the RTL also flags one for an entry in use but not yet sent or
-       for a device line.
+     - An acknowledge error of the tracker that arrives while AXI write errors wait is
+       recorded after them, so ERR_ADDR can hold the address of a later write error where the
+       specification asks for 0. While eight or more acknowledge errors wait, no tracker entry
+       is offered, so a host that sends bad acknowledges every cycle while AXI writes fail
+       stops write-backs for that time.
+   * - victim entry offers
+     - When one victim entry is free and both pipes want it, the entry is offered to one pipe
+       and handed to the other after 16 cycles, so an operation that needs it finds it only if
+       it replays within 16 cycles (the replay interval is 6). This is asserted in the victim
+       buffer and not proved. A pipe takes two entries in consecutive cycles only when a second
+       free entry lets the offer move.
    * - counter and error checks
      - ``counters`` checks hits, misses, memory fills, victim hits and AXI read errors
        against bounds and the other counters exactly. The CNT_HI snapshot is only seen with
@@ -242,6 +251,26 @@ These items are open in release 1.0. Figures name the make target that measured 
        all four as held when it forwards the eviction to younger operations, so a request
        for a free sector of the victim in those cycles is woken at once and goes through
        the pipe again.
+   * - bk_home snoop response errors
+     - A snoop response that fails the ingress field check (error 6) and also names no snoop
+       is recorded twice, once by ingress and once by the snoop unit, where the specification
+       records a message once. A snoop response with a flit error and ``error`` set records
+       both error 6 and error 11.
+   * - bk_home answer queues
+     - The answers that need no entry (error grants of bad requests, acknowledges of refused
+       write-backs and releases) wait in a queue of 288 places per agent. An agent that keeps
+       sending bad requests while it holds ``agt_rsp_ready`` low, or reuses a write-back id
+       before its acknowledge, can overflow its own queue, which only an assertion catches.
+   * - bk_home write-backs into existing entries
+     - A request behind a write-back whose awaited entry has ended is told to wait on that
+       entry and is woken at once, which costs it one more pass through the pipe. The pipe
+       does not mark the way of such a write-back open, so when the tables open a write-back
+       entry for it on a line that has left the filter, their open-way mark names the victim
+       way until that entry's B. An agent's second write-back of the same sector within two
+       operations goes to the entry instead of being refused. The write-back moved to a new
+       entry and the forwarding of awaited sectors are shown only in the unit benches
+       (``home_tt``, ``home_dir``); the top-level test ``home_wb_owner_end`` does not reach the
+       case.
    * - bk_home directory pipe, timing
      - The pipe has not been through synthesis yet. The decision in D2 (about 30 logic
        levels from the forwarded row to the new row) and the path from the D0 pick through
