@@ -162,7 +162,10 @@ whose flip record covers another page. The other open sectors are served.
 A no-data upgrade is served sector by sector like any request, and its line is marked in
 the flip record at its first served sector. Its sectors that had to wait come back as a
 woken no-data upgrade of the agent that now owns the line, through its own record or the
-page entry, and are served rather than refused.
+page entry, and are served rather than refused. A no-data upgrade whose first open sectors
+were refused has its line marked as refused in its agent's record instead, and its sectors
+that come back are refused too, even when the owner has released the line in the meantime.
+A line is therefore never split between two flipping agents.
 
 .. list-table::
    :header-rows: 1
@@ -263,8 +266,8 @@ flip records are reset, so ``init_cycles`` must be at least ``pages / 32``. In t
 configuration the page index is the low 8 bits of the page, and pages 256 apart share an
 entry.
 
-Each agent has one flip record (busy, direction, page, 16-line mask), updated at the end of
-D2.
+Each agent has one flip record (busy, direction, page, 16-line mask and 16-line refused
+mask), updated at the end of D2.
 
 .. list-table::
    :header-rows: 1
@@ -274,7 +277,12 @@ D2.
      - Record and page entry
    * - no-data upgrade with a served sector
      - record to device on the page, line marked; the 16th line writes the page entry
-       (device, owner) and frees the record
+       (device, owner) and frees the record. A woken sector of a page already in device bias
+       on its own agent changes nothing.
+   * - no-data upgrade with refused sectors
+     - line marked refused
+   * - new no-data upgrade, before its decision
+     - refused mark of its line cleared, even when the request waits for a way or an entry
    * - release of a marked line of a flip to device
      - line unmarked, which is how an abandoned flip is undone; the record is freed with
        its last line
@@ -289,7 +297,13 @@ D2.
 A line is owned when a flip to device has marked it, or when its page is in device bias and
 the owner's flip to host has not marked it. Requests for an owned line get error grants and
 send no snoop. Only the no-data upgrade that marked the line goes on with its own sectors
-that had to wait.
+that had to wait. A line released by the owner of a device page is in host bias, and a
+no-data upgrade of another agent that is served for it marks it in that agent's record.
+
+The refused marks belong to the record's page and are kept while the record is free, until
+a no-data upgrade of another page moves the free record there and clears them. A record
+that is busy with another page takes no mark, because that agent's no-data upgrades of
+other pages are refused until its own flip ends.
 
 Forwarding
 ~~~~~~~~~~
@@ -332,12 +346,16 @@ flip records and forwarding. It compares every field of every command and error,
 fails when a sector is held by two entries or a request is never answered. The model carries
 out a write-back's awaited sectors as the tables do, so a sector whose entry has ended is held
 again. It runs four benches: the small configuration on four sets, the small configuration on
-one set, the default configuration with nine agents, and directed rounds on the small
-configuration. In each round an agent writes back a sector of its own granted transaction,
+one set, the default configuration with nine agents, directed rounds on the small configuration, and a
+directed case of two agents flipping one page. In each round an agent writes back a sector of its own granted transaction,
 the transaction ends zero to three cycles after the write-back is picked, and another agent
 asks for the sector one or two operations behind the write-back. In half of the rounds the
 write-back also carries a sector that the agent owns with no entry, so that it opens a
 write-back entry as well.
+In the directed case of two flipping agents, sectors are held for at least 100 cycles. A
+sector of a no-data upgrade refused on a device page waits across the owner's releases and
+must still get an error grant, and a line that the owner released and the other agent then
+flipped must refuse a read of a third agent.
 
 Line match and command
 ----------------------

@@ -117,7 +117,10 @@ module bk_home_dir
   logic                            self_owned;
   logic                            flip_free;
   logic                            release_owner;
+  logic                            refused_before;
   logic                            flip_take;
+  logic                            flip_new;
+  logic                            flip_refuse;
   logic                            release_take;
   logic                            page_set;
   logic                            page_set_device;
@@ -321,7 +324,10 @@ module bk_home_dir
       .self_owned     (self_owned),
       .flip_free      (flip_free),
       .release_owner  (release_owner),
+      .refused_before (refused_before),
       .flip_take      (flip_take),
+      .flip_new       (flip_new),
+      .flip_refuse    (flip_refuse),
       .release_take   (release_take),
       .page_set       (page_set),
       .page_set_device(page_set_device),
@@ -343,29 +349,32 @@ module bk_home_dir
       .CFG  (CFG),
       .ROW_W(ROW_W)
   ) u_decide (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .valid        (d2_valid),
-      .op           (d2_op),
-      .row          (d2_row),
-      .match        (d2_match),
-      .window_base  (window_base),
-      .txn_free     (txn_free),
-      .evict_free   (evict_free),
-      .wb_free      (wb_free),
-      .entry_waiting(entry_waiting),
-      .owned        (owned),
-      .self_owned   (self_owned),
-      .flip_free    (flip_free),
-      .release_owner(release_owner),
-      .flip_take    (flip_take),
-      .release_take (release_take),
-      .cmd          (decided),
-      .row_write    (row_write_next),
-      .row_next     (row_next),
-      .err_valid    (err_valid_next),
-      .err          (err_next),
-      .evt          (evt_next)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .valid         (d2_valid),
+      .op            (d2_op),
+      .row           (d2_row),
+      .match         (d2_match),
+      .window_base   (window_base),
+      .txn_free      (txn_free),
+      .evict_free    (evict_free),
+      .wb_free       (wb_free),
+      .entry_waiting (entry_waiting),
+      .owned         (owned),
+      .self_owned    (self_owned),
+      .flip_free     (flip_free),
+      .release_owner (release_owner),
+      .refused_before(refused_before),
+      .flip_take     (flip_take),
+      .flip_new      (flip_new),
+      .flip_refuse   (flip_refuse),
+      .release_take  (release_take),
+      .cmd           (decided),
+      .row_write     (row_write_next),
+      .row_next      (row_next),
+      .err_valid     (err_valid_next),
+      .err           (err_next),
+      .evt           (evt_next)
   );
 
   // D3

@@ -25,7 +25,10 @@ module bk_home_dir_decide
     input  logic self_owned,
     input  logic flip_free,
     input  logic release_owner,
+    input  logic refused_before,
     output logic flip_take,
+    output logic flip_new,
+    output logic flip_refuse,
     output logic release_take,
 
     // decision, registered into D3 by the pipe
@@ -211,9 +214,10 @@ module bk_home_dir_decide
     end
     waiting = considered & blocked;
     open_sectors = considered & ~blocked;
-    // a woken no-data upgrade goes on with the line that its first sectors took
-    refused = ((owned && !(is_flip && op.woken && self_owned)) || (is_flip && !flip_free)) ?
-        open_sectors : '0;
+    // a woken no-data upgrade goes on with the line that its first sectors took, and gets
+    // error grants again where its first sectors got them
+    refused = ((owned && !(is_flip && op.woken && self_owned)) || (is_flip && !flip_free) ||
+               (is_flip && op.woken && refused_before)) ? open_sectors : '0;
     served = open_sectors & ~refused;
   end
 
@@ -308,6 +312,8 @@ module bk_home_dir_decide
   end
 
   assign flip_take = is_flip && !is_bad && !hold && (|served);
+  assign flip_new = is_flip && !is_bad && !op.woken;
+  assign flip_refuse = is_flip && !is_bad && !hold && (|refused);
   assign release_take = is_release && !is_bad;
 
   // filter row

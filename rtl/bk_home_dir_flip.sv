@@ -20,9 +20,12 @@ module bk_home_dir_flip
     output logic self_owned,
     output logic flip_free,
     output logic release_owner,
+    output logic refused_before,
 
     // record updates at the end of D2
     input logic flip_take,
+    input logic flip_new,
+    input logic flip_refuse,
     input logic release_take,
 
     // page entry write, carried out in D3
@@ -38,11 +41,13 @@ module bk_home_dir_flip
     TO_HOST   = 1'b1
   } direction_e;
 
+  // the refused marks belong to the record's page, busy or not
   typedef struct packed {
     logic                      busy;
     direction_e                direction;
     logic [BKH_PAGE_W-1:0]     page;
     logic [BKH_PAGE_LINES-1:0] lines;
+    logic [BKH_PAGE_LINES-1:0] refused;
   } record_t;
 
   record_t                      records       [AGENTS];
@@ -54,7 +59,11 @@ module bk_home_dir_flip
   logic                         own_to_device;
   logic                         own_to_host;
   logic                         own_aborting;
+  logic                         own_page;
+  logic                         late_sector;
+  logic                         mark_write;
   logic    [BKH_PAGE_LINES-1:0] lines_next;
+  logic    [BKH_PAGE_LINES-1:0] marks_next;
 
   assign line_bit = BKH_PAGE_LINES'(1) << page_line;
   always_comb begin
@@ -95,6 +104,23 @@ module bk_home_dir_flip
   assign release_owner = (page_device && page_owner == agent && (!own.busy || own_to_host)) ||
       own_aborting;
 
+  // a line stays with the agent that took it first, so the later sectors of a refused
+  // no-data upgrade are refused even after the owner has released the line
+  assign own_page = own.page == page;
+  assign refused_before = own_page && (own.refused & line_bit) != '0;
+  assign late_sector = page_device && page_owner == agent;
+  assign mark_write = (flip_new || flip_refuse) && (!own.busy || own_page);
+
+  always_comb begin
+    marks_next = own_page ? own.refused : '0;
+    if (flip_new) begin
+      marks_next = marks_next & ~line_bit;
+    end
+    if (flip_refuse) begin
+      marks_next = marks_next | line_bit;
+    end
+  end
+
   // next state of the operation's own record
   always_comb begin
     own_next = own;
@@ -102,7 +128,7 @@ module bk_home_dir_flip
     page_set = 1'b0;
     page_set_device = 1'b0;
     page_set_owner = agent;
-    if (flip_take && page_device) begin
+    if (flip_take && late_sector) begin
       // a late sector of a flip that has already given the page to its agent
     end else if (flip_take) begin
       lines_next = (own_to_device ? own.lines : '0) | line_bit;
@@ -124,6 +150,14 @@ module bk_home_dir_flip
       own_next.lines = lines_next;
       page_set = &lines_next;
     end
+
+    if (own_next.page != own.page) begin
+      own_next.refused = '0;
+    end
+    if (mark_write) begin
+      own_next.page = page;
+      own_next.refused = marks_next;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -135,7 +169,7 @@ module bk_home_dir_flip
       for (int a = 0; a < AGENTS; a++) begin
         records[a] <= '0;
       end
-    end else if (flip_take || release_take) begin
+    end else if (flip_take || mark_write || release_take) begin
       for (int a = 0; a < AGENTS; a++) begin
         if (BKH_AGENT_W'(a) == agent) begin
           records[a] <= own_next;
@@ -149,9 +183,13 @@ module bk_home_dir_flip
   assert property (@(posedge clk) disable iff (!rst_n) !(flip_take && release_take));
   a_flip_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) flip_take |-> flip_free);
+  a_served_or_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) !(flip_take && flip_refuse));
+  a_refused_line_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_take && !flip_new |-> !refused_before);
   a_agent_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flip_take || release_take |-> 32'(agent) < AGENTS);
+      flip_take || flip_new || flip_refuse || release_take |-> 32'(agent) < AGENTS);
 
   // a line is granted to at most one flip to device
   for (genvar a = 0; a < AGENTS; a++) begin : g_exclusive

@@ -8,8 +8,10 @@ module home_dir_env
     parameter int unsigned TAGS = 6,
     parameter int unsigned FLIP_RATE = 5,
     parameter int unsigned REQ_PERCENT = 30,
+    parameter int unsigned HOLD_MIN = 4,
+    parameter bit          CLASH = 1'b0,
     // directed rounds of a write-back whose entry ends as it is decided, instead of random traffic
-    parameter bit DIRECTED = 1'b0
+    parameter bit          DIRECTED = 1'b0
 ) (
     input  logic clk,
     output logic finished,
@@ -145,6 +147,8 @@ module home_dir_env
   bit                            ref_excl    [CFG.sf_sets]  [WAYS] [BKH_SECTORS];
   bit                            page_device [int unsigned];
   int unsigned                   page_owner  [int unsigned];
+  // a line goes to the flip decided first, so a no-data upgrade refused once stays refused
+  bit                            flip_lost   [      rec_t];
   bit                            flip_busy   [     AGENTS];
   bit                            flip_to_host[     AGENTS];
   int unsigned                   flip_page   [     AGENTS];
@@ -387,7 +391,7 @@ module home_dir_env
     if (other >= 0 && other != e)
       fail($sformatf("sector %0d of line %0h held by entries %0d and %0d", s, e_line[e], other, e));
     e_held[e][s] = 1'b1;
-    e_end[e][s] = cycle + 4 + int'(rnd(40));
+    e_end[e][s] = cycle + int'(HOLD_MIN) + int'(rnd(40));
     e_wb_from[e][s] = wb_from;
   endfunction
 
@@ -624,7 +628,8 @@ module home_dir_env
       // a woken no-data upgrade goes on with a line that its own first sectors took
       self_owned = (flip_busy[agent] && !flip_to_host[agent] && flip_page[agent] == page_of(line) &&
                     flip_lines[agent][line[3:0]]) || (device_page(page_of(line)) && page_owner[page_of(line)] == agent);
-      refused = ((line_owned(agent, line, is_flip) && !(is_flip && op.woken && self_owned)) || flip_refused) ?
+      refused = ((line_owned(agent, line, is_flip) && !(is_flip && op.woken && self_owned)) || flip_refused ||
+                 (is_flip && op.woken && flip_lost.exists(rec))) ?
           open_sectors : '0;
       served = open_sectors & ~refused;
 
@@ -779,6 +784,7 @@ module home_dir_env
     end
 
     // the reference follows the command it expected
+    if (CLASH) clash_observe(op, want);
     apply_reference(op, want, line, way);
     count_served += $countones(want.serve);
     if (op.kind == BKH_OP_REQ) count_refused += $countones(want.error_grant);
@@ -855,6 +861,9 @@ module home_dir_env
       return;
     end
     if (want.action != BKH_DO_REQ || want.wait_way || want.wait_entry) return;
+    if (op.req.op == BKH_REQ_UPGRADE && op.req.nodata && want.error_grant != '0) begin
+      flip_lost[{op.req.agent, op.req.txn}] = 1'b1;
+    end
     if (way >= 0) begin
       for (int s = 0; s < BKH_SECTORS; s++) begin
         if (want.error_grant[s]) begin
@@ -863,7 +872,7 @@ module home_dir_env
         end
       end
     end
-    if (want.flip && device_page(page)) begin
+    if (want.flip && device_page(page) && page_owner[page] == agent) begin
       // a late sector of a flip that has given the page to its agent
       if (way >= 0) begin
         for (int s = 0; s < BKH_SECTORS; s++) begin
@@ -1040,6 +1049,7 @@ module home_dir_env
           if (pending[rec] == '0) begin
             pending.delete(rec);
             records.delete(rec);
+            flip_lost.delete(rec);
           end
         end
       end
@@ -1151,7 +1161,7 @@ module home_dir_env
     end
     rec = {req.agent, req.txn};
     if (records.exists(rec)) return;
-    req.bad = !DIRECTED && chance(1);
+    req.bad = !DIRECTED && !CLASH && chance(1);
     new_q[agent].push_back(req);
     if (kind != BKH_REQ_RELEASE && !req.bad) begin
       records[rec] = req;
@@ -1159,7 +1169,131 @@ module home_dir_env
     end
   endfunction
 
+  // directed case: agent 1 owns a page that agent 0 tries to flip as well
+  localparam int unsigned CLASH_PAGE = 5;
+  localparam int unsigned WAITED_LINE = 3;
+  localparam int unsigned TAKEN_LINE = 9;
+  localparam int unsigned CLASH_DONE = 11;
+
+  int clash_stage;
+  int waited_refusals;
+  int taken_refusals;
+
+  function automatic logic [BKH_LINE_W-1:0] clash_line(input int unsigned index);
+    return {BASE, BKH_WLINE_W'((CLASH_PAGE << 4) | index)};
+  endfunction
+
+  function automatic rec_t flip_rec(input int unsigned agent, input int unsigned index);
+    return {BKH_AGENT_W'(agent), BKH_TXN_W'(128 + index)};
+  endfunction
+
+  function automatic bit flips_open(input int unsigned agent);
+    for (int i = 0; i < 16; i++) begin
+      if (records.exists(flip_rec(agent, i))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit line_idle(input logic [BKH_LINE_W-1:0] line);
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      if (holder_of(line, s) >= 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit owned_by(input int unsigned agent);
+    return device_page(CLASH_PAGE) && page_owner[CLASH_PAGE] == agent;
+  endfunction
+
+  function automatic void clash_traffic();
+    case (clash_stage)
+      // agent 1 takes the page
+      0: begin
+        for (int i = 0; i < 16; i++) queue_request(1, BKH_REQ_UPGRADE, clash_line(i), '1, 1'b1, 128 + i);
+        clash_stage = 1;
+      end
+      // an error grant to agent 2 holds sector 2 of the waited line
+      1: begin
+        if (!flips_open(1) && owned_by(1) && line_idle(clash_line(WAITED_LINE))) begin
+          queue_request(2, BKH_REQ_RD_SHARED, clash_line(WAITED_LINE), 4'b0100, 1'b0, 5);
+          clash_stage = 2;
+        end
+      end
+      // agent 0 flips the line and waits for sector 2
+      2: begin
+        if (!records.exists({BKH_AGENT_W'(2), BKH_TXN_W'(5)}) && holder_of(clash_line(WAITED_LINE), 2) >= 0) begin
+          queue_request(0, BKH_REQ_UPGRADE, clash_line(WAITED_LINE), '1, 1'b1, 128 + WAITED_LINE);
+          clash_stage = 3;
+        end
+      end
+      // agent 1 hands the page back while sector 2 still waits
+      3: begin
+        if (records.exists(flip_rec(0, WAITED_LINE)) && pending[flip_rec(0, WAITED_LINE)] != '1) begin
+          if (pending[flip_rec(0, WAITED_LINE)] != 4'b0100) fail("the clashing no-data upgrade did not wait on sector 2");
+          for (int i = 0; i < 16; i++) queue_request(1, BKH_REQ_RELEASE, clash_line(i), '1, 1'b0, 128 + i);
+          clash_stage = 4;
+        end
+      end
+      4: begin
+        if (!device_page(CLASH_PAGE) && new_q[1].size() == 0) clash_stage = 5;
+      end
+      // agent 1 takes the page again and releases one line
+      5: begin
+        if (!records.exists(flip_rec(0, WAITED_LINE))) begin
+          for (int i = 0; i < 16; i++) queue_request(1, BKH_REQ_UPGRADE, clash_line(i), '1, 1'b1, 128 + i);
+          clash_stage = 6;
+        end
+      end
+      6: begin
+        if (!flips_open(1) && owned_by(1) && line_idle(clash_line(TAKEN_LINE))) begin
+          queue_request(1, BKH_REQ_RELEASE, clash_line(TAKEN_LINE), '1, 1'b0, 128 + TAKEN_LINE);
+          clash_stage = 7;
+        end
+      end
+      // agent 0 flips the released line, and agent 2 reads it
+      7: begin
+        if (flip_busy[1] && flip_to_host[1] && flip_lines[1][TAKEN_LINE]) begin
+          queue_request(0, BKH_REQ_UPGRADE, clash_line(TAKEN_LINE), '1, 1'b1, 128 + TAKEN_LINE);
+          clash_stage = 8;
+        end
+      end
+      8: begin
+        if (!records.exists(flip_rec(0, TAKEN_LINE))) begin
+          queue_request(2, BKH_REQ_RD_SHARED, clash_line(TAKEN_LINE), '1, 1'b0, 6);
+          clash_stage = 9;
+        end
+      end
+      // both agents release
+      9: begin
+        if (!records.exists({BKH_AGENT_W'(2), BKH_TXN_W'(6)})) begin
+          queue_request(0, BKH_REQ_RELEASE, clash_line(TAKEN_LINE), '1, 1'b0, 128 + TAKEN_LINE);
+          for (int i = 0; i < 16; i++) begin
+            if (i != TAKEN_LINE) queue_request(1, BKH_REQ_RELEASE, clash_line(i), '1, 1'b0, 128 + i);
+          end
+          clash_stage = 10;
+        end
+      end
+      10: begin
+        if (!device_page(CLASH_PAGE) && !flip_busy[0] && !flip_busy[1]) clash_stage = CLASH_DONE;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void clash_observe(input bkh_op_t op, input bkh_dir_cmd_t want);
+    if (op.kind != BKH_OP_REQ) return;
+    if (op.req.agent == 0 && op.woken && op.req.nodata && op.req.line == clash_line(WAITED_LINE)) begin
+      if (clash_stage < 5) fail("the waiting sector came back before the owner released the page");
+      waited_refusals += $countones(want.error_grant);
+    end
+    if (op.req.agent == 2 && op.req.txn == 6) taken_refusals += $countones(want.error_grant);
+  endfunction
+
   function automatic void make_traffic();
+    if (CLASH) begin
+      clash_traffic();
+      return;
+    end
     for (int a = 0; a < AGENTS; a++) begin
       // plain requests
       if (new_q[a].size() < 2 && chance(REQ_PERCENT)) begin
@@ -1476,6 +1610,9 @@ module home_dir_env
     script_state = 0;
     script_holder = -1;
     script_done = 1'b0;
+    clash_stage = 0;
+    waited_refusals = 0;
+    taken_refusals = 0;
     rst_n = 1'b0;
     pt_init = 1'b0;
     init_done = 1'b0;
@@ -1572,6 +1709,10 @@ module home_dir_env
                        count_wb_entry, ROUNDS / 2));
       end
       if (count_wb_orphans == 0) fail("no directed write-back found its entry ended");
+    end
+    if (CLASH && (clash_stage != CLASH_DONE || waited_refusals != 1 || taken_refusals != 4)) begin
+      fail($sformatf("directed clash ended at stage %0d with %0d and %0d refused sectors, want %0d, 1 and 4",
+                     clash_stage, waited_refusals, taken_refusals, CLASH_DONE));
     end
     finished = 1'b1;
   end

@@ -2,8 +2,8 @@ module tb_home_dir;
   import bk_home_pkg::*;
 
   logic clk;
-  int   errors  [4];
-  logic finished[4];
+  int   errors  [5];
+  logic finished[5];
 
   initial begin
     clk = 1'b0;
@@ -63,10 +63,25 @@ module tb_home_dir;
       .errors  (errors[3])
   );
 
+  // two agents flip one page, with long sector lifetimes so that a sector waits across the owner's releases
+  home_dir_env #(
+      .CFG        (BKH_CFG_SMALL),
+      .SEED       (41),
+      .CYCLES     (3000),
+      .REQ_PERCENT(0),
+      .FLIP_RATE  (0),
+      .HOLD_MIN   (100),
+      .CLASH      (1'b1)
+  ) u_clash (
+      .clk     (clk),
+      .finished(finished[4]),
+      .errors  (errors[4])
+  );
+
   initial begin
     repeat (2) @(posedge clk);
     fork
-      wait (finished[0] && finished[1] && finished[2] && finished[3]);
+      wait (finished[0] && finished[1] && finished[2] && finished[3] && finished[4]);
       begin
         #20000000;
         $fatal(1, "timeout");
