@@ -787,6 +787,18 @@ module bk_home_tb_agent
       snp_ready <= 1'b0;
       srsp_valid <= 1'b0;
       srsp <= '0;
+    end else if (manual[AGENT]) begin
+      if (req_valid && req_ready) void'(manual_req[AGENT].pop_front());
+      if (rsp_valid && rsp_ready) manual_rsp[AGENT].push_back(rsp);
+      if (snp_valid && snp_ready) manual_snp[AGENT].push_back(snp);
+      if (srsp_valid && srsp_ready) void'(manual_srsp[AGENT].pop_front());
+      open_work[AGENT] = manual_req[AGENT].size() + manual_srsp[AGENT].size();
+      req_valid <= manual_req[AGENT].size() != 0;
+      req <= manual_req[AGENT].size() != 0 ? manual_req[AGENT][0] : '0;
+      rsp_ready <= 1'b1;
+      snp_ready <= 1'b1;
+      srsp_valid <= manual_srsp[AGENT].size() != 0;
+      srsp <= manual_srsp[AGENT].size() != 0 ? manual_srsp[AGENT][0] : '0;
     end else begin
       k = knobs[AGENT];
 

@@ -200,6 +200,13 @@ package bk_home_tb_pkg;
 
   command_t commands[AGENTS_MAX][$];
 
+  // a test that takes an agent's channels over queues the flits to send and finds what the home sent
+  bit                 manual[AGENTS_MAX];
+  bk_home_req_flit_t  manual_req[AGENTS_MAX][$];
+  bk_home_srsp_flit_t manual_srsp[AGENTS_MAX][$];
+  bk_home_rsp_flit_t  manual_rsp[AGENTS_MAX][$];
+  bk_home_snp_t       manual_snp[AGENTS_MAX][$];
+
   function automatic void order(input int agent, input command_kind_e kind, input logic [BKH_LINE_W-1:0] line,
                                 input logic [3:0] mask = 4'h1, input bkh_req_op_e op = BKH_REQ_RD_SHARED,
                                 input int agent_field = -1);
