@@ -638,6 +638,19 @@
       "rsp_hold": test_rsp_hold();
       "snp_hold": test_snp_hold();
       "slots_held": test_slots_held();
+      "ready_under_load": test_ready_under_load(cycles);
+      "release_answers": begin
+        test_release_answers();
+        flow_finish();
+      end
+      "inv_kept": begin
+        test_inv_kept();
+        flow_finish();
+      end
+      "error_pairs": begin
+        test_error_pairs();
+        flow_finish();
+      end
       default: $fatal(1, "no test named %s", test_name);
     endcase
     finish_test();

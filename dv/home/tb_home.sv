@@ -188,5 +188,6 @@ module tb_home
   `include "bk_home_tb_cases.svh"
   `include "bk_home_tb_tests_order.svh"
   `include "bk_home_tb_tests_slots.svh"
+  `include "bk_home_tb_tests_flow.svh"
 
 endmodule
