@@ -503,7 +503,7 @@ home_slots_held_SEED := 167
 # flow control under a full transaction table, flit errors, and errors that arrive together
 HOME_TESTS += home_ready_under_load
 home_ready_under_load_TOP := tb_home
-home_ready_under_load_ARGS := +test=ready_under_load +cycles=6000 +max_cycles=40000
+home_ready_under_load_ARGS := +test=ready_under_load +cycles=15000 +max_cycles=60000
 home_ready_under_load_TIMEOUT := 1500
 home_ready_under_load_SEED := 161
 

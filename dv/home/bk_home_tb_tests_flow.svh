@@ -109,6 +109,7 @@
   end
 
   function automatic void flow_report();
+    int worst;
     for (int a = 0; a < AGENTS; a++) begin
       flow_end(a, FLOW_REQ);
       flow_end(a, FLOW_SRSP);
@@ -124,11 +125,10 @@
     figure("flow_worst_req_wait", real'(flow_worst[FLOW_REQ]));
     figure("flow_worst_srsp_wait", real'(flow_worst[FLOW_SRSP]));
     figure("flow_worst_writeback_wait", real'(flow_worst_writeback));
+    worst = flow_worst[FLOW_SRSP] > flow_worst[FLOW_REQ] ? FLOW_SRSP : FLOW_REQ;
     expect_that(flow_violations == 0,
-                $sformatf("%0d waits on a low ready longer than %0d cycles that the flow control rules do not allow, longest %0d cycles: %s",
-                          flow_violations, flow_limit, flow_worst[FLOW_SRSP] > flow_worst[FLOW_REQ] ?
-                          flow_worst[FLOW_SRSP] : flow_worst[FLOW_REQ],
-                          flow_worst_what[flow_worst[FLOW_SRSP] > flow_worst[FLOW_REQ] ? FLOW_SRSP : FLOW_REQ]));
+                $sformatf("ready low up to %0d cycles with a flit valid where the flow control rules allow %0d, %0d such waits, longest %s",
+                          flow_worst[worst], flow_limit, flow_violations, flow_worst_what[worst]));
   endfunction
 
   // completion bound with the bench's open requests and memory latency
