@@ -108,6 +108,25 @@
     end
   end
 
+  // the memory side: R and B are refused only in initialization and while errors are recorded
+  int     memory_since_reset;
+  int     memory_run[2];
+  int     memory_worst[2];
+  longint memory_low[2];
+
+  always @(posedge clk) begin
+    automatic bit stalled[2] = '{axi_r_valid && !axi_r_ready, axi_b_valid && !axi_b_ready};
+    memory_since_reset <= rst_n ? memory_since_reset + 1 : 0;
+    if (flow_watch && rst_n && memory_since_reset > CFG.init_cycles + 4)
+      for (int channel = 0; channel < 2; channel++) begin
+        if (stalled[channel]) begin
+          memory_run[channel]++;
+          memory_low[channel]++;
+          if (memory_run[channel] > memory_worst[channel]) memory_worst[channel] = memory_run[channel];
+        end else memory_run[channel] = 0;
+      end
+  end
+
   function automatic void flow_report();
     int worst;
     for (int a = 0; a < AGENTS; a++) begin
@@ -125,10 +144,15 @@
     figure("flow_worst_req_wait", real'(flow_worst[FLOW_REQ]));
     figure("flow_worst_srsp_wait", real'(flow_worst[FLOW_SRSP]));
     figure("flow_worst_writeback_wait", real'(flow_worst_writeback));
+    $display("%s: axi_r_ready low %0d cycles with a beat valid, longest %0d; axi_b_ready low %0d cycles, longest %0d",
+             test_name, memory_low[0], memory_worst[0], memory_low[1], memory_worst[1]);
     worst = flow_worst[FLOW_SRSP] > flow_worst[FLOW_REQ] ? FLOW_SRSP : FLOW_REQ;
     expect_that(flow_violations == 0,
                 $sformatf("ready low up to %0d cycles with a flit valid where the flow control rules allow %0d, %0d such waits, longest %s",
                           flow_worst[worst], flow_limit, flow_violations, flow_worst_what[worst]));
+    expect_that(memory_low[0] == 0 && memory_low[1] == 0,
+                $sformatf("axi_r_ready low %0d cycles (longest %0d) and axi_b_ready %0d (longest %0d) with a beat valid and no error recorded",
+                          memory_low[0], memory_worst[0], memory_low[1], memory_worst[1]));
   endfunction
 
   // completion bound with the bench's open requests and memory latency
