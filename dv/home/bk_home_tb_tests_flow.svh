@@ -363,72 +363,150 @@
     return item;
   endfunction
 
+  task automatic check_bad_request(input int agent, input bad_request_t item);
+    int txn = int'(item.flit.txn);
+    int answers = 0;
+    bk_home_rsp_flit_t head;
+    int flits;
+    bit data_ok;
+    logic [31:0] count_before;
+    logic [31:0] status;
+    logic [31:0] count;
+    logic [BKH_ADDR_W-1:0] address;
+    clear_errors(count_before);
+    @(negedge clk) manual_req[agent].push_back(item.flit);
+    repeat (100) @(posedge clk);
+    expect_that(manual_req[agent].size() == 0, $sformatf("%s never taken", item.name));
+
+    while (take_message(agent, '0, head, flits, data_ok)) begin
+      string seen = head.op == BKH_RSP_WB_ACK ? $sformatf("a write-back acknowledge of txn %0d", head.txn) :
+          $sformatf("a grant of txn %0d status %s granted %b excl %b datamask %b", head.txn,
+                    head.status == BKH_ERR ? "ERR" : "OK", head.granted, head.excl, head.datamask);
+      answers++;
+      if (item.answer == ANSWER_WB_ACK)
+        expect_that(head.op == BKH_RSP_WB_ACK && int'(head.txn) == txn && flits == 1,
+                    $sformatf("%s (error %0d) needs a write-back acknowledge, seen %s in %0d flits", item.name,
+                              item.code, seen, flits));
+      else
+        expect_that(head.op == BKH_RSP_GRANT && int'(head.txn) == txn && head.status == BKH_ERR &&
+                    head.granted == item.flit.mask && head.excl == 0 && head.datamask == 0 && flits == 1,
+                    $sformatf("%s (error %0d) needs an error grant of %b, seen %s in %0d flits", item.name,
+                              item.code, item.flit.mask, seen, flits));
+      // every grant is acknowledged, so a wrong one leaves nothing open
+      if (head.op == BKH_RSP_GRANT && head.granted != 0) begin
+        @(negedge clk) manual_srsp[agent].push_back(manual_ack(agent, int'(head.txn), head.granted));
+        repeat (40) @(posedge clk);
+      end
+    end
+    expect_that(answers == (item.answer == ANSWER_NONE ? 0 : 1), $sformatf("%s answered %0d times, expected %0d",
+                                                                         item.name, answers, item.answer != 0));
+    for (int a = 0; a < AGENTS; a++)
+      expect_that(manual_rsp[a].size() == 0 && manual_snp[a].size() == 0,
+                  $sformatf("%s: agent %0d sent %0d response and %0d snoop flits", item.name, a,
+                            manual_rsp[a].size(), manual_snp[a].size()));
+
+    read_first_error(status, count, address);
+    expect_that(status[item.code] && count == count_before + 1,
+                $sformatf("%s: ERR_STATUS %h and ERR_COUNT %0d more, expected error %0d once", item.name, status,
+                          count - count_before, item.code));
+    expect_that(first_error_is(status, address, item.code, agent, item.address),
+                $sformatf("%s: first error code %0d agent %0d address %h, expected %0d, %0d and %h", item.name,
+                          status[19:16], status[23:20], address, item.code, agent, item.address));
+  endtask
+
   task automatic test_release_answers();
     int agent = AGENTS > 6 ? 6 : AGENTS - 1;
+    int other = agent == 0 ? 1 : 0;
+    logic [BKH_LINE_W-1:0] page = window_line(9216);
     bad_request_t items[$];
+    bad_request_t item;
+    logic [15:0] granted[BKH_PAGE_LINES];
+    logic [31:0] count_before;
+    logic [31:0] count;
+    logic [31:0] status;
+    bit ok;
     take_over();
 
-    // the zero masks go last, because a zero mask trips more than the answer
     items.push_back(bad_request(agent, 0, 0, 4'b1010, BKH_ERR_FLIT));
     for (int mask = 1; mask < 15; mask++)
       if (mask != 10) items.push_back(bad_request(agent, items.size(), 0, 4'(mask), BKH_ERR_FLIT));
     items.push_back(bad_request(agent, items.size(), 0, 4'hf, BKH_ERR_AGENT));
     items.push_back(bad_request(agent, items.size(), 0, 4'hf, BKH_ERR_WINDOW));
     for (int mask = 1; mask < 15; mask++) items.push_back(bad_request(agent, items.size(), 1, 4'(mask), BKH_ERR_FLIT));
-    items.push_back(bad_request(agent, items.size(), 0, 4'b0000, BKH_ERR_FLIT));
-    items.push_back(bad_request(agent, items.size(), 1, 4'b0000, BKH_ERR_FLIT));
+    foreach (items[n]) check_bad_request(agent, items[n]);
 
-    foreach (items[n]) begin
-      bad_request_t item = items[n];
-      int txn = int'(item.flit.txn);
-      int answers = 0;
+    // the agent owns a page in device bias, and a release in error leaves its line owned
+    for (int i = 0; i < BKH_PAGE_LINES; i++) begin
+      bk_home_req_flit_t flit = manual_request(agent, BKH_REQ_UPGRADE, BKH_FLIP_TXN_BASE + i, page + BKH_LINE_W'(i), 4'hf);
+      flit.nodata = 1'b1;
+      @(negedge clk) manual_req[agent].push_back(flit);
+      granted[i] = '0;
+    end
+    for (int waited = 0; waited < 4000; waited++) begin
       bk_home_rsp_flit_t head;
       int flits;
       bit data_ok;
-      logic [31:0] count_before;
-      logic [31:0] status;
-      logic [31:0] count;
-      logic [BKH_ADDR_W-1:0] address;
-      clear_errors(count_before);
-      @(negedge clk) manual_req[agent].push_back(item.flit);
-      repeat (100) @(posedge clk);
-      expect_that(manual_req[agent].size() == 0, $sformatf("%s never taken", item.name));
-
+      @(negedge clk);
       while (take_message(agent, '0, head, flits, data_ok)) begin
-        string seen = head.op == BKH_RSP_WB_ACK ? $sformatf("a write-back acknowledge of txn %0d", head.txn) :
-            $sformatf("a grant of txn %0d status %s granted %b excl %b datamask %b", head.txn,
-                      head.status == BKH_ERR ? "ERR" : "OK", head.granted, head.excl, head.datamask);
-        answers++;
-        if (item.answer == ANSWER_WB_ACK)
-          expect_that(head.op == BKH_RSP_WB_ACK && int'(head.txn) == txn && flits == 1,
-                      $sformatf("%s (error %0d) needs a write-back acknowledge, seen %s in %0d flits", item.name,
-                                item.code, seen, flits));
-        else
-          expect_that(head.op == BKH_RSP_GRANT && int'(head.txn) == txn && head.status == BKH_ERR &&
-                      head.granted == item.flit.mask && head.excl == 0 && head.datamask == 0 && flits == 1,
-                      $sformatf("%s (error %0d) needs an error grant of %b, seen %s in %0d flits", item.name,
-                                item.code, item.flit.mask, seen, flits));
-        // every grant is acknowledged, so a wrong one leaves nothing open
-        if (head.op == BKH_RSP_GRANT && head.granted != 0) begin
-          @(negedge clk) manual_srsp[agent].push_back(manual_ack(agent, int'(head.txn), head.granted));
-          repeat (40) @(posedge clk);
+        int index = int'(head.txn) - BKH_FLIP_TXN_BASE;
+        expect_that(head.op == BKH_RSP_GRANT && index >= 0 && index < BKH_PAGE_LINES && head.status == BKH_OK &&
+                    head.excl == head.granted && head.datamask == 0,
+                    $sformatf("flip of an idle page: op %0d txn %0d status %0d granted %b excl %b datamask %b", head.op,
+                              head.txn, head.status, head.granted, head.excl, head.datamask));
+        if (head.op == BKH_RSP_GRANT && index >= 0 && index < BKH_PAGE_LINES) begin
+          granted[index] |= 16'(head.granted);
+          manual_srsp[agent].push_back(manual_ack(agent, int'(head.txn), head.granted));
         end
       end
-      expect_that(answers == (item.answer == ANSWER_NONE ? 0 : 1), $sformatf("%s answered %0d times, expected %0d",
-                                                                           item.name, answers, item.answer != 0));
-      for (int a = 0; a < AGENTS; a++)
-        expect_that(manual_rsp[a].size() == 0 && manual_snp[a].size() == 0,
-                    $sformatf("%s: agent %0d sent %0d response and %0d snoop flits", item.name, a,
-                              manual_rsp[a].size(), manual_snp[a].size()));
-
-      read_first_error(status, count, address);
-      expect_that(status[item.code] && count == count_before + 1,
-                  $sformatf("%s: ERR_STATUS %h and ERR_COUNT %0d more, expected error %0d once", item.name, status,
-                            count - count_before, item.code));
-      expect_that(first_error_is(status, address, item.code, agent, item.address),
-                  $sformatf("%s: first error code %0d agent %0d address %h, expected %0d, %0d and %h", item.name,
-                            status[19:16], status[23:20], address, item.code, agent, item.address));
+      ok = 1;
+      for (int i = 0; i < BKH_PAGE_LINES; i++) ok &= granted[i] == 16'hf;
+      if (ok && manual_srsp[agent].size() == 0) break;
     end
+    expect_that(ok, "flip of an idle page never granted on every line");
+    repeat (40) @(posedge clk);
+
+    item.flit = manual_request(agent, BKH_REQ_RELEASE, BKH_FLIP_TXN_BASE + 5, page + BKH_LINE_W'(5), 4'b1010);
+    item.code = BKH_ERR_FLIT;
+    item.answer = ANSWER_WB_ACK;
+    item.address = {page + BKH_LINE_W'(5), 8'h00};
+    item.name = $sformatf("release of an owned line, txn %0d mask 1010", BKH_FLIP_TXN_BASE + 5);
+    check_bad_request(agent, item);
+
+    clear_errors(count_before);
+    @(negedge clk) manual_req[other].push_back(manual_request(other, BKH_REQ_RD_SHARED, 3, page + BKH_LINE_W'(5), 4'b0001));
+    wait_rsp(other, 1, 400);
+    if (manual_rsp[other].size() != 0) begin
+      bk_home_rsp_flit_t head = manual_rsp[other].pop_front();
+      expect_that(head.op == BKH_RSP_GRANT && head.status == BKH_ERR && head.granted == 4'b0001 && head.last,
+                  $sformatf("read-shared of a line still owned after a release in error: op %0d status %0d granted %b, expected an error grant",
+                            head.op, head.status, head.granted));
+      while (manual_rsp[other].size() != 0) void'(manual_rsp[other].pop_front());
+      @(negedge clk) manual_srsp[other].push_back(manual_ack(other, 3, head.granted));
+    end else expect_that(0, "read-shared of a line still owned after a release in error not answered");
+    repeat (40) @(posedge clk);
+    read_errors(status, count);
+    expect_that(count == count_before, $sformatf("%0d errors for a request of an owned line", count - count_before));
+
+    // the proper releases end the ownership
+    for (int i = 0; i < BKH_PAGE_LINES; i++)
+      @(negedge clk) manual_req[agent].push_back(manual_request(agent, BKH_REQ_RELEASE, BKH_FLIP_TXN_BASE + i,
+                                                                page + BKH_LINE_W'(i), 4'hf));
+    wait_rsp(agent, BKH_PAGE_LINES, 2000);
+    expect_that(manual_rsp[agent].size() == BKH_PAGE_LINES, $sformatf("%0d of 16 releases answered",
+                                                                      manual_rsp[agent].size()));
+    for (int i = 0; i < manual_rsp[agent].size(); i++)
+      expect_that(manual_rsp[agent][i].op == BKH_RSP_WB_ACK, $sformatf("release of line %0d answered by op %0d", i,
+                                                                       manual_rsp[agent][i].op));
+    manual_rsp[agent].delete();
+    @(negedge clk) manual_req[other].push_back(manual_request(other, BKH_REQ_RD_SHARED, 4, page + BKH_LINE_W'(5), 4'b0001));
+    manual_serve(other, 4, page + BKH_LINE_W'(5), 4'b0001, "read-shared after the releases", ok);
+    repeat (40) @(posedge clk);
+    read_errors(status, count);
+    expect_that(count == count_before, $sformatf("%0d errors from the releases and the read", count - count_before));
+
+    // the zero masks go last, because a zero mask trips more than the answer
+    check_bad_request(agent, bad_request(agent, 40, 0, 4'b0000, BKH_ERR_FLIT));
+    check_bad_request(agent, bad_request(agent, 41, 1, 4'b0000, BKH_ERR_FLIT));
   endtask
 
   // kept_s in the answer to a snoop-invalidate is a flit error, and the answer counts as I without data
