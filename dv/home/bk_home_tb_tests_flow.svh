@@ -137,7 +137,8 @@
       $display("%s: %0d cycles of a low ready with a flit valid, %s", test_name, flow_low[kind],
                flow_kind_name(kind));
     for (int bucket = 0; bucket < FLOW_BUCKETS; bucket++)
-      $display("%s: %0d waits not allowed of %0d%s cycles", test_name, flow_histogram[bucket], 1 << bucket,
+      $display("%s: %0d waits under a request without data or a snoop-response flit of %0d%s cycles", test_name,
+               flow_histogram[bucket], 1 << bucket,
                bucket == FLOW_BUCKETS - 1 ? " or more" : $sformatf(" to %0d", (2 << bucket) - 1));
     for (int channel = 0; channel < 2; channel++)
       if (flow_worst[channel] > 0) $display("%s: longest: %s", test_name, flow_worst_what[channel]);
