@@ -581,6 +581,7 @@
     int                    port;
     int                    code;
     bit                    on_srsp;
+    bit                    on_memory;
     bk_home_req_flit_t     req;
     bk_home_srsp_flit_t    srsp;
     logic [BKH_ADDR_W-1:0] address;
@@ -590,9 +591,10 @@
   function automatic fault_t make_fault(input string kind, input int port, input logic [BKH_LINE_W-1:0] line);
     fault_t fault;
     int txn = BKH_FLIP_TXN_BASE + int'(line[3:0]);
-    fault.name = $sformatf("%s on port %0d", kind, port);
+    fault.name = kind == "write response of no write" ? kind : $sformatf("%s on port %0d", kind, port);
     fault.port = port;
     fault.on_srsp = 0;
+    fault.on_memory = 0;
     fault.req = '0;
     fault.srsp = '0;
     fault.address = {line, 8'h00};
@@ -635,6 +637,11 @@
         fault.req = manual_request(port, BKH_REQ_RD_OWN, 30 + port, outside, 4'b1000);
         fault.answer = ANSWER_ERROR_GRANT;
       end
+      "write response of no write": begin
+        fault.code = BKH_ERR_AXI_ID;
+        fault.on_memory = 1;
+        fault.address = '0;
+      end
       default: begin
         fault.code = BKH_ERR_RELEASE;
         fault.req = manual_request(port, BKH_REQ_RELEASE, txn, line, 4'hf);
@@ -644,21 +651,25 @@
     return fault;
   endfunction
 
+  // a B whose id has no write outstanding, as nothing is written while the pairs run
   function automatic void present_fault(input fault_t fault);
-    if (fault.on_srsp) manual_srsp[fault.port].push_back(fault.srsp);
+    if (fault.on_memory) memory.b_q.push_back('{id: 50, failed: 0, order: 0});
+    else if (fault.on_srsp) manual_srsp[fault.port].push_back(fault.srsp);
     else manual_req[fault.port].push_back(fault.req);
   endfunction
 
   task automatic test_error_pairs();
-    string first_kind[7] = '{"stray snoop response", "unmatched acknowledge", "zero mask", "txn above 143",
-                             "read-shared with another agent field", "txn above 143", "release of a line not owned"};
-    int first_port[7] = '{0, 2, 4, 1, 3, 2, 0};
-    string second_kind[7] = '{"unmatched acknowledge", "unmatched acknowledge", "unmatched acknowledge", "zero mask",
-                              "read-own outside the window", "stray snoop response", "unmatched acknowledge"};
-    int second_port[7] = '{5, 3, 7, 8, 6, 2, 1};
+    string first_kind[9] = '{"stray snoop response", "unmatched acknowledge", "zero mask", "txn above 143",
+                             "read-shared with another agent field", "txn above 143", "release of a line not owned",
+                             "write response of no write", "write response of no write"};
+    int first_port[9] = '{0, 2, 4, 1, 3, 2, 0, 0, 0};
+    string second_kind[9] = '{"unmatched acknowledge", "unmatched acknowledge", "unmatched acknowledge", "zero mask",
+                              "read-own outside the window", "stray snoop response", "unmatched acknowledge",
+                              "unmatched acknowledge", "stray snoop response"};
+    int second_port[9] = '{5, 3, 7, 8, 6, 2, 1, 4, 7};
     int run = 0;
     take_over();
-    for (int pair = 0; pair < 7; pair++)
+    for (int pair = 0; pair < 9; pair++)
       for (int offset = -3; offset <= 3; offset++) begin
         fault_t faults[2];
         int lead = offset >= 0 ? 0 : 1;
@@ -688,7 +699,7 @@
           bit data_ok;
           int port = faults[f].port;
           int txn = int'(faults[f].req.txn);
-          expect_that(manual_req[port].size() == 0 && manual_srsp[port].size() == 0,
+          expect_that(manual_req[port].size() == 0 && manual_srsp[port].size() == 0 && memory.b_q.size() == 0,
                       $sformatf("%s: the %s was not taken", name, faults[f].name));
           if (faults[f].answer == ANSWER_NONE) continue;
           if (!take_message(port, '0, head, flits, data_ok)) begin
@@ -721,7 +732,8 @@
                     $sformatf("ERR_STATUS codes %h and ERR_COUNT +%0d, expected %h and +2, for %s", {status[12:1], 1'b0},
                               count - count_before, codes, name));
         for (int f = 0; f < 2; f++)
-          captured |= first_error_is(status, address, faults[f].code, faults[f].port, faults[f].address);
+          captured |= first_error_is(status, address, faults[f].code, faults[f].on_memory ? int'(status[23:20]) :
+                                     faults[f].port, faults[f].address);
         expect_that(captured, $sformatf("%s: first error code %0d agent %0d address %h is neither's", name,
                                         status[19:16], status[23:20], address));
       end
