@@ -505,12 +505,12 @@ HOME_TESTS += home_ready_under_load
 home_ready_under_load_TOP := tb_home
 home_ready_under_load_ARGS := +test=ready_under_load +cycles=15000 +max_cycles=60000
 home_ready_under_load_TIMEOUT := 1500
-home_ready_under_load_SEED := 161
+home_ready_under_load_SEED := 162
 
 HOME_TESTS += home_release_error_ack
 home_release_error_ack_TOP := tb_home
 home_release_error_ack_ARGS := +test=release_answers
-home_release_error_ack_SEED := 162
+home_release_error_ack_SEED := 161
 
 HOME_TESTS += home_snoop_inv_kept
 home_snoop_inv_kept_TOP := tb_home

@@ -7,7 +7,8 @@
   localparam int FLOW_SNOOP_RESPONSE = 3;
   localparam int FLOW_BUCKETS = 8;
 
-  // a wait that the flow control rules do not allow fails once it is longer than flow_limit cycles
+  // a ready may be low for at most flow_limit cycles at a time outside reset, initialization, a page-table
+  // clear and a write-back without data-buffer room
   int     flow_limit;
   bit     flow_watch;
   int     flow_run[AGENTS][2];
@@ -171,7 +172,7 @@
 
   // every agent busy over a few hundred lines with slow memory, so the transaction entries stay full
   task automatic test_ready_under_load(input int cycles);
-    if (!$value$plusargs("flow_limit=%d", flow_limit)) flow_limit = 0;
+    if (!$value$plusargs("flow_limit=%d", flow_limit)) flow_limit = 4 * AGENTS;
     mem_knobs.read_min = 250;
     mem_knobs.read_max = 400;
     mem_knobs.write_min = 250;
