@@ -500,24 +500,25 @@ HOME_TESTS += home_slots_held
 home_slots_held_TOP := tb_home
 home_slots_held_ARGS := +test=slots_held
 home_slots_held_SEED := 167
+
 # flow control under a full transaction table, flit errors, and errors that arrive together
 HOME_TESTS += home_ready_under_load
 home_ready_under_load_TOP := tb_home
 home_ready_under_load_ARGS := +test=ready_under_load +cycles=15000 +max_cycles=60000
 home_ready_under_load_TIMEOUT := 1500
-home_ready_under_load_SEED := 162
+home_ready_under_load_SEED := 171
 
 HOME_TESTS += home_release_error_ack
 home_release_error_ack_TOP := tb_home
 home_release_error_ack_ARGS := +test=release_answers
-home_release_error_ack_SEED := 161
+home_release_error_ack_SEED := 172
 
 HOME_TESTS += home_snoop_inv_kept
 home_snoop_inv_kept_TOP := tb_home
 home_snoop_inv_kept_ARGS := +test=inv_kept
-home_snoop_inv_kept_SEED := 163
+home_snoop_inv_kept_SEED := 173
 
 HOME_TESTS += home_error_pairs
 home_error_pairs_TOP := tb_home
 home_error_pairs_ARGS := +test=error_pairs
-home_error_pairs_SEED := 164
+home_error_pairs_SEED := 174
