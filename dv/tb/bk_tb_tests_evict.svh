@@ -208,15 +208,15 @@
 
   // Port 0 reads one sector of a new line, and once the read has completed the host sends a grant
   // with data under its id. The block must drop it whole, record error 1 and count no fill. In the
-  // last two rounds the host adds sectors the block did not ask for to the grant of the read itself,
-  // which must be dropped with one error 2 while the requested sector is installed and counted.
+  // last four rounds the host adds sectors the block did not ask for to the grant of a read, then of a
+  // store, which must be dropped with one error 2 while the requested sector is installed and counted.
   task automatic test_fill_count_dropped();
-    logic [3:0] masks[6];
+    logic [3:0] masks[8];
     longint errors;
     evict_ports();
-    masks  = '{4'b1110, 4'b1111, 4'b0111, 4'b1011, 4'b0010, 4'b1110};
+    masks  = '{4'b1110, 4'b1111, 4'b0111, 4'b1011, 4'b0010, 4'b1110, 4'b0100, 4'b1010};
     errors = 0;
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < 8; round++) begin
       longint fills_before;
       longint fills;
       longint misses_before;
@@ -225,23 +225,26 @@
       int trace_from;
       int txn;
       bit extra;
+      bit store;
       string what;
       extra = round >= 4;
+      store = round >= 6;
       line = BASE_LINE + 256 + 8 * round;
-      what = $sformatf("%s grant of sectors %b, line 0x%010h", extra ? "read's" : "idle", masks[round], line);
+      what = $sformatf("%s grant of sectors %b, line 0x%010h", store ? "store's" : extra ? "read's" : "idle",
+                       masks[round], line);
       read_counter(0, 2, fills_before);
       read_counter(0, 1, misses_before);
       trace_from = host_req_trace.size();
       if (extra) grant_extra[0] = masks[round];
-      push(0, request(BK_OP_READ, line, 0, 64));
+      push(0, request(store ? BK_OP_WRITE : BK_OP_READ, line, 0, 64));
       wait_idle(wd_bound);
       txn = -1;
       for (int i = trace_from; i < host_req_trace.size(); i++)
       if (host_req_trace[i].agent == 0 && host_req_trace[i].line == line_of(line) &&
-          host_req_trace[i].op == BK_HREQ_RD_SHARED)
+          host_req_trace[i].op == (store ? BK_HREQ_RD_OWN : BK_HREQ_RD_SHARED))
         txn = int'(host_req_trace[i].txn);
       if (txn < 0) begin
-        tb_error($sformatf("%s: no read-shared seen for the read", what));
+        tb_error($sformatf("%s: no request seen for sector 0", what));
         break;
       end
 
@@ -288,7 +291,7 @@
     bias_flip(0, PAGE, 1);
     evict_ports();
     iteration = 0;
-    for (int acks = 1; acks <= 3 && tb_errors < 10; acks++) begin
+    for (int acks = 1; acks <= 4 && tb_errors < 10; acks++) begin
       for (int offset = -2; offset <= 4 && tb_errors < 10; offset++) begin
         longint count_before;
         longint counted_before;
@@ -346,7 +349,7 @@
       end
     end
     $display("error count burst: %0d flushes", iteration);
-    if (iteration != 21 && tb_errors == 0) tb_error("error count burst: the sweep stopped early");
+    if (iteration != 28 && tb_errors == 0) tb_error("error count burst: the sweep stopped early");
     bias_write(0, REG_IRQ_STATUS, 32'hf);
     bias_restore();
   endtask
