@@ -117,11 +117,51 @@
     if (round != 84 && tb_errors == 0) tb_error($sformatf("%s: only %0d rounds ran", name, round));
   endtask
 
+  // one set's lines stored in turn from two ports, then a new line of the set read
+  task automatic evict_chain(input int first_key, input int second_key, input int first_line, input int skew,
+                             input int gap);
+    longint limit;
+    limit = completion_bound() + 100;
+    wait_cycles(longint'(skew));
+    for (int k = 0; k <= CFG.ways; k++) begin
+      int key;
+      key = (k % 2 == 0) ? first_key : second_key;
+      push(key, request(k == CFG.ways ? BK_OP_READ : BK_OP_WRITE, first_line + k * CFG.sets, k == 0 ? 64 : 0, 64));
+      wait_port(key, limit);
+      wait_cycles(longint'(gap));
+    end
+  endtask
+
+  // chains on a set of each pipe at once, so that both pipes want a victim entry
+  task automatic evict_pipes(input int base);
+    int round;
+    int stride;
+    stride = ((CFG.ways + 1) * CFG.sets + 63) / 64 * 64;
+    round = 0;
+    for (int delay = 8; delay <= 14 && tb_errors == 0; delay++) begin
+      for (int gap = 0; gap <= 5 && tb_errors == 0; gap++) begin
+        int set;
+        int skew;
+        set = 2 * (round % (CFG.sets / 2));
+        skew = round % 4;
+        host_rt = delay;
+        fork
+          evict_chain(0, 1, base + stride * round + set, 0, gap);
+          evict_chain(2, 3, base + stride * round + set + 1, skew, gap);
+        join
+        round++;
+      end
+    end
+    host_rt = 200;
+    $display("victim offer pipes: %0d rounds", round);
+  endtask
+
   task automatic test_victim_offer_phase();
     if (CFG.ways != 4 || CFG.sets != 8) tb_error("victim offer phase: built for the reduced configuration");
     wd_bound = 2 * completion_bound();
     evict_ports();
     evict_sweep("victim offer phase", EVICT_BASE);
+    if (tb_errors == 0) evict_pipes(EVICT_BASE + 32'h4000);
     evict_stop_on_failure();
   endtask
 
