@@ -218,6 +218,11 @@ victim_offer_random_ARGS := +test=victim_offer_random +cycles=40000
 victim_offer_random_SEED := 107
 victim_offer_random_LIST := dv/tb/tb_small.f
 
+TOP_TESTS += victim_offer_random_long
+victim_offer_random_long_ARGS := +test=victim_offer_random +cycles=60000
+victim_offer_random_long_SEED := 202
+victim_offer_random_long_LIST := dv/tb/tb_small.f
+
 # fill and error counts of dropped grants and of errors recorded in one cycle
 TOP_TESTS += fill_count_dropped
 fill_count_dropped_ARGS := +test=fill_count_dropped
