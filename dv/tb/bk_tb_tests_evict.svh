@@ -320,6 +320,13 @@
     end
   endtask
 
+  // cycles in which agent 0 took a write-back acknowledge
+  longint evict_ack_cycles[$];
+
+  always @(posedge clk)
+    if (tb_top.host_rsp_valid[0] && tb_top.host_rsp_ready[0] && tb_top.host_rsp[0].op == BK_HRSP_WB_ACK)
+      evict_ack_cycles.push_back(cycle);
+
   // Four dirty lines of a device-bias page are flushed with every write failing, and their four B
   // responses are released in four consecutive cycles T to T + 3. Write-back acknowledges for tracker
   // entries not in use arrive in consecutive cycles from T + offset. Every one of them is an error of
@@ -327,7 +334,9 @@
   task automatic test_error_count_burst();
     localparam int PAGE = 40;
     int iteration;
+    int order_seen[3];
     bias_enable_window(0);
+    order_seen = '{default: 0};
     bias_flip(0, PAGE, 1);
     evict_ports();
     iteration = 0;
@@ -340,6 +349,7 @@
         longint release_at;
         longint start;
         int aw_from;
+        int b_from;
         int free_ids[$];
         bit used[int];
         logic [31:0] status;
@@ -365,6 +375,8 @@
         for (int i = aw_from; i < mem_aw_trace[0].size(); i++) used[int'(mem_aw_trace[0][i].id)] = 1;
         for (int id = CFG.trackers - 1; id >= 0 && free_ids.size() < acks; id--)
           if (!used.exists(id)) free_ids.push_back(id);
+        b_from = mem_b_trace[0].size();
+        evict_ack_cycles.delete();
         release_at = cycle + 10;
         for (int i = 0; i < acks; i++)
           timed_ack_q[0].push_back('{txn: BK_TXN_W'(free_ids[i]), at: release_at + offset + i});
@@ -384,11 +396,34 @@
         bias_read(0, REG_ERR_STATUS, status);
         if (status != ((32'h1 << 3) | (32'h1 << 8)))
           tb_error($sformatf("%s: ERR_STATUS 0x%03h, expected 0x108", what, status));
+
+        // the first error taken at the ports names ERR_ADDR, either one when they share a cycle
+        if (mem_b_trace[0].size() - b_from != 4 || evict_ack_cycles.size() != acks) begin
+          tb_error($sformatf("%s: %0d B responses and %0d acknowledges taken", what, mem_b_trace[0].size() - b_from,
+                             evict_ack_cycles.size()));
+        end else begin
+          longint first_b;
+          longint first_line;
+          longint address;
+          logic [31:0] low;
+          logic [31:0] high;
+          first_b = mem_b_trace[0][b_from].cycle;
+          first_line = longint'(mem_b_trace[0][b_from].line) << 8;
+          bias_read(0, REG_ERR_ADDR_LO, low);
+          bias_read(0, REG_ERR_ADDR_HI, high);
+          address = longint'({high[15:0], low});
+          order_seen[evict_ack_cycles[0] < first_b ? 0 : evict_ack_cycles[0] > first_b ? 1 : 2]++;
+          if (evict_ack_cycles[0] < first_b ? address != 0 :
+              evict_ack_cycles[0] > first_b ? address != first_line : address != 0 && address != first_line)
+            tb_error($sformatf("%s: ERR_ADDR 0x%012h, first acknowledge taken in cycle %0d, first B (line 0x%012h) in cycle %0d",
+                               what, address, evict_ack_cycles[0], first_line, first_b));
+        end
         bias_write(0, REG_ERR_STATUS, status);
         iteration++;
       end
     end
-    $display("error count burst: %0d flushes", iteration);
+    $display("error count burst: %0d flushes, first error an acknowledge in %0d, a B in %0d, both in one cycle in %0d",
+             iteration, order_seen[0], order_seen[1], order_seen[2]);
     if (iteration != 28 && tb_errors == 0) tb_error("error count burst: the sweep stopped early");
     bias_write(0, REG_IRQ_STATUS, 32'hf);
     bias_restore();
