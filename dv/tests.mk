@@ -223,6 +223,11 @@ victim_offer_random_long_ARGS := +test=victim_offer_random +cycles=60000
 victim_offer_random_long_SEED := 202
 victim_offer_random_long_LIST := dv/tb/tb_small.f
 
+TOP_TESTS += victim_offer_random_long_2
+victim_offer_random_long_2_ARGS := +test=victim_offer_random +cycles=80000
+victim_offer_random_long_2_SEED := 301
+victim_offer_random_long_2_LIST := dv/tb/tb_small.f
+
 # fill and error counts of dropped grants and of errors recorded in one cycle
 TOP_TESTS += fill_count_dropped
 fill_count_dropped_ARGS := +test=fill_count_dropped
