@@ -411,6 +411,7 @@ module bk_tb_host
       for (int s = 0; s < 4; s++) begin
         if (!grant_extra[t.agent][s] || t.mask[s]) continue;
         message.granted[s] = 1'b1;
+        dropped_grant_sectors[t.agent]++;
         message.excl[s] = t.op == BK_HREQ_RD_OWN;
         message.datamask[s] = 1'b1;
         bk_dpi_store_read(addr_of(key_of(t.line, s)), message.data[s]);
@@ -649,6 +650,7 @@ module bk_tb_host
       wrong = '{op: BK_HRSP_GRANT, status: BK_STATUS_OK, default: '0};
       wrong.txn = head.txn;
       for (int s = 3; s >= 0; s--) if (!head.mask[s]) wrong.granted = 4'(1 << s);
+      dropped_grant_sectors[agent]++;
       wrong.not_before = cycle;
       send_msg(agent, wrong);
       inject_wrong_sector[agent] = 0;
@@ -942,6 +944,7 @@ module bk_tb_host
         for (int s = 0; s < 4; s++) if (message.datamask[s]) message.data[s] = {16{$urandom}};
       end
     endcase
+    if (message.op == BK_HRSP_GRANT) dropped_grant_sectors[agent] += longint'(bk_popcount4(message.granted));
     send_msg(agent, message);
   endfunction
 

@@ -192,6 +192,8 @@ package bk_tb_pkg;
   logic [3:0] inject_datamask[AGENTS] = '{default: 4'b0000};
   // sectors added with their data to the agent's next read-shared or read-own grant, never held by it
   logic [3:0] grant_extra[AGENTS] = '{default: 4'b0000};
+  // OK grant sectors that the host model sent for nothing outstanding, which the block drops
+  longint dropped_grant_sectors[AGENTS] = '{default: 0};
 
   // write-back acknowledges sent no sooner than a given cycle, for tracker entries not in use
   typedef struct packed {

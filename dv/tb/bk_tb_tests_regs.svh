@@ -281,6 +281,7 @@
       seen_read_sectors[a] = 0;
       seen_upgrade_sectors[a] = 0;
       seen_grant_sectors[a] = 0;
+      dropped_grant_sectors[a] = 0;
       seen_grant_errors[a] = 0;
       seen_grant_error_sectors[a] = 0;
       seen_wb_sectors[a] = 0;
@@ -1108,7 +1109,7 @@
         high = seen_read_sectors[inst] + seen_ar_high[inst];
       end
       2: begin
-        low  = seen_grant_sectors[inst];
+        low  = seen_grant_sectors[inst] - dropped_grant_sectors[inst];
         high = low;
       end
       3: begin
