@@ -128,6 +128,23 @@ Directed tests
      - grants with status ERR, request completion with ERR, error recorded
    * - ``unexpected``
      - every unexpected host message is dropped, recorded and counted
+   * - ``fill_count_dropped``
+     - grants under an idle id and grants that name sectors not asked for, of one to four
+       sectors: the error is recorded, nothing is installed and the host-fill counter rises by
+       the installed sectors only
+   * - ``error_count_burst``
+     - four failed AXI writes of a flush answered in four consecutive cycles while one to four
+       write-back acknowledges for free tracker entries arrive 2 cycles before to 4 after the
+       first: ERR_COUNT and the error counter count every error, and ERR_ADDR holds the first
+   * - ``victim_offer_phase``
+     - ``BK_CFG_SMALL``: a dirty line and three clean lines fill a set and a fifth read must
+       evict the dirty one, swept over 8 to 14 cycles of host reply delay and 0 to 5 cycles
+       between the steps, on sets of both pipes at once as well; every request within the
+       completion bound
+   * - ``victim_offer_random``, ``victim_offer_random_long``, ``victim_offer_random_long_2``
+     - ``BK_CFG_SMALL``: rounds of five to nine stores and reads on one set from random ports
+       with a host reply delay drawn for every step, then random traffic, for 40,000, 60,000
+       and 80,000 cycles on three seeds; every request within the completion bound
    * - ``host_cases``
      - replays the counterexamples of the host protocol model (``dv/tests/cases/host_*.case``)
        that need no bias flip. The four flip cases are replayed by ``flip_device_owner``
@@ -957,6 +974,31 @@ Tests
      - all nine agents on 24 lines with frequent write-backs, one acknowledge per sector and
        four txns each, so that write-backs meet snoops and txns are reused at once; every
        request must complete with no error
+   * - ``home_slots_held``
+     - ``tb_home``
+     - one agent holds ``agt_rsp_ready`` low with 64 four-sector read-shareds owed, more data
+       than the data buffer holds; other agents' reads, read-owns and write-backs and then
+       random traffic must complete while it stays held, and it gets every sector once it
+       raises ready
+   * - ``home_ready_under_load``
+     - ``tb_home``
+     - nine agents with up to 40 requests open each over 600 lines and a memory of 250 to
+       400 cycles: a monitor per agent fails any cycle of a low ``agt_req_ready`` or
+       ``agt_srsp_ready`` under a valid flit past the bound of the Flow control section,
+       except under a write-back, and checks that R and B are never refused
+   * - ``home_release_error_ack``
+     - ``tb_home``
+     - releases with a bad mask, a wrong agent field or an address outside the window, of
+       lines owned and not owned, and no-data upgrades with bad masks: one error each, every
+       release answered by its write-back acknowledge and an owned line kept owned
+   * - ``home_snoop_inv_kept``
+     - ``tb_home``
+     - a snoop-invalidate answered with ``kept_s`` after 0, 4 or 30 cycles: error 6 once, the
+       answer taken as I without data, so that the filter no longer lists the agent
+   * - ``home_error_pairs``
+     - ``tb_home``
+     - pairs of errors from two sources (ports, tables, memory) 0 to 3 cycles apart either
+       way: both code bits set and ERR_COUNT raised by two each time
    * - ``home_system``
      - ``tb_top``
      - two ``bk_cache`` instances with bk_home as the home of the window lines (a router per
