@@ -33,7 +33,7 @@ These items are open in release 1.0. Figures name the make target that measured 
        routed and no DRC violation, and their routed netlists are proved equal to their RTL.
        ``bk_evict`` misses setup at the slow corner by 280.3 ps after two layouts (291.9 ps in
        the first, on the RTL before the last change to the victim offers), and ``bk_mshr`` by
-       144.6 ps in its one layout. Their worst paths run from input to output through the
+       144.6 ps (144.8 ps in a second layout at 40 % utilization). Their worst paths run from input to output through the
        victim buffer, tracker and wait-order lookups that the tag pipe reads in T2
        (``vb_look_line`` to ``vb_look``, ``flip_page`` to ``flip_page_busy``, ``wo_look_op`` to
        ``wo_conflict``), which the rule of 40 % of the cycle for each side of a port between
