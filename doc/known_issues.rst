@@ -21,10 +21,10 @@ These items are open in release 1.0. Figures name the make target that measured 
        layout of the final RTL.
    * - 533 MHz not met before repair buffering
      - The last ``make synth`` gives negative slack before repair buffering in u_port
-       (-262 ps, an ``eng_req`` input into a registered head check of the arbiter), u_tag_pipe
-       (-136 ps, the T2 forwarding into the T3 probe result), u_mshr (-105 ps, a pending way
-       pass through the wake pick into the wait-buffer ready bits, logic added with the way
-       rule), u_evict (-17 ps) and u_mem (-3 ps), while the estimate after layout meets the clock with 38 ps
+       (-194 ps, an ``eng_req`` input into a registered check of the ingress), u_mshr (-73 ps,
+       the arbiter's pick into the replay unit's record of fills in flight), u_tag_pipe
+       (-61 ps, the T3 bank command into the probe result) and the arbitration path into the
+       tag RAM address (-19 ps), while the estimate after layout meets the clock with 5 ps
        to spare. Figures of unrelated groups move by up to about 200 ps from one change to
        the next, because high fan-out nets are buffered differently.
    * - sign-off layout by unit
