@@ -186,6 +186,14 @@ These items are open in release 1.0. Figures name the make target that measured 
        ports (the constraints assume 20 % of the period and a neighbour on the same clock
        tree). It does not say whether a store that changes no byte of a covered sector makes
        it dirty.
+   * - bench limits of the new tests
+     - The engine watchdog of the small configuration, (2 · 8 + 44) · 200 = 12,000 cycles, is
+       below its completion bound of 12,400 cycles, so ``merge_bound`` and
+       ``bound_throttle_small`` can flag a request that is still inside the bound; the victim
+       offer tests raise it to twice the bound. The victim offer case is reproduced only in
+       ``BK_CFG_SMALL``; the same pattern in the default configuration passed before and after
+       the repair and is not a test. A dropped sector of an upgrade grant and a split grant
+       with one part dropped are not tested.
    * - random start state
      - The random register start state of ``rand_init`` is applied to the whole bench,
        not only to the two instances.
@@ -300,6 +308,13 @@ These items are open in release 1.0. Figures name the make target that measured 
        agents' caches can still fill the data buffer. The reservation of a snoop that waits
        for ``agt_snp_ready`` also stays out of the spare count while it is held, so several
        agents holding both channels can take more than their share.
+   * - bk_home flow-control and error tests
+     - ``home_ready_under_load`` reports but does not fail waits under a write-back, because
+       the bench cannot tell a wait for data-buffer room from another wait there (the longest
+       seen is 11 cycles), has no class for a page-table clear, runs on one seed, and is the
+       only test with the flow-control monitor. The specification does not say which agent
+       is recorded for error 9, and a release with a bad mask of a line the agent does not own
+       could be error 6 or error 12; ``home_release_error_ack`` expects 6, recorded once.
    * - bk_home bench under Verilator
      - ``home_bench`` built by Verilator reports that a response held by the behavioural home
        changed before its ready, which the default simulator does not report for the same
