@@ -820,9 +820,12 @@ sectors not yet acknowledged. It checks:
   write-back of it in flight, or one whose write-back was acknowledged since the sector's
   last grant. It never names a granted sector before its acknowledge or a line in device
   bias, its id is not in use for that agent, and no agent has more than ``snoops`` open;
+* a release ends the device bias of its line when the home takes it, so another agent can
+  be granted or snooped on the line before the release is acknowledged, and the acknowledge
+  must answer a release of a line that the agent owned when the release was taken;
 * an error grant answers only a refused request, a line in device bias on another agent
-  (or being taken by another agent's no-data upgrade, or released since the request), or a
-  sector whose memory read failed.
+  (or being taken by another agent's no-data upgrade, or whose release was not yet
+  acknowledged when the request was accepted), or a sector whose memory read failed.
 
 A write that memory answered with SLVERR marks its sector as lost, and the data checks of
 that sector then accept any older version until it is written again.

@@ -35,10 +35,11 @@ typedef struct {
 
 typedef struct {
   int owner;
-  int releasing;
   int64_t owned_at;
   int64_t released_at;
   uint16_t flipping;
+  // agents whose release the home has taken and not yet acknowledged
+  uint16_t releasing;
 } line_t;
 
 // one record per agent and txn; a cache may have requests for disjoint sectors of its line
@@ -51,6 +52,7 @@ typedef struct {
   int op[SECTORS];
   int nodata;
   int bad;
+  int owner_at_release;
   int64_t accepted[SECTORS];
 } request_t;
 
@@ -204,6 +206,18 @@ void bkh_ref_release(long long cycle) { released = cycle; }
 
 void bkh_ref_set_bound(long long cycles) { bound = cycles; }
 
+// A release ends the device bias once the home has taken it, and another agent may be granted
+// the line before the acknowledge arrives, so the owner is read here and the acknowledge is checked
+// against it. A release with a message error has no effect.
+static void take_release(int agent, request_t *request, uint32_t line, int bad) {
+  line_t *owner = &lines[line];
+  request->owner_at_release = bad ? agent : owner->owner;
+  if (bad || owner->owner != agent) return;
+  owner->owner = -1;
+  owner->releasing |= 1u << agent;
+  for (int sector = 0; sector < SECTORS; sector++) sector_of(line, sector)->flip_owner = 0;
+}
+
 // requests as the home accepted them
 int bkh_ref_request(int agent, int txn, int op, int line, int mask, int nodata, int bad) {
   long before = errors;
@@ -226,7 +240,7 @@ int bkh_ref_request(int agent, int txn, int op, int line, int mask, int nodata, 
   request->live = 1;
   request->nodata = nodata;
   if (bad > request->bad) request->bad = bad;
-  if (op == OP_RELEASE) lines[(uint32_t)line & LINE_MASK].releasing = 1;
+  if (op == OP_RELEASE) take_release(agent, request, (uint32_t)line & LINE_MASK, bad);
   if (op == OP_UPGRADE && nodata) lines[(uint32_t)line & LINE_MASK].flipping |= 1u << agent;
   request->line = (uint32_t)line & LINE_MASK;
   request->remaining |= mask;
@@ -255,6 +269,7 @@ static int error_grant_allowed(int agent, request_t *request, int sector) {
   if (request->bad) return 1;
   if (owner->owner >= 0 && owner->owner != agent) return 1;
   if (owner->flipping & ~(1u << agent)) return 1;
+  if (owner->releasing & ~(1u << agent)) return 1;
   if (owner->released_at >= request->accepted[sector] && owner->released_at > 0) return 1;
   // the filter keeps the requester after a read error, so a later snoop of it is allowed
   if (entry->read_err) {
@@ -293,12 +308,11 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
         set_state(sector_of(request->line, sector), agent, ST_I);
       }
   } else {
-    line_t *owner = &lines[request->line];
     // a no-data upgrade is served sector by sector, so a sector is the flipping agent's from its own grant
     for (int sector = 0; sector < SECTORS; sector++) {
       int flip_owner = sector_of(request->line, sector)->flip_owner - 1;
       if (granted >> sector & 1)
-        check(!(flip_owner >= 0 && flip_owner != agent && !owner->releasing),
+        check(!(flip_owner >= 0 && flip_owner != agent),
               "agent %d txn %d line %05x sector %d granted while in device bias on agent %d", agent, txn,
               request->line, sector, flip_owner);
     }
@@ -357,7 +371,6 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
     if (request->nodata && lines[request->line].owner != agent) {
       lines[request->line].owner = agent;
       lines[request->line].owned_at = now;
-      lines[request->line].releasing = 0;
     }
   }
   for (int sector = 0; sector < SECTORS; sector++)
@@ -442,12 +455,10 @@ int bkh_ref_wb_ack(int agent, int txn) {
       return 1;
     }
     line_t *owner = &lines[request->line];
-    check(owner->owner == agent, "agent %d release of line %05x acknowledged, owner %d", agent, request->line,
-          owner->owner);
-    owner->owner = -1;
-    owner->releasing = 0;
+    check(request->owner_at_release == agent, "agent %d release of line %05x acknowledged, owner %d when taken",
+          agent, request->line, request->owner_at_release);
+    owner->releasing &= ~(1u << agent);
     owner->released_at = now;
-    for (int sector = 0; sector < SECTORS; sector++) sector_of(request->line, sector)->flip_owner = 0;
     request->live = 0;
     complete(agent, txn, request, 0);
     return (int)(errors - before);
