@@ -912,6 +912,12 @@ Tests
      - a read of the victim line by its holder and a read-own by an agent that never held
        it while the back-invalidation waits for a slow snoop response; a later reader must
        be snooped from the new owner
+   * - ``home_ref_model``
+     - ``tb_home_ref``
+     - the reference model alone, fed legal flip and release sequences that it must accept
+       and faulty ones that it must report: a release of a line never owned, a grant or
+       snoop of an owned line before its release is taken, an error grant after the release
+       is acknowledged, a second acknowledge and a device write after the release
    * - ``home_cases``
      - ``tb_home_small``
      - replays every counterexample of the home protocol model (``dv/tests/cases/home_*.case``,

@@ -410,6 +410,11 @@ home_h5_TOP := tb_home_small
 home_h5_ARGS := +test=h5
 home_h5_SEED := 115
 
+# the reference model against legal and faulty sequences of its own
+HOME_TESTS += home_ref_model
+home_ref_model_TOP := tb_home_ref
+home_ref_model_LIST := dv/home/ref.f
+
 # counterexamples of the protocol model, every home_*.case file
 HOME_TESTS += home_cases
 home_cases_TOP := tb_home_small

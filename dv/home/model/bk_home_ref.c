@@ -89,8 +89,12 @@ static long stat_requests, stat_grants, stat_error_grants, stat_snoops, stat_sno
 static long stat_writebacks, stat_mem_writes, stat_mem_reads, stat_completed;
 static int64_t worst_latency, total_latency;
 static int64_t traced_line = -1;
+static int quiet;
 
 void bkh_ref_trace(int line) { traced_line = line; }
+
+// errors are still counted while quiet
+void bkh_ref_quiet(int on) { quiet = on; }
 
 #define TRACE(line, ...)                                                   \
   do {                                                                     \
@@ -104,7 +108,7 @@ void bkh_ref_trace(int line) { traced_line = line; }
 static void fail(const char *format, ...) {
   va_list args;
   errors++;
-  if (errors > 50) return;
+  if (errors > 50 || quiet) return;
   printf("ref: error at cycle %lld: ", (long long)now);
   va_start(args, format);
   vprintf(format, args);
@@ -118,7 +122,7 @@ static void check(int ok, const char *format, ...) {
   checks++;
   if (ok) return;
   errors++;
-  if (errors > 50) return;
+  if (errors > 50 || quiet) return;
   printf("ref: error at cycle %lld: ", (long long)now);
   va_start(args, format);
   vprintf(format, args);

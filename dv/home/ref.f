@@ -1,0 +1,1 @@
+dv/home/tb_home_ref.sv
