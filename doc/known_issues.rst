@@ -315,6 +315,12 @@ These items are open in release 1.0. Figures name the make target that measured 
        only test with the flow-control monitor. The specification does not say which agent
        is recorded for error 9, and a release with a bad mask of a line the agent does not own
        could be error 6 or error 12; ``home_release_error_ack`` expects 6, recorded once.
+   * - bk_home reference model, releases
+     - The bench sees when the home takes a release and when it acknowledges it, not when the
+       directory decides it. The model therefore accepts another agent's error grant for the
+       line from the taking of the release to its acknowledge, and for any request accepted
+       before the acknowledge, so a design that refuses a request decided after the release
+       would pass while the owner holds its response channel.
    * - bk_home bench under Verilator
      - ``home_bench`` built by Verilator reports that a response held by the behavioural home
        changed before its ready, which the default simulator does not report for the same
