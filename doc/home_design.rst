@@ -813,12 +813,12 @@ round-robin pick and an output register.
 Synthesis
 ---------
 
-bk_home was synthesized once at the default configuration with the same script and
-constraints as bk_cache (``make synth-home``). The netlist has 1,497,643 cells and 196,213
-registers, with 40 SRAM and 159 register-file macros, and it misses the 1876 ps clock by
-far before any repair. The tables hold 157,021 of the registers, because every entry keeps
-its four sectors' state in flops and most of its per-sector fields are read through wide
-indexed selects.
+bk_home is synthesized at the default configuration with the same script and constraints
+as bk_cache (``make synth-home``). The netlist has 1,609,286 cells and 205,029 registers,
+with 40 SRAM and 217 register-file macros, and it misses the 1876 ps clock by far before
+any repair. The tables hold 157,582 of the registers, because every entry keeps its four
+sectors' state in flops and most of its per-sector fields are read through wide indexed
+selects.
 
 .. list-table:: Worst setup slack per unit, slow corner, before repair
    :header-rows: 1
@@ -828,30 +828,30 @@ indexed selects.
      - Slack (ps)
      - Worst endpoint
    * - ``u_tt``
-     - -2,729
+     - -4,493
      - a wait-list register of the wake unit (``in_list``), fed by the search over the
        entries' sector state
    * - ``u_in``
-     - -2,189
-     - the read address of the request table macro of agent 8
+     - -3,770
+     - the read address of the request table macro of agent 8, from an entry's sector
+       state through the acknowledge hand-over
+   * - ``u_db``
+     - -2,118
+     - the choice of the memory array for a read, from a response channel's data queue
    * - ``pick_to_match``
-     - -1,582
-     - from the pipe's D0 pick through the line compare of the tables into their slot
-       registers
+     - -1,990
+     - from the pipe's D3 command through the tables into the wake list
    * - ``u_dir``
-     - -972
+     - -1,260
      - a flip record register
    * - ``u_regs``
-     - -944
+     - -877
      - a counter increment register
-   * - ``u_db``
-     - -932
-     - the free count of the data buffer
    * - ``u_mem``
-     - -846
+     - -864
      - the write data of the burst table macro of the read path
    * - ``u_rsp``
-     - +49
+     - +239
      - none negative
 
 Every unit except the response unit has paths to pipeline. The tables are the first

@@ -216,11 +216,13 @@ These items are open in release 1.0. Figures name the make target that measured 
        sources of the tables wins the first grant after reset, an order that the specification
        leaves free, and it has not been proved equivalent.
    * - bk_home timing
-     - The one synthesis of bk_home (``make synth-home``, default configuration) misses the
+     - The last synthesis of bk_home (``make synth-home``, default configuration) misses the
        1876 ps clock before repair in every unit but the response unit, worst in the tables
-       (-2,729 ps), ingress (-2,189 ps) and the path from the pipe's pick into the tables' line
-       compare (-1,582 ps). The design notes list the worst path of each unit. The netlist has
-       1,497,643 cells, 157,021 of its registers in the tables.
+       (-4,493 ps), ingress (-3,770 ps) and the data buffer (-2,118 ps). The repairs of the
+       write-back, acknowledge, response, flow-control and data-buffer faults made these
+       paths deeper (the tables were at -2,729 ps before them). The design notes list the
+       worst path of each unit. The netlist has 1,609,286 cells, 157,582 of its registers in
+       the tables.
    * - bk_home out-of-range read
      - The synthesis lint (``make elab``) warns that the tables read their 1,296-entry record flags
        with an index that can pass the end, for an acknowledge whose transaction id is above 143.
