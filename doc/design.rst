@@ -621,9 +621,12 @@ without an offer and only one entry is free, it goes to the pipe that did not ta
 When the only free entry is on offer to one pipe and the other pipe has none, the entry is
 withdrawn after 16 cycles on offer. It is offered to the other pipe one cycle later, because the
 first pipe may still take it in the cycle of the withdrawal. A pipe without an offer therefore
-gets one within 20 cycles while some entry is free. An op that finds no offer while some entry is
-free replays at once (``BK_WAIT_ORDER``) instead of parking for a victim entry, since no entry
-coming free would wake it, and it meets an offer as long as it replays within 16 cycles.
+gets one within 20 cycles while some entry is free. For this bound an entry on offer to the
+other pipe counts as free, while one whose allocation arrives in the cycle does not, so a take
+in the cycle of the withdrawal ends the wait and the next free entry goes to the waiting pipe.
+An op that finds no offer while some entry is free replays at once (``BK_WAIT_ORDER``) instead
+of parking for a victim entry, since no entry coming free would wake it, and it meets an offer
+as long as it replays within 16 cycles.
 
 The victim entries, their lookup, the snoop takes, the capture requests and the allocation
 offers are kept in ``bk_evict_vb``. ``bk_evict_pick`` chooses the next fully captured entry

@@ -619,15 +619,18 @@ module bk_evict_vb
     assert property (@(posedge clk) disable iff (!rst_n) 32'(empty_age[e]) < VICTIMS + 2);
   end
 
-  // a pipe without an offer gets one within the yield time while some entry is idle
-  logic [VICTIMS-1:0] idle_entries;
+  // a pipe without an offer gets one within the yield time while some entry is free. An entry
+  // whose allocation arrives in this cycle is taken, although it is not yet busy.
+  logic [VICTIMS-1:0] free_entries;
   logic [        7:0] offer_wait   [BK_PIPES];
 
   always_comb begin
     for (int e = 0; e < VICTIMS; e++) begin
-      idle_entries[e] = !vb_busy[e];
+      free_entries[e] = !vb_busy[e];
       for (int p = 0; p < BK_PIPES; p++) begin
-        if (cap_valid[p] && cap_victim[p] == VICTIM_IDX_W'(e)) idle_entries[e] = 1'b0;
+        if (victim_alloc_valid[p] && last_offer_index[p] == VICTIM_IDX_W'(e))
+          free_entries[e] = 1'b0;
+        if (cap_valid[p] && cap_victim[p] == VICTIM_IDX_W'(e)) free_entries[e] = 1'b0;
       end
     end
   end
@@ -635,7 +638,7 @@ module bk_evict_vb
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_check_offer
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) offer_wait[p] <= '0;
-      else if (vb_avail[p] || idle_entries == '0) offer_wait[p] <= '0;
+      else if (vb_avail[p] || free_entries == '0) offer_wait[p] <= '0;
       else if (offer_wait[p] != '1) offer_wait[p] <= offer_wait[p] + 8'd1;
     end
 
