@@ -19,6 +19,10 @@ module evict_check
   localparam int unsigned REPLAY_GAP = 6;
   localparam int unsigned PROBE_TRIES = 8;
   localparam int unsigned BURST_WRITES = 4;
+  localparam int unsigned OFFER_HOLD = 16;
+  localparam int unsigned OFFER_BOUND = 20;
+  localparam int unsigned HANDOVER_SPAN = 16;
+  localparam int unsigned HANDOVER_LIMIT = 400;
 
   logic                                  rst_n;
 
@@ -184,6 +188,14 @@ module evict_check
   logic             [ BK_PIPES-1:0] free_due;
 
   int                               dr4_done;
+  int                               handover_done;
+  int                               handover_state;
+  int                               handover_holder;
+  int                               handover_entry;
+  int                               handover_start;
+  int                               handover_lines;
+  bit                               handover_offered;
+  logic             [          1:0] handover_hold;
   int                               reset_hold;
   int                               resets;
   int                               dr4_state;
@@ -341,6 +353,14 @@ module evict_check
     mwb_stall = 0;
     vsnp_stall = 0;
     dr4_done = 0;
+    handover_done = 0;
+    handover_state = 0;
+    handover_holder = 0;
+    handover_entry = 0;
+    handover_start = 0;
+    handover_lines = 0;
+    handover_offered = 0;
+    handover_hold = '0;
     reset_hold = 0;
     resets = 0;
     dr4_state = 0;
@@ -447,11 +467,14 @@ module evict_check
     ready_rate  = (phase >= 2) ? 100 : ((cycle / 500) % 4 == 1 ? 5 : 70);
 
     drive_inputs(grant_rate, ready_rate);
+    if (handover_hold[0]) wbf_ready = 1'b0;
+    if (handover_hold[1]) mwb_ready = 1'b0;
     #1;
     check_outputs();
     observe_handshakes();
     update_model();
     if (phase == 1) dr4_step();
+    else if (phase == 4) handover_step();
     else plan_next(allow_alloc, allow_snoop);
 
     if (phase == 3) probe_offers();
@@ -461,11 +484,7 @@ module evict_check
       drain_start = cycle;
     end
     if (phase == 2) begin
-      busy_run = 0;
-      for (int e = 0; e < VICTIMS; e++) if (m_alive[e]) busy_run = 1;
-      for (int t = 0; t < CFG.trackers; t++) if (t_busy[t]) busy_run = 1;
-      for (int i = 0; i < 256; i++) if (s_left[i] != '0) busy_run = 1;
-      if (err_code_q.size() != 0) busy_run = 1;
+      busy_run = !drained();
       if (!busy_run && cycle - drain_start > 20) begin
         phase = 3;
         probe_start = cycle + 1;
@@ -476,6 +495,13 @@ module evict_check
       end
     end
   endtask
+
+  function automatic bit drained();
+    for (int e = 0; e < VICTIMS; e++) if (m_alive[e]) return 0;
+    for (int t = 0; t < CFG.trackers; t++) if (t_busy[t]) return 0;
+    for (int i = 0; i < 256; i++) if (s_left[i] != '0) return 0;
+    return err_code_q.size() == 0;
+  endfunction
 
   task automatic conclude();
     if (done) return;
@@ -496,6 +522,7 @@ module evict_check
     $display(
         "[victims=%0d] unexpected acks %0d, write errors %0d, error bursts %0d, shared lines %0d (%0d looked up capturing), DR4 rounds %0d",
         VICTIMS, unexpected_acks, axi_errors, bursts, shared_lines, shared_open, dr4_done);
+    if (VICTIMS == 2) $display("[victims=%0d] hand-over rounds %0d", VICTIMS, handover_done);
     sectors_sent = host_sectors + mem_sectors;
     done = 1'b1;
   endtask
@@ -1029,7 +1056,8 @@ module evict_check
                  ));
         end
       end
-      conclude();
+      if (VICTIMS == 2) phase = 4;
+      else conclude();
     end
   endtask
 
@@ -1089,6 +1117,113 @@ module evict_check
     end
     if (next_alloc_valid[0] && next_alloc_valid[1] && next_alloc_idx[0] == next_alloc_idx[1])
       fail("both pipes offered the same entry");
+  endtask
+
+  // a take of the offered entry by pipe p, on a line of its own
+  task automatic handover_take(int p, bit device);
+    int e;
+    e = int'(vb_alloc_idx[p]);
+    if (e >= VICTIMS || m_alive[e]) begin
+      fail($sformatf("hand-over round offered entry %0d to pipe %0d while in use", e, p));
+      return;
+    end
+    handover_lines++;
+    next_alloc_valid[p] = 1;
+    next_alloc_idx[p] = e;
+    next_alloc[p].line = pool[p][0] ^ (BK_LINE_W'(handover_lines) << 16);
+    next_alloc[p].set = '0;
+    next_alloc[p].way = 4'(handover_lines);
+    next_alloc[p].dirty = 4'b0001;
+    next_alloc[p].device = device;
+  endtask
+
+  // The pipe holding the second entry takes it just as the first entry comes back from its
+  // write-back, so that the returning entry is offered fresh to the other pipe while this one
+  // waits. The holder takes it in the last cycle before the hand-over, and the second entry is
+  // released at a different cycle in each round, so that in some round it frees just as the
+  // first one is allocated. The waiting pipe must then get the second entry.
+  task automatic handover_step();
+    int since;
+    int delay;
+    int release_at;
+    for (int p = 0; p < BK_PIPES; p++) begin
+      next_alloc_valid[p] = 0;
+      next_take_valid[p]  = 0;
+    end
+    since = cycle - handover_start;
+    delay = int'(handover_done % 3);
+    release_at = OFFER_HOLD / 2 + int'(handover_done / 3);
+    case (handover_state)
+      0: begin
+        if (handover_done == 3 * HANDOVER_SPAN) begin
+          conclude();
+        end else if (drained() && vb_avail == '1) begin
+          handover_hold  = '1;
+          handover_entry = int'(vb_alloc_idx[0]);
+          handover_take(0, 1'b0);
+          handover_start = cycle;
+          handover_state = 1;
+        end
+      end
+      1: begin
+        if (wbf_valid) begin
+          handover_hold[0] = 1'b0;
+          handover_state   = 2;
+        end else if (since > HANDOVER_LIMIT) begin
+          fail("hand-over round never filled the host sender");
+          handover_hold  = '0;
+          handover_state = 5;
+        end
+      end
+      2: begin
+        if (!m_alive[handover_entry] && cycle - m_dead_at[handover_entry] == delay) begin
+          if (vb_avail[0]) handover_take(0, 1'b1);
+          else if (vb_avail[1]) handover_take(1, 1'b1);
+          handover_state = 3;
+        end else if (since > HANDOVER_LIMIT) begin
+          fail("hand-over round never freed the entry of pipe 0");
+          handover_hold  = '0;
+          handover_state = 5;
+        end
+      end
+      3: begin
+        if (vb_avail != '0) begin
+          handover_holder  = vb_avail[0] ? 0 : 1;
+          handover_offered = 0;
+          handover_start   = cycle;
+          handover_state   = 4;
+        end else if (since > HANDOVER_LIMIT) begin
+          fail("hand-over round never offered the returning entry");
+          handover_hold  = '0;
+          handover_state = 5;
+        end
+      end
+      4: begin
+        if (since == OFFER_HOLD && vb_avail[handover_holder]) handover_take(handover_holder, 1'b0);
+        if (since >= release_at) handover_hold[1] = 1'b0;
+        if (vb_avail[1-handover_holder]) handover_offered = 1;
+        // the second entry frees a few cycles after its release, and the waiting pipe must
+        // have it within the offer bound of the design notes
+        if (handover_offered && handover_hold == '0) begin
+          handover_state = 5;
+        end else if (!handover_offered && since > release_at + OFFER_BOUND) begin
+          fail($sformatf(
+               "pipe %0d got no victim entry in hand-over round %0d",
+               1 - handover_holder,
+               handover_done
+               ));
+          handover_hold  = '0;
+          handover_state = 5;
+        end
+      end
+      5: begin
+        if (drained()) begin
+          handover_done++;
+          handover_state = 0;
+        end
+      end
+      default: handover_state = 0;
+    endcase
   endtask
 
   // entries emptied by snoops before any capture, one after another (review case DR4)
