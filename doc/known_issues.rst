@@ -178,9 +178,10 @@ These items are open in release 1.0. Figures name the make target that measured 
      - The C model keeps the value history, and the host model of the bench keeps the
        ownership history and checks the single-writer invariant. It holds at most 4,096 legal
        values per sector, and a test fails when a sector outgrows them. The adds of both
-       instances and the host's agent to one sector under throttled responses came near that
-       limit: ``bound_throttle_small`` outgrew it once, on the RTL before the last device-miss
-       changes, and passes now.
+       instances and the host's agent to one sector under throttled responses pass that
+       limit: ``bound_throttle_small`` outgrew it after the bench's host and memory models
+       changed, on a design whose synthesized logic had not, so it runs with a limit of
+       16,384.
    * - specification silences
      - The specification gives no clock latency and no input or output delay budget for the
        ports (the constraints assume 20 % of the period and a neighbour on the same clock

@@ -190,7 +190,9 @@ bound_throttle_ARGS := +test=bound_throttle +cycles=30000
 bound_throttle_SEED := 100
 
 TOP_TESTS += bound_throttle_small
-bound_throttle_small_ARGS := +test=bound_throttle +cycles=40000
+# the adds of three agents to one sector under throttled responses can pass the model's default of 4,096
+# legal values per sector
+bound_throttle_small_ARGS := +test=bound_throttle +cycles=40000 +model_limit=16384
 bound_throttle_small_SEED := 100
 bound_throttle_small_LIST := dv/tb/tb_small.f
 

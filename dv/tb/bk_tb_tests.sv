@@ -1278,6 +1278,7 @@ module bk_tb_tests
     if ($test$plusargs("axi_decerr")) mem_err_resp = 2'b11;
     if ($value$plusargs("split=%d", value)) host_split_pct = value;
     if ($value$plusargs("upgrade_data=%d", value)) host_upgrade_data_pct = value;
+    if ($value$plusargs("model_limit=%d", value)) bk_dpi_set_limit(value);
     allow_saturation = $test$plusargs("allow_saturation");
     tb_trace = $test$plusargs("trace");
     host_third_base_line = BASE_LINE;
