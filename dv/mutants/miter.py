@@ -24,7 +24,8 @@ def read(root, name):
     here = os.getcwd()
     os.chdir(root)
     try:
-        run("read_slang -D SYNTHESIS -f rtl/bk_cache.f --top %s" % TOP)
+        run("read_slang -D SYNTHESIS -f rtl/%s.f --top %s" % ("bk_home" if TOP.startswith("bk_home") else "bk_cache",
+                                                              TOP))
     finally:
         os.chdir(here)
     run("hierarchy -top %s" % TOP)
