@@ -1314,6 +1314,87 @@ module tb_home_tt;
     reads.delete();
   endtask
 
+  // Three requests of a line are picked two cycles apart and carried out three cycles after
+  // their pick, as in the pipe, and all name the line's entry, which goes idle as the first
+  // is picked. The later two take the entry by forwarding from the one ahead. Every request
+  // must be served by one entry of the line, however long the chain of requests is.
+  task automatic test_chain_on_ended();
+    localparam logic [BKH_LINE_W-1:0] LINE = BASE + 16 * 13 + 7;
+    localparam logic [BKH_LINE_W-1:0] OTHER = BASE + 16 * 14 + 7;
+    bkh_req_t filler;
+    bkh_req_t opener;
+    bkh_req_t chain[3];
+    bkh_dir_cmd_t c;
+    bkh_grant_t got[$];
+    logic [BKH_ENTRY_W-1:0] entry;
+    logic [BKH_ENTRY_W-1:0] served[3];
+
+    // a filler entry below the line's entry is free again when the chain comes
+    filler = make_req(2, 100, BKH_REQ_RD_SHARED, OTHER, 4'b0001);
+    c = req_cmd(filler);
+    c.serve = 4'b0001;
+    c.mem_read = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    opener = make_req(0, 101, BKH_REQ_RD_SHARED, LINE, 4'b0001);
+    c = req_cmd(opener);
+    c.serve = 4'b0001;
+    c.mem_read = 4'b0001;
+    c.need_data = 4'b0001;
+    send_cmd(c);
+    expect_grant(2, 100, 4'b0001, got);
+    expect_grant(0, 101, 4'b0001, got);
+    send_ack(2, 100, 4'b0001);
+    while (32'(free_txns) != TXNS - 1) step();
+    look(LINE);
+    check(match.txn_hit, "line has no entry before the chain");
+    entry = match.txn_entry;
+    check(free_txn_entry != entry, "line's entry is the lowest free entry");
+
+    // picks at 0, 2 and 4, commands at 3, 5 and 7, with the last acknowledge at 0
+    for (int i = 0; i < 3; i++) begin
+      chain[i] = make_req(1 + i % 2, 102 + i, BKH_REQ_RD_SHARED, LINE, 4'b0010 << i);
+    end
+    ack.agent = BKH_AGENT_W'(0);
+    ack.txn   = BKH_TXN_W'(101);
+    ack.mask  = 4'b0001;
+    ack_valid = 1'b1;
+    for (int k = 0; k < 8; k++) begin
+      match_line = LINE;
+      if (k % 2 == 1 && k >= 3) begin
+        c = req_cmd(chain[(k-3)/2]);
+        c.serve = chain[(k-3)/2].mask;
+        c.mem_read = chain[(k-3)/2].mask;
+        c.need_data = chain[(k-3)/2].mask;
+        c.use_existing = 1'b1;
+        c.entry = entry;
+        cmd = c;
+        cmd_valid = 1'b1;
+      end
+      step();
+      ack_valid = 1'b0;
+      cmd_valid = 1'b0;
+      cmd = '0;
+      if (k == 0) begin
+        check(match.txn_hit && match.txn_entry == entry,
+              "first pick did not match the line's entry");
+      end
+    end
+
+    for (int i = 0; i < 3; i++) begin
+      expect_grant(1 + i % 2, 102 + i, 4'b0010 << i, got);
+      served[i] = got.size() != 0 ? got[0].entry : '1;
+    end
+    check(served[0] == served[1] && served[1] == served[2], $sformatf(
+          "one line served by entries %0d, %0d and %0d", served[0], served[1], served[2]));
+    look(LINE);
+    check(match.txn_hit && match.holder[1] == match.txn_entry && match.holder[3] == match.txn_entry,
+          "chain's sectors not held by the line's entry");
+    for (int i = 0; i < 3; i++) send_ack(1 + i % 2, 102 + i, 4'b0010 << i);
+    wait_idle();
+    reads.delete();
+  endtask
+
   // a way waiter is woken by the end of an entry of its set while waiters of other sets arrive
   task automatic test_way_wait_others();
     bkh_req_t r;
@@ -1515,32 +1596,37 @@ module tb_home_tt;
     step(4);
     check(free_txns == TXNS && free_evicts == EVICTS && free_wbs == WBS - 1, "free counts after reset");
 
-    test_read_shared();
-    test_read_own_dirty(1'b1);
-    test_read_own_dirty(1'b0);
-    test_wait_order();
-    test_write_back();
-    test_eviction();
-    test_ids_and_errors();
-    test_entry_wait();
-    test_write_back_pending(1'b0);
-    test_write_back_pending(1'b1);
-    test_split_write_back();
-    test_flip();
-    test_hand_over();
-    test_way_wait();
-    test_line_join();
-    test_way_wait_others();
-    test_error_grant();
-    test_snoop_misfit();
-    test_two_errors();
-    test_held_channel();
-    test_write_back_moved();
+    // the chain case runs on its own
+    if ($test$plusargs("chain_only")) begin
+      test_chain_on_ended();
+    end else begin
+      test_read_shared();
+      test_read_own_dirty(1'b1);
+      test_read_own_dirty(1'b0);
+      test_wait_order();
+      test_write_back();
+      test_eviction();
+      test_ids_and_errors();
+      test_entry_wait();
+      test_write_back_pending(1'b0);
+      test_write_back_pending(1'b1);
+      test_split_write_back();
+      test_flip();
+      test_hand_over();
+      test_way_wait();
+      test_line_join();
+      test_way_wait_others();
+      test_error_grant();
+      test_snoop_misfit();
+      test_two_errors();
+      test_held_channel();
+      test_write_back_moved();
+      check(snoop_count == 18, $sformatf("snoops counted %0d, sent 18", snoop_count));
+    end
 
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
     check(snoops.size() == 0, $sformatf("%0d unexpected snoops", snoops.size()));
     check(wakes.size() == 0, $sformatf("%0d unexpected wakes", wakes.size()));
-    check(snoop_count == 18, $sformatf("snoops counted %0d, sent 18", snoop_count));
     check(errs.size() == 0, "unexpected errors recorded");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");

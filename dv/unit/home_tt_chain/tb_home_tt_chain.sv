@@ -1,0 +1,5 @@
+module tb_home_tt_chain;
+
+  tb_home_tt u_bench ();
+
+endmodule
