@@ -704,8 +704,8 @@ The tables carry out every command in the cycle it arrives.
        victim sectors that have holders start in a new eviction entry.
    * - ``BKH_DO_WB_ENTRY``, ``BKH_DO_WB_TO``
      - Each sector goes to the entry that holds it when the command is carried out, which
-       is ``wait_on`` or, if that entry has ended since the line match, a transaction entry
-       allocated for the line by one of the last three commands. A ``wait_sector`` sector
+       is ``wait_on`` or, if that entry has ended since the line match, the transaction entry
+       that one of the last three served requests of the line took. A ``wait_sector`` sector
        that no entry holds any more goes to such an entry if it is still open, which then
        holds the sector again. Any other sector goes to a new write-back entry, which holds
        it until the B. A sector that waits for this agent
@@ -732,13 +732,16 @@ pipe read the line match, with no open entry of the line left to take it, goes t
 write-back entry, and one write-back entry is left out of ``free_wbs`` for this.
 
 The transaction entry of a served request is ``entry`` when ``use_existing`` is set and that
-entry still holds the line, else an entry allocated for the line by one of the last three
-commands, else a new entry. This covers a line whose entry was allocated or freed after the
-pipe read the line match. A new entry is the one offered on ``free_txn_entry``,
-``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command, the lowest free entry
-of its table. An entry is freed one cycle after its last sector goes idle, never in a cycle
-in which the command names it. Snoop outcomes of eviction entries do not pass
-through the pipe, because the victim is no longer in the filter.
+entry still holds the line, else the entry that one of the last three served requests of the
+line took, else a new entry. This covers a line whose entry was allocated or freed after the
+pipe read the line match. A served request that does not take ``entry`` is recorded with the
+entry it took, also when that entry came from an earlier record. Requests that take an entry
+by forwarding follow each other within two cycles, so a chain of them that names an ended
+entry reaches the line's entry however long the chain is. A new entry is the one offered on
+``free_txn_entry``, ``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command,
+the lowest free entry of its table. An entry is freed one cycle after its last sector goes
+idle, never in a cycle in which the command names it. Snoop outcomes of eviction entries do
+not pass through the pipe, because the victim is no longer in the filter.
 
 Wait lists
 ~~~~~~~~~~

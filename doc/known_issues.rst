@@ -332,13 +332,3 @@ These items are open in release 1.0. Figures name the make target that measured 
      - The bench checks every request sector against the specification's bound with its own
        open requests per agent (64), which gives about 4,000,000 cycles. The bound is far above
        anything a run reaches, so a hang shows as open work at the end of the drain instead.
-   * - ``home_tt_chain`` fails
-     - A command that is carried out within two cycles of the one ahead takes that command's
-       transaction entry by forwarding, so a chain of commands of one line can go on naming
-       the entry that the first of them found. When that entry ends while the chain is in the
-       pipe, the first command opens a new entry, and a command more than three cycles behind
-       it is past the tables' allocation history and opens a second one. ``home_flip_clash``
-       with seed 122 shows it at cycle 19,421 as ``a_one_txn_entry``. Keeping every entry
-       that a line match found until its command is carried out closes the hole, but a set
-       whose way waiters are picked again and again then keeps the idle entries of their lines
-       open, and ``home_small`` hangs. The test is listed in ``dv/known_failing.txt``.

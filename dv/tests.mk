@@ -10,9 +10,6 @@ rst_sync_RANDOM_INIT := 1
 evict_RANDOM_INIT := 1
 mem_RANDOM_INIT := 1
 
-# the tables' bench, only its case of a chain of commands naming an ending entry
-home_tt_chain_ARGS := +chain_only
-
 # top-level tests on the shared bench in dv/tb
 
 # one instance, hits and misses

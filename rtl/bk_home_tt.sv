@@ -177,6 +177,10 @@ module bk_home_tt
 
   // transaction entry of the line: the pipe's hint, else one allocated in the last cycles,
   // which the pipe's line match could not see yet, else a new one
+  //
+  // Every served request that did not take its hint is recorded with the entry it took, also
+  // one taken from the history. Requests behind it that still name the ended entry by
+  // forwarding then reach the line's entry however long their chain is.
   logic [HISTORY-1:0] hist_valid;
   logic [BKH_WLINE_W-1:0] hist_line[HISTORY];
   logic [BKH_ENTRY_W-1:0] hist_entry[HISTORY];
@@ -186,6 +190,7 @@ module bk_home_tt
   logic [BKH_ENTRY_W-1:0] txn_entry;
   logic txn_alloc;
   logic txn_alloc_valid;
+  logic hist_push;
 
   function automatic logic entry_on_line(input logic [BKH_ENTRY_W-1:0] entry,
                                          input logic [BKH_WLINE_W-1:0] line);
@@ -210,18 +215,19 @@ module bk_home_tt
   end
 
   assign txn_alloc_valid = ((serve | errg) != '0) && txn_alloc;
+  assign hist_push = ((serve | errg) != '0) && !hint_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist_valid <= '0;
     end else begin
-      hist_valid <= {hist_valid[HISTORY-2:0], txn_alloc_valid};
+      hist_valid <= {hist_valid[HISTORY-2:0], hist_push};
     end
   end
 
   always_ff @(posedge clk) begin
     hist_line[0]  <= op.req.line[BKH_WLINE_W-1:0];
-    hist_entry[0] <= new_txn;
+    hist_entry[0] <= txn_entry;
     for (int h = 1; h < HISTORY; h++) begin
       hist_line[h]  <= hist_line[h-1];
       hist_entry[h] <= hist_entry[h-1];

@@ -1314,10 +1314,10 @@ module tb_home_tt;
     reads.delete();
   endtask
 
-  // Three requests of a line are picked two cycles apart and carried out three cycles after
-  // their pick, as in the pipe, and all name the line's entry, which goes idle as the first
-  // is picked. The later two take the entry by forwarding from the one ahead. Every request
-  // must be served by one entry of the line, however long the chain of requests is.
+  // Three requests of a line are carried out two cycles apart and all name the line's entry,
+  // which goes idle as the first one's line match is taken. The later two took the entry by
+  // forwarding from the one ahead, and the last one comes after the three-cycle allocation
+  // history of the first. Every request must be served by one entry of the line.
   task automatic test_chain_on_ended();
     localparam logic [BKH_LINE_W-1:0] LINE = BASE + 16 * 13 + 7;
     localparam logic [BKH_LINE_W-1:0] OTHER = BASE + 16 * 14 + 7;
@@ -1351,7 +1351,7 @@ module tb_home_tt;
     entry = match.txn_entry;
     check(free_txn_entry != entry, "line's entry is the lowest free entry");
 
-    // picks at 0, 2 and 4, commands at 3, 5 and 7, with the last acknowledge at 0
+    // the last acknowledge at 0, commands at 3, 5 and 7
     for (int i = 0; i < 3; i++) begin
       chain[i] = make_req(1 + i % 2, 102 + i, BKH_REQ_RD_SHARED, LINE, 4'b0010 << i);
     end
@@ -1596,37 +1596,33 @@ module tb_home_tt;
     step(4);
     check(free_txns == TXNS && free_evicts == EVICTS && free_wbs == WBS - 1, "free counts after reset");
 
-    // the chain case runs on its own
-    if ($test$plusargs("chain_only")) begin
-      test_chain_on_ended();
-    end else begin
-      test_read_shared();
-      test_read_own_dirty(1'b1);
-      test_read_own_dirty(1'b0);
-      test_wait_order();
-      test_write_back();
-      test_eviction();
-      test_ids_and_errors();
-      test_entry_wait();
-      test_write_back_pending(1'b0);
-      test_write_back_pending(1'b1);
-      test_split_write_back();
-      test_flip();
-      test_hand_over();
-      test_way_wait();
-      test_line_join();
-      test_way_wait_others();
-      test_error_grant();
-      test_snoop_misfit();
-      test_two_errors();
-      test_held_channel();
-      test_write_back_moved();
-      check(snoop_count == 18, $sformatf("snoops counted %0d, sent 18", snoop_count));
-    end
+    test_read_shared();
+    test_read_own_dirty(1'b1);
+    test_read_own_dirty(1'b0);
+    test_wait_order();
+    test_write_back();
+    test_eviction();
+    test_ids_and_errors();
+    test_entry_wait();
+    test_write_back_pending(1'b0);
+    test_write_back_pending(1'b1);
+    test_split_write_back();
+    test_flip();
+    test_hand_over();
+    test_way_wait();
+    test_line_join();
+    test_way_wait_others();
+    test_error_grant();
+    test_snoop_misfit();
+    test_two_errors();
+    test_held_channel();
+    test_write_back_moved();
+    test_chain_on_ended();
 
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
     check(snoops.size() == 0, $sformatf("%0d unexpected snoops", snoops.size()));
     check(wakes.size() == 0, $sformatf("%0d unexpected wakes", wakes.size()));
+    check(snoop_count == 18, $sformatf("snoops counted %0d, sent 18", snoop_count));
     check(errs.size() == 0, "unexpected errors recorded");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");

@@ -1,5 +1,0 @@
-module tb_home_tt_chain;
-
-  tb_home_tt u_bench ();
-
-endmodule
