@@ -58,10 +58,14 @@ These items are open in release 1.0. Figures name the make target that measured 
        ``smoke`` and ``basic_rw``, on the netlists of both instances from unknown state. It has
        not been run, and the gate-level figures of the results are of the earlier RTL.
    * - figures of the earlier RTL
-     - The synthesis, layout, equivalence, gate-level, coverage, formal and Murphi figures of
-       the results were taken before device entries were released at the booking of their last
-       fill, and those runs were not repeated. The tag pipeline model does not yet cover the
-       hold-back of merges behind a device fill in flight.
+     - The synthesis figures of bk_cache, the sign-off layouts of ``bk_regs``, ``bk_maint``,
+       ``bk_rst_sync``, ``bk_host``, ``bk_evict`` and ``bk_mshr`` and the test figures are of
+       this RTL (the bk_cache logic that synthesis reads did not change after them). The
+       synthesis of bk_home was taken before the last change to the tables' entry record,
+       three lines of the tables. The layout of the reduced build, ``make eqcheck``, ``make
+       gls``, ``make coverage`` and the full-size Murphi runs were not repeated, so their
+       figures are of earlier RTL. The tag pipeline model does not yet cover the hold-back of
+       merges behind a device fill in flight.
    * - completion bound
      - The bound rests on four rules: a freed MSHR goes to a parked request before any new
        miss, only a waiter in its turn adds a sector to an entry while a request waits for
@@ -98,8 +102,11 @@ These items are open in release 1.0. Figures name the make target that measured 
      - When one victim entry is free and both pipes want it, the entry is offered to one pipe
        and handed to the other after 16 cycles, so an operation that needs it finds it only if
        it replays within 16 cycles (the replay interval is 6). This is asserted in the victim
-       buffer and not proved. A pipe takes two entries in consecutive cycles only when a second
-       free entry lets the offer move.
+       buffer, where an entry counts as free when it is not busy, its allocation is not arriving
+       and no capture names it, and it is not proved. A pipe takes two entries in consecutive
+       cycles only when a second free entry lets the offer move. When the holding pipe takes the
+       lone entry in the cycle it is withdrawn, the waiting pipe gets the next free entry, which
+       depends on the progress of write-backs.
    * - counter and error checks
      - ``counters`` checks hits, misses, memory fills, victim hits and AXI read errors
        against bounds and the other counters exactly. The CNT_HI snapshot is only seen with
@@ -209,13 +216,26 @@ These items are open in release 1.0. Figures name the make target that measured 
        pattern, about 9,000,000 cycles by default, so it finds a hang rather than a slow path.
    * - bk_home sign-off
      - Line and branch coverage, covergroups, formal proofs and layout of bk_home have not been
-       made, and its synthesized netlist has not been proved or simulated.
+       made, and its synthesized netlist has not been proved or simulated. ``make coverage``
+       now holds bk_home's files to the 90 % goal as well, so it fails until the bk_home
+       benches run in the coverage build. The changes of this landing to the structure of
+       bk_home (response credits per agent, data-buffer minimums per agent, R beats in an array
+       of their own, queues for held requests, write-backs and snoop responses in ingress)
+       have not had a review by engineers outside the work.
    * - bk_home mutants
-     - Of the home agent's thirty planted test bugs (m31 to m60), 28 are killed and two are
-       waived (``make mutants``). m46 frees a slot of the way waiters one cycle late when another
-       slot is pushed in the same cycle, and no test tells it apart yet. m59 changes which of two
-       sources of the tables wins the first grant after reset, an order that the specification
-       leaves free, and it has not been proved equivalent.
+     - Of the home agent's planted test bugs (m31 to m59 and m61; m60's line is gone), 27 are
+       killed, two are waived and m61 is proved equivalent (``make mutants``). m46 frees a slot
+       of the way waiters one cycle late when another slot is pushed in the same cycle, and no
+       test tells it apart yet. m59 changes which of two sources of the tables wins the first
+       grant after reset, an order that the specification leaves free, and it has not been
+       proved equivalent.
+   * - bk_home tables, forwarded entries
+     - A request that named an entry which has ended reaches the line's entry through the
+       tables' record of the entries taken in the last three commands, which every request
+       served on another entry renews. This rests on the pipe's bank check keeping the gaps of
+       such a chain to two cycles. A write-back that names an ended entry does not renew the
+       record, and whether it can then miss an open transaction entry of its line has not been
+       shown either way (``a_wb_one_holder`` would fire).
    * - bk_home timing
      - The last synthesis of bk_home (``make synth-home``, default configuration) misses the
        1876 ps clock before repair in every unit but the response unit, worst in the tables
@@ -226,9 +246,10 @@ These items are open in release 1.0. Figures name the make target that measured 
        the tables.
    * - bk_home out-of-range read
      - The synthesis lint (``make elab``) warns that the tables read their 1,296-entry record flags
-       with an index that can pass the end, for an acknowledge whose transaction id is above 143.
-       The read is masked by the check that the acknowledge matches a record, so no answer changes,
-       but the array should be sized to a power of two or the index bounded.
+       with an index that can pass the end, for an acknowledge whose transaction id is above 143,
+       and that the data buffer reads its 192 array flags (``from_memory``) with an 8-bit slot
+       index. Both reads are masked by a match or valid check, so no answer changes, but the
+       arrays should be sized to a power of two or the indexes bounded.
    * - bk_home channel flow control
      - The agent channels' readies can still fall outside reset, initialization, a page-table
        clear and a write-back without data-buffer room: a write-back or a snoop response with
