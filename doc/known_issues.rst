@@ -202,6 +202,12 @@ These items are open in release 1.0. Figures name the make target that measured 
        ``BK_CFG_SMALL``; the same pattern in the default configuration passed before and after
        the repair and is not a test. A dropped sector of an upgrade grant and a split grant
        with one part dropped are not tested.
+   * - refused replay pattern
+     - ``fp_replay`` builds its pattern, a replay that holds a claim among adds, in one to three
+       cycles of a 30,000-cycle run, and whether it does depends on the bench's random streams,
+       which any new process in the design or the bench shifts. Seed 96 stopped building it
+       after the victim buffer's assertion changed, and seeds 196, 296, 396 and 496 build it,
+       so the test runs on seed 196.
    * - random start state
      - The random register start state of ``rand_init`` is applied to the whole bench,
        not only to the two instances.

@@ -167,7 +167,7 @@ fp_merge_SEED := 95
 
 TOP_TESTS += fp_replay
 fp_replay_ARGS := +test=fp_replay +cycles=30000
-fp_replay_SEED := 96
+fp_replay_SEED := 196
 
 # bursts of snoops under streaming, replays among stores, merges against a waiting miss, and
 # throttled responses, each request and snoop checked against its bound
