@@ -585,10 +585,12 @@ the line's full byte address with the lowest sector needed.
      - completes the write of every sector of the burst
 
 bk_home never has a read and a write of one sector outstanding together, because the
-sector stays held until the B. A write of a sector starts only after the B of the
-previous write of that sector. Two writes of one sector within one transaction happen
-when dirty snoop data is written and the requester writes the sector back before that
-write's B, and AXI would not keep their order across ids. A burst can still span a sector
+sector stays held until the B. The read of a sector ends with that sector's R beat, so the
+write of a sector can start while later beats of the same burst are still to come. A write
+of a sector starts only after the B of the previous write of that sector. Two writes of
+one sector within one transaction happen when dirty snoop data is written and the
+requester writes the sector back before that write's B, and AXI would not keep their
+order across ids. A burst can still span a sector
 that is being written, and that beat is dropped. The subordinate therefore needs
 no ordering between reads and writes, and may return a read before an earlier write to
 another sector of the line.
@@ -783,7 +785,7 @@ The agents must also keep the latencies below.
 
 *T*\ :sub:`c` = *K* · *U* + 1,000, with
 
-*U* = 64 + *S* · *L*\ :sub:`s` + 2 · *M* · *L*\ :sub:`m` + *L*\ :sub:`a`
+*U* = 64 + *S* · (*L*\ :sub:`s` + 16 *W*) + 2 · *M* · *L*\ :sub:`m` + *L*\ :sub:`a` + *W*
 
 *K* = ⌈4\ *Q* / *N*\ ⌉ + ⌈*Q* / *E*\ ⌉ + ⌈4\ *Q* / *V*\ ⌉ + *A* + 2
 
@@ -797,7 +799,9 @@ The agents must also keep the latencies below.
    * - *L*\ :sub:`s`
      - 64
      - Snoop latency. The longest time from a snoop's valid to the last flit of its
-       response, and after ``wbpend`` to the last flit of the announced write-back.
+       response, and after ``wbpend`` to the last flit of the announced write-back, not
+       counting the cycles in which bk_home holds ``agt_srsp_ready`` or ``agt_req_ready``
+       low (see `Flow control`_).
    * - *L*\ :sub:`m`
      - 160
      - Memory latency. The longest time from an AR to the last beat of its burst, and
@@ -805,7 +809,12 @@ The agents must also keep the latencies below.
    * - *L*\ :sub:`a`
      - 32
      - Acknowledge latency. The longest time from the last flit of a grant to the
-       acknowledge of its sectors.
+       acknowledge of its sectors, not counting the cycles in which bk_home holds
+       ``agt_srsp_ready`` low.
+   * - *W*
+     - 36
+     - 4 · ``agents``, the longest wait of one flit for a ready that bk_home holds low
+       (see `Flow control`_)
    * - *A*
      - 9
      - ``agents``
@@ -831,6 +840,8 @@ The agents must also keep the latencies below.
 *U* bounds one sector transaction from its decision to its end. It is the pipe and
 response time (64), one snoop with the worst wait for an id, one write-back's wait for
 data-buffer room, one memory access with the worst wait for an id, and the acknowledge.
+Each snoop round also counts the waits of up to 16 flits (a response with data and its
+announced write-back), and the acknowledge the wait of its one flit.
 *K* counts the transactions that one request can wait behind: ⌈4\ *Q* / *N*\ ⌉ while it
 waits for a transaction entry (every *U*, each open entry ends at least one older sector
 transaction), ⌈*Q* / *E*\ ⌉ for an eviction entry, ⌈4\ *Q* / *V*\ ⌉ for a way, *A* + 1 on
@@ -847,24 +858,24 @@ its sector's wait list, and its own.
      - *T*\ :sub:`c`
    * - ``BKH_CFG_DEFAULT``
      - 144
-     - 12,384
+     - 76,932
      - 727
-     - 9,004,168
+     - 55,930,564
    * - ``BKH_CFG_DEFAULT``
      - 8
-     - 12,384
+     - 76,932
      - 52
-     - 644,968
+     - 4,001,464
    * - ``BKH_CFG_SMALL``
      - 144
-     - 5,600
+     - 6,764
      - 1,193
-     - 6,681,800
+     - 8,070,452
    * - ``BKH_CFG_SMALL``
      - 8
-     - 5,600
+     - 6,764
      - 71
-     - 398,600
+     - 481,244
 
 The bound is a worst case over every traffic pattern, reached only when every open request
 of every agent goes to one filter set and every snoop to one agent. A testbench whose

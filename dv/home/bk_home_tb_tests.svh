@@ -13,7 +13,8 @@
     longint read_rounds = (4 * longint'(CFG.txns) + CFG.axi_reads - 1) / CFG.axi_reads;
     longint write_rounds = (4 * longint'(CFG.txns + CFG.evicts + CFG.wbs) + CFG.axi_writes - 1) / CFG.axi_writes;
     longint memory_rounds = read_rounds > write_rounds ? read_rounds : write_rounds;
-    longint unit = 64 + snoop_rounds * 64 + 2 * memory_rounds * 160 + 32;
+    longint flit_wait = 4 * longint'(AGENTS);
+    longint unit = 64 + snoop_rounds * (64 + 16 * flit_wait) + 2 * memory_rounds * 160 + 32 + flit_wait;
     longint waits = (4 * requests + CFG.txns - 1) / CFG.txns + (requests + CFG.evicts - 1) / CFG.evicts +
         (4 * requests + CFG.sf_ways - 1) / CFG.sf_ways + AGENTS + 2;
     return waits * unit + 1000;
