@@ -10,15 +10,12 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - Item
      - Reason
    * - reduced build not laid out again
-     - Two layouts of the reduced build were made (``make layout``) on the RTL before the
-       last timing fixes and with the earlier constraints. The better one, with 50 % core
-       utilization, misses setup at the slow corner by 18.6 ps (eight endpoints, ``eng_req``
-       inputs into the write side of the store-data buffer macros) and hold at the fast corner
-       by 97.2 ps (``eng_rsp`` outputs). The hold miss came from one port-clock latency of
-       700 ps for both corners, while the tree at the fast corner arrives at about 340 ps.
-       The constraints now give the port clock each corner's own tree arrival, but the
-       reduced build has not been laid out with them, so the paths between units have no
-       layout of the final RTL.
+     - The reduced build has no layout of this RTL and of the present constraints, which
+       give the port clock each corner's own tree arrival, so the paths between units have no
+       layout. Its best layout (``make layout``, 50 % core utilization, on earlier RTL with one
+       port-clock latency of 700 ps for both corners) misses setup at the slow corner by 18.6 ps
+       (eight endpoints, ``eng_req`` inputs into the write side of the store-data buffer
+       macros) and hold at the fast corner by 97.2 ps (``eng_rsp`` outputs).
    * - 533 MHz not met before repair buffering
      - The last ``make synth`` gives negative slack before repair buffering in u_port
        (-194 ps, an ``eng_req`` input into a registered check of the ingress), u_mshr (-73 ps,
@@ -31,9 +28,8 @@ These items are open in release 1.0. Figures name the make target that measured 
      - ``make pnr`` lays out the units one at a time at full size. ``bk_regs``, ``bk_maint``,
        ``bk_rst_sync`` and ``bk_host`` meet setup and hold at both corners, with every net
        routed and no DRC violation, and their routed netlists are proved equal to their RTL.
-       ``bk_evict`` misses setup at the slow corner by 280.3 ps after two layouts (291.9 ps in
-       the first, on the RTL before the last change to the victim offers), and ``bk_mshr`` by
-       144.6 ps (144.8 ps in a second layout at 40 % utilization). Their worst paths run from input to output through the
+       ``bk_evict`` misses setup at the slow corner by 280.3 ps and ``bk_mshr`` by 144.6 ps,
+       the better of two layouts each. Their worst paths run from input to output through the
        victim buffer, tracker and wait-order lookups that the tag pipe reads in T2
        (``vb_look_line`` to ``vb_look``, ``flip_page`` to ``flip_page_busy``, ``wo_look_op`` to
        ``wo_conflict``), which the rule of 40 % of the cycle for each side of a port between
@@ -54,9 +50,9 @@ These items are open in release 1.0. Figures name the make target that measured 
        two units that both spend their share leave 375 ps too little, so the unit layouts do
        not prove the paths between units.
    * - gate-level random test
-     - ``make gls`` now runs ``rand_init`` (the random test ``rand_long``, 2,000 cycles) after
+     - ``make gls`` runs ``rand_init`` (the random test ``rand_long``, 2,000 cycles) after
        ``smoke`` and ``basic_rw``, on the netlists of both instances from unknown state. It has
-       not been run, and the gate-level figures of the results are of the earlier RTL.
+       not been run on this RTL, so the gate-level figures of the results are of earlier RTL.
    * - figures of the earlier RTL
      - The synthesis figures of bk_cache, the sign-off layouts of ``bk_regs``, ``bk_maint``,
        ``bk_rst_sync``, ``bk_host``, ``bk_evict`` and ``bk_mshr`` and the test figures are of
@@ -83,7 +79,7 @@ These items are open in release 1.0. Figures name the make target that measured 
        ``error_fill_merge`` passes, so the case is not reproduced. It stays open until it is
        shown or ruled out.
    * - snoop claims
-     - A snoop claim placed over claims of other classes now ends those claims, so the snoop
+     - A snoop claim placed over claims of other classes ends those claims, so the snoop
        is booked when its claim falls due. This is asserted in simulation, but the proof of
        it did not close (induction) or finish (a bounded run reached step 10 of the 15
        needed), so it is not among the proofs. The holders of the ended claims must claim
@@ -128,18 +124,15 @@ These items are open in release 1.0. Figures name the make target that measured 
        checked candidate is live, and a store-data merge read is issued for every write flit
        that may merge. The data is dropped in each case, at a cost in power.
    * - coverage run
-     - The probes bound to ``bk_tag_pipe`` and ``bk_mshr`` sampled the values of agent 1 for
-       every instance under Verilator, which is why ``make coverage`` missed 12 of the 153
-       covergroup bins that the default simulator hits. They now pass their values as sample
-       arguments, but no complete ``make coverage`` run has been made since, so the bins are
-       not yet shown hit. The covergroup, line and branch figures of the verification plan are
-       from an older RTL, and the reasons of the line and branch holes have not been derived
-       again for the RTL of this landing.
+     - No complete ``make coverage`` run has been made on this RTL. The covergroup, line and
+       branch figures of the verification plan are of older RTL, on which 12 of the 153
+       covergroup bins that the default simulator hits were missed under Verilator, and the
+       reasons of the line and branch holes have not been derived for this RTL.
    * - snoop hold under Verilator
      - ``rand_dev`` built by Verilator with coverage failed the assertion ``a_hold_covers_head`` of
-       the snoop unit (agent 1, from cycle 83,305) on the RTL before the last change to the snoop
-       bank hold, while the default simulator passes the same test. It has not been run under
-       Verilator on the RTL of this landing, and the cause is not known.
+       the snoop unit (agent 1, from cycle 83,305) on earlier RTL, while the default simulator
+       passes the same test. It has not been run under Verilator on this RTL, and the cause is
+       not known.
    * - coverage in CI
      - CI does not run coverage yet. Running every test once in the coverage build was tried,
        but on the shared machine the top-level bench took 18 to 30 minutes to build and two
@@ -186,9 +179,7 @@ These items are open in release 1.0. Figures name the make target that measured 
        ownership history and checks the single-writer invariant. It holds at most 4,096 legal
        values per sector, and a test fails when a sector outgrows them. The adds of both
        instances and the host's agent to one sector under throttled responses pass that
-       limit: ``bound_throttle_small`` outgrew it after the bench's host and memory models
-       changed, on a design whose synthesized logic had not, so it runs with a limit of
-       16,384.
+       limit, so ``bound_throttle_small`` runs with a limit of 16,384.
    * - specification silences
      - The specification gives no clock latency and no input or output delay budget for the
        ports (the constraints assume 20 % of the period and a neighbour on the same clock
@@ -205,9 +196,8 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - refused replay pattern
      - ``fp_replay`` builds its pattern, a replay that holds a claim among adds, in one to three
        cycles of a 30,000-cycle run, and whether it does depends on the bench's random streams,
-       which any new process in the design or the bench shifts. Seed 96 stopped building it
-       after the victim buffer's assertion changed, and seeds 196, 296, 396 and 496 build it,
-       so the test runs on seed 196.
+       which any new process in the design or the bench shifts. It runs on seed 196, which
+       builds the pattern, as do seeds 296, 396 and 496.
    * - random start state
      - The random register start state of ``rand_init`` is applied to the whole bench,
        not only to the two instances.
@@ -219,15 +209,15 @@ These items are open in release 1.0. Figures name the make target that measured 
        message deep, at most two agents with requests open at once, and two agents in the flip
        run, so it does not check H2, H4, the entry waiters, the snoop id pool or two agents
        flipping one page. Its completion bound check is a worst case over every traffic
-       pattern, about 9,000,000 cycles by default, so it finds a hang rather than a slow path.
+       pattern, about 56,000,000 cycles by default, so it finds a hang rather than a slow path.
    * - bk_home sign-off
      - Line and branch coverage, covergroups, formal proofs and layout of bk_home have not been
        made, and its synthesized netlist has not been proved or simulated. ``make coverage``
-       now holds bk_home's files to the 90 % goal as well, so it fails until the bk_home
-       benches run in the coverage build. The changes of this landing to the structure of
-       bk_home (response credits per agent, data-buffer minimums per agent, R beats in an array
-       of their own, queues for held requests, write-backs and snoop responses in ingress)
-       have not had a review by engineers outside the work.
+       holds bk_home's files to the 90 % goal as well, so it fails until the bk_home
+       benches run in the coverage build. The response credits per agent, the data-buffer
+       minimums per agent, the R beat array and the ingress queues for held requests,
+       write-backs and snoop responses have not been reviewed by engineers outside the work
+       that built them.
    * - bk_home mutants
      - Of the home agent's planted test bugs (m31 to m59 and m61; m60's line is gone), 27 are
        killed, two are waived and m61 is proved equivalent (``make mutants``). m46 frees a slot
@@ -257,15 +247,6 @@ These items are open in release 1.0. Figures name the make target that measured 
        index. Both reads are masked by a match or valid check, so no answer changes, but the
        arrays should be sized to a power of two or the indexes bounded.
    * - bk_home channel flow control
-     - The agent channels' readies can still fall outside reset, initialization, a page-table
-       clear and a write-back without data-buffer room: a write-back or a snoop response with
-       data for one cycle to take its slots and up to 2 × ``agents`` cycles more while other
-       messages use the allocation port, a data flit up to 2 × ``agents`` - 1 cycles for its
-       half write port of the data buffer, and an acknowledge up to ``agents`` cycles for room
-       in its two-entry queue, at most 4 × ``agents`` cycles in all (36 at the default size).
-       The specification now states this bound. An earlier version allowed no such wait, and
-       removing the one-cycle slot wait would need each writer to write both halves of a
-       sector in one cycle.
    * - bk_home memory error agent
      - Errors 7 and 8 are recorded with agent 0, not with the agent whose request or
        write-back the access served, because the memory requests from the tables
@@ -309,20 +290,12 @@ These items are open in release 1.0. Figures name the make target that measured 
        entry and the forwarding of awaited sectors are shown only in the unit benches
        (``home_tt``, ``home_dir``); the top-level test ``home_wb_owner_end`` does not reach the
        case.
-   * - bk_home directory pipe, timing
-     - The pipe has not been through synthesis yet. The decision in D2 (about 30 logic
-       levels from the forwarded row to the new row) and the path from the D0 pick through
-       ``match_line`` into the tables' line compare are the deepest paths expected.
    * - bk_home directory pipe, counts
      - The pipe still drives request and write-back counts on its ``evt`` output, which the
        top leaves unconnected because ingress counts requests, refused ones included.
    * - bk_home reduced configuration
      - With ``BKH_CFG_SMALL`` the page table has 256 entries indexed by the low 8 bits of
        the page, so pages 256 apart share their bias entry.
-   * - bk_home tables, timing
-     - The tables have not been through synthesis yet. The line match (256 compares of 20
-       bits and OR trees), the per-agent snoop picks over 224 entries and the search for the
-       entry that handed a sector to a woken request are the deepest paths expected.
    * - ``home_perf_rd`` fails
      - Once the filter is full and every new line evicts one, eight agents reading at random
        get 0.50 sectors per cycle (``make test TESTS=home_perf_rd``) against the 0.8 of the
@@ -357,5 +330,5 @@ These items are open in release 1.0. Figures name the make target that measured 
        run. The cause is not found, so the bk_home tests are not yet part of the coverage run.
    * - bk_home completion bound
      - The bench checks every request sector against the specification's bound with its own
-       open requests per agent (64), which gives about 4,000,000 cycles. The bound is far above
+       open requests per agent (64), which gives about 25,000,000 cycles. The bound is far above
        anything a run reaches, so a hang shows as open work at the end of the drain instead.
