@@ -253,7 +253,7 @@ answered with ``wbpend``, and clears the exclusive flag of a kept sector whose o
 it is. After ``wbpend`` the agent stays listed, as exclusive holder if it was one, until its
 write-back is decided. An outcome for a line
 that is no longer in the filter changes nothing. An outcome with ``error`` records
-SNP_DEVICE.
+SNP_DEVICE unless it has ``recorded`` set.
 
 Page table and flip records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -477,7 +477,9 @@ acknowledge that closes it, and that acknowledge travels on the other channel, b
 snoop responses, so it can arrive after the request.
 
 Every channel unit records at most one error per message, at its header or at its first
-bad data flit, one cycle after the flit was handled.
+bad data flit, one cycle after the flit was handled. A request or write-back that ingress
+has recorded is passed on with ``bad`` set, and a snoop response or acknowledge with
+``recorded`` set. No unit behind ingress records such a message again.
 
 Data buffer
 -----------
@@ -790,15 +792,18 @@ response whose id is not outstanding records ``BKH_ERR_SNP_MATCH`` and is droppe
 whose mask differs from the snoop's also records ``BKH_ERR_SNP_MATCH``, and its ``kept_s``,
 ``datamask`` and ``wbpend`` are applied to the snoop's sectors. A response that has
 ``kept_s`` after a snoop-invalidate records ``BKH_ERR_FLIT`` and is passed on as I without
-data for the snoop's sectors. The data slots of sectors that are not taken are given back.
+data for the snoop's sectors. A response with ``recorded`` set records none of these, and
+a response recorded here is passed on with ``recorded`` set, so that the pipe records no
+SNP_DEVICE for it. The data slots of sectors that are not taken are given back.
 
 Acknowledges and slots
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The acknowledge map holds, per record, the transaction entry of its last served command and
 is read when an acknowledge arrives, so the acknowledge reaches its entry one cycle later. An
-acknowledge for sectors that no entry awaits records ``BKH_ERR_ACK_MATCH``, unless the
-record's last answer was the error grant of a bad request, which holds no entry. Every write-back record (agent, id below 128) has a count of its
+acknowledge for sectors that no entry awaits records ``BKH_ERR_ACK_MATCH``, unless it has
+``recorded`` set or the record's last answer was the error grant of a bad request, which
+holds no entry. Every write-back record (agent, id below 128) has a count of its
 sectors still waiting for their B, which decides the part that acknowledges. A data slot
 is given back once its readers are done:
 the response unit (``grant_done``) for granted data and the memory write (``wdone``) for

@@ -382,7 +382,7 @@ module bk_home_dir_decide
     end else if (is_release && !is_bad && !release_owner) begin
       err_valid = 1'b1;
       err.code  = BKH_ERR_RELEASE;
-    end else if (is_snpres && op.snp.error) begin
+    end else if (is_snpres && op.snp.error && !op.snp.recorded) begin
       err_valid = 1'b1;
       err.code  = BKH_ERR_SNP_DEVICE;
       err.agent = op.snp.agent;

@@ -75,7 +75,6 @@ module bk_home_in_srsp
   bkh_err_e                             head_code;
   header_t                              first;
   header_t                              flit_header;
-  logic                                 message_error;
   logic               [BKH_SECTORS-1:0] remaining;
   logic                                 half;
   logic               [            1:0] sector;
@@ -135,6 +134,7 @@ module bk_home_in_srsp
     head_srsp.datamask = fields_bad ? '0 : flit.datamask;
     head_srsp.wbpend = fields_bad ? '0 : flit.wbpend;
     head_srsp.error = flit.error;
+    head_srsp.recorded = head_error;
     head_srsp.slot = '0;
   end
 
@@ -181,12 +181,14 @@ module bk_home_in_srsp
         srsp_next.kept_s = '0;
         srsp_next.datamask = '0;
         srsp_next.wbpend = '0;
+        srsp_next.recorded = 1'b1;
         srsp_next.slot = '0;
       end
     end
     ack_next.agent = BKH_AGENT_W'(AGENT);
-    ack_next.txn   = BKH_TXN_W'(flit.id);
-    ack_next.mask  = flit.mask;
+    ack_next.txn = BKH_TXN_W'(flit.id);
+    ack_next.mask = flit.mask;
+    ack_next.recorded = head_error;
   end
 
   always_comb begin
@@ -253,7 +255,6 @@ module bk_home_in_srsp
       first <= flit_header;
       current <= head_srsp;
       current.slot <= alloc_slot;
-      message_error <= agent_bad;
       remaining <= flit.datamask;
       half <= 1'b0;
     end else if (state == ST_DATA && write_valid && write_ready) begin
@@ -322,7 +323,7 @@ module bk_home_in_srsp
     if (hold_valid && state == ST_HEAD) begin
       err_new = head_error && (hold_done || (alloc_valid && alloc_ready));
     end else if (hold_valid && state == ST_DATA) begin
-      err_new  = hold_done && data_bad && !message_error;
+      err_new  = hold_done && data_bad && !current.recorded;
       err_code = BKH_ERR_FLIT;
     end
   end

@@ -236,6 +236,8 @@ package bk_home_pkg;
     logic [BKH_SECTORS-1:0]                    datamask;
     logic [BKH_SECTORS-1:0]                    wbpend;
     logic                                      error;
+    // an error of this response has been recorded, so later checks record none
+    logic                                      recorded;
     logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0]    slot;
   } bkh_snp_res_t;
 
@@ -248,6 +250,7 @@ package bk_home_pkg;
     logic [BKH_SECTORS-1:0]                    datamask;
     logic [BKH_SECTORS-1:0]                    wbpend;
     logic                                      error;
+    logic                                      recorded;
     logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0]    slot;
   } bkh_srsp_t;
 
@@ -256,6 +259,7 @@ package bk_home_pkg;
     logic [BKH_AGENT_W-1:0]  agent;
     logic [BKH_TXN_W-1:0]    txn;
     logic [BKH_SECTORS-1:0]  mask;
+    logic                    recorded;
   } bkh_ack_t;
 
   // operations of the directory pipe

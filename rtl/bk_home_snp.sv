@@ -125,15 +125,19 @@ module bk_home_snp
       res.wbpend   = srsp.wbpend & mask;
     end
     res.error = srsp.error;
-    res.slot  = srsp.slot;
+    res.recorded = srsp.recorded || kept_bad || (srsp.mask != mask);
+    res.slot = srsp.slot;
   end
 
   // a response for other sectors than its snoop is applied to the snoop's sectors and recorded
   logic mask_bad;
   logic response_bad;
+  logic record;
 
   assign mask_bad = take && hit && (srsp.mask != mask);
   assign response_bad = take && hit && kept_bad;
+  // a response that ingress has recorded already is not recorded again
+  assign record = ((take && !hit) || mask_bad || response_bad) && !srsp.recorded;
   assign direct_valid = take && hit && !to_pipe;
   assign direct = res;
 
@@ -155,7 +159,7 @@ module bk_home_snp
       end else if (snpres_ready) begin
         snpres_valid <= 1'b0;
       end
-      err_valid <= (take && !hit) || mask_bad || response_bad;
+      err_valid <= record;
     end
   end
 
@@ -165,7 +169,7 @@ module bk_home_snp
       snpres.kind <= BKH_OP_SNPRES;
       snpres.snp <= res;
     end
-    if ((take && !hit) || mask_bad || response_bad) begin
+    if (record) begin
       err.code  <= response_bad ? BKH_ERR_FLIT : BKH_ERR_SNP_MATCH;
       err.agent <= srsp.agent;
       err.addr  <= '0;

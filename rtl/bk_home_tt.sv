@@ -501,7 +501,8 @@ module bk_home_tt
     for (int e = 0; e < ENTRIES; e++) ack_hits = ack_hits | ack_hit[e];
   end
 
-  assign ack_error = ack_q_valid && (!ack_q_known || (ack_q.mask == '0) ||
+  // an acknowledge that ingress has recorded already is not recorded again
+  assign ack_error = ack_q_valid && !ack_q.recorded && (!ack_q_known || (ack_q.mask == '0) ||
       (((ack_q.mask & ~ack_hits) != '0) && !ack_q_err));
 
   // write-back acknowledges: a write-back split over entries is acknowledged by the part
