@@ -233,6 +233,8 @@ module home_dir_env
   int                            count_served;
   int                            count_waits;
   int                            count_refused;
+  int                            count_device_errors = 0;
+  int                            count_device_recorded = 0;
   int                            count_evicts;
   int                            count_wait_entry;
   int                            count_wait_way;
@@ -553,8 +555,11 @@ module home_dir_env
 
     if (op.kind == BKH_OP_SNPRES) begin
       want.action = BKH_DO_SNPRES;
-      err_want = op.snp.error;
+      // a response recorded before the pipe is not recorded again
+      err_want = op.snp.error && !op.snp.recorded;
       err_code = BKH_ERR_SNP_DEVICE;
+      count_device_errors += int'(op.snp.error);
+      count_device_recorded += int'(op.snp.error && op.snp.recorded);
     end else if (op.kind == BKH_OP_WB && op.wb.bad) begin
       want.action = BKH_DO_BAD;
     end else if (op.kind == BKH_OP_WB) begin
@@ -1027,6 +1032,7 @@ module home_dir_env
               outcome.snp.kept_s = cmd.snoop_op == BKH_SNP_SHARED ? snooped & mask_t'(rnd(16)) : '0;
               outcome.snp.wbpend = chance(10) ? snooped & ~outcome.snp.kept_s : '0;
               outcome.snp.error = chance(2);
+              outcome.snp.recorded = txn_entry[0];
               snpres_q.push_back(outcome);
               snpres_due.push_back(cycle + 3 + int'(rnd(30)));
             end
@@ -1701,6 +1707,8 @@ module home_dir_env
         SEED, count_cmds, count_served, count_waits, count_refused, count_evicts, count_wait_entry, count_wait_way);
     $display("[%0d] write-backs to entries %0d, new entries %0d, refused %0d; flips done %0d, bad releases %0d; forwarded %0d",
              SEED, count_wb_to, count_wb_entry, count_wb_error, count_flips_done, count_bad_releases, count_forwarded);
+    $display("[%0d] snoop responses with error %0d, of which recorded before the pipe %0d", SEED,
+             count_device_errors, count_device_recorded);
     if (count_cmds == 0 || count_served == 0) fail("nothing was checked");
     if (DIRECTED) begin
       $display("[%0d] directed rounds %0d, awaited sectors whose entry had ended %0d", SEED, round, count_wb_orphans);

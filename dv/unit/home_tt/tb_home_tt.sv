@@ -1544,6 +1544,75 @@ module tb_home_tt;
     errs.delete();
   endtask
 
+  // a response or acknowledge that ingress has recorded is not recorded again, and a response
+  // that the snoop sender records is passed on marked as recorded
+  task automatic test_recorded_once();
+    bkh_req_t r;
+    bkh_dir_cmd_t c;
+    bkh_grant_t got[$];
+    bk_home_snp_t s;
+    bkh_srsp_t answer;
+
+    errs.delete();
+    answer = '0;
+    answer.agent = 1;
+    answer.id = 5;
+    answer.mask = 4'b0001;
+    answer.recorded = 1'b1;
+    send_srsp(answer);
+    ack.recorded = 1'b1;
+    send_ack(2, 99, 4'b0001);
+    ack.recorded = 1'b0;
+    step(4);
+    check(errs.size() == 0 && outcomes.size() == 0,
+          $sformatf("%0d errors recorded again for a stray response and acknowledge", errs.size()));
+
+    // answers with error set: recorded with another mask, another mask, kept_s after an
+    // invalidate, and a clean one that is left to the pipe
+    for (int i = 0; i < 4; i++) begin
+      r = make_req(1, 50 + i, BKH_REQ_RD_OWN, BASE + 16 * 15 + i, 4'b0001);
+      c = req_cmd(r);
+      c.serve = 4'b0001;
+      c.snoop_agents[0] = 16'b100;
+      c.snoop_op = BKH_SNP_INV;
+      c.mem_if_clean = 4'b0001;
+      c.excl = 4'b0001;
+      c.need_data = 4'b0001;
+      send_cmd(c);
+      expect_snoop(2, BASE + 16 * 15 + i, BKH_SNP_INV, 4'b0001, s);
+      errs.delete();
+      answer = '0;
+      answer.agent = 2;
+      answer.id = s.id;
+      answer.mask = (i < 2) ? 4'b0011 : 4'b0001;
+      answer.kept_s = (i == 2) ? 4'b0001 : 4'b0000;
+      answer.error = 1'b1;
+      answer.recorded = i == 0;
+      send_srsp(answer);
+      while (outcomes.size() == 0) step();
+      step(2);
+      c = '0;
+      c.action = BKH_DO_SNPRES;
+      c.op = outcomes.pop_front();
+      check(c.op.snp.mask == 4'b0001 && c.op.snp.kept_s == '0 && c.op.snp.error &&
+              c.op.snp.recorded == (i != 3), $sformatf(
+            "answer %0d passed on with mask %b kept %b error %b recorded %b", i, c.op.snp.mask,
+            c.op.snp.kept_s, c.op.snp.error, c.op.snp.recorded));
+      if (i == 1 || i == 2) begin
+        check(errs.size() == 1 && errs[0].code == ((i == 1) ? BKH_ERR_SNP_MATCH : BKH_ERR_FLIT),
+              $sformatf("answer %0d recorded %0d times", i, errs.size()));
+      end else begin
+        check(errs.size() == 0, $sformatf("answer %0d recorded %0d times by the tables", i, errs.size()));
+      end
+      errs.delete();
+      send_cmd(c);
+      expect_grant(1, 50 + i, 4'b0001, got);
+      reads.delete();
+      send_ack(1, 50 + i, 4'b0001);
+      wait_idle();
+    end
+  endtask
+
   // agent 0 holds its response channel: once its queue is full its next data grant waits,
   // and agent 2's grants pass it, also the one for another sector of the same entry
   task automatic serve_read(input bkh_req_t r);
@@ -1615,6 +1684,7 @@ module tb_home_tt;
     test_error_grant();
     test_snoop_misfit();
     test_two_errors();
+    test_recorded_once();
     test_held_channel();
     test_write_back_moved();
     test_chain_on_ended();
@@ -1622,7 +1692,7 @@ module tb_home_tt;
     check(grants.size() == 0, $sformatf("%0d unexpected grants", grants.size()));
     check(snoops.size() == 0, $sformatf("%0d unexpected snoops", snoops.size()));
     check(wakes.size() == 0, $sformatf("%0d unexpected wakes", wakes.size()));
-    check(snoop_count == 18, $sformatf("snoops counted %0d, sent 18", snoop_count));
+    check(snoop_count == 22, $sformatf("snoops counted %0d, sent 22", snoop_count));
     check(errs.size() == 0, "unexpected errors recorded");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
