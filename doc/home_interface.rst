@@ -610,7 +610,10 @@ Recording an error sets the bit of its code in ERR_STATUS, counts it in ERR_COUN
 IRQ_STATUS.error and, when it is the first error while ERR_STATUS.codes is zero, captures
 its code, agent and address (see `Registers`_). The agent recorded is the port number of
 the message, which is not necessarily its ``agent`` field. For a memory error it is the
-agent whose request or write-back the memory access served (0 for an eviction).
+agent whose request or write-back the memory access served (0 for an eviction). A message
+that breaks several rules is recorded once, with the first of these codes that applies:
+FLIT for a reserved ``op`` or a zero ``mask`` of a read-shared, read-own or upgrade, then
+REQ_ID, AGENT, WINDOW, FLIT, SNP_MATCH, ACK_MATCH, WB_OWNER, RELEASE and SNP_DEVICE.
 
 .. list-table::
    :header-rows: 1
