@@ -270,11 +270,6 @@ These items are open in release 1.0. Figures name the make target that measured 
        all four as held when it forwards the eviction to younger operations, so a request
        for a free sector of the victim in those cycles is woken at once and goes through
        the pipe again.
-   * - bk_home snoop response errors
-     - A snoop response that fails the ingress field check (error 6) and also names no snoop
-       is recorded twice, once by ingress and once by the snoop unit, where the specification
-       records a message once. A snoop response with a flit error and ``error`` set records
-       both error 6 and error 11.
    * - bk_home answer queues
      - The answers that need no entry (error grants of bad requests, acknowledges of refused
        write-backs and releases) wait in a queue of 288 places per agent. An agent that keeps
@@ -316,8 +311,7 @@ These items are open in release 1.0. Figures name the make target that measured 
        the bench cannot tell a wait for data-buffer room from another wait there (the longest
        seen is 11 cycles), has no class for a page-table clear, runs on one seed, and is the
        only test with the flow-control monitor. The specification does not say which agent
-       is recorded for error 9, and a release with a bad mask of a line the agent does not own
-       could be error 6 or error 12; ``home_release_error_ack`` expects 6, recorded once.
+       is recorded for error 9.
    * - bk_home reference model, releases
      - The bench sees when the home takes a release and when it acknowledges it, not when the
        directory decides it. The model therefore accepts another agent's error grant for the
