@@ -43,6 +43,11 @@ module bk_home_tt
     input  logic         [CFG.agents-1:0] snoop_ready,
     output bk_home_snp_t                  snoop      [CFG.agents],
 
+    // payer of each snooped sector's data, and snoops that the data buffer gives back
+    output logic [CFG.agents-1:0][BKH_SECTORS-1:0]                  snoop_paid,
+    output logic [CFG.agents-1:0][BKH_SECTORS-1:0][BKH_AGENT_W-1:0] snoop_payer,
+    input  logic [CFG.agents-1:0]                                   snoop_cancel,
+
     // memory
     output logic           rd_valid,
     input  logic           rd_ready,
@@ -66,8 +71,22 @@ module bk_home_tt
     output logic                             slot_free_valid,
     output logic            [BKH_SLOT_W-1:0] slot_free,
 
-    // agents whose memory reads may take data-buffer slots
+    // agents whose memory reads and snoops may take data-buffer slots
     input logic [CFG.agents-1:0] read_room,
+    input logic [CFG.agents-1:0] snoop_room,
+
+    // answered snoops with their paid data, and write-back data that a grant took, for the
+    // data buffer's count of each agent's slots
+    output logic                                    settle_valid,
+    output logic [BKH_SECTORS-1:0]                  settle_mask,
+    output logic [BKH_SECTORS-1:0]                  settle_paid,
+    output logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] settle_payer,
+    output logic [BKH_AGENT_W-1:0]                  settle_agent,
+    output logic [BKH_SECTORS-1:0]                  settle_data,
+    output logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] settle_slot,
+    output logic [BKH_SECTORS-1:0]                  claim_valid,
+    output logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] claim_slot,
+    output logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_agent,
 
     // registers, snoop response errors first, then acknowledge errors
     output bkh_evt_t       evt,
@@ -114,6 +133,8 @@ module bk_home_tt
   bkh_mem_rd_t rc[ENTRIES];
   bkh_mem_wr_t wc[ENTRIES];
   bkh_tt_snp_cand_t [AGENTS-1:0] sc[ENTRIES];
+  logic [BKH_SECTORS-1:0] sc_paid[ENTRIES];
+  logic [BKH_SECTORS-1:0] claim[ENTRIES];
   logic [BKH_SECTORS-1:0] rel_valid[ENTRIES];
   logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] rel_slot[ENTRIES];
   logic [BKH_SECTORS-1:0] ack_hit[ENTRIES];
@@ -548,9 +569,14 @@ module bk_home_tt
   // snoop sender
   bkh_tt_snp_cand_t [AGENTS-1:0] snp_cand[SNOOPERS];
   logic [BKH_LINE_W-1:0] snp_lines[SNOOPERS];
+  logic [BKH_SECTORS-1:0] snp_paid[SNOOPERS];
+  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] snp_payers[SNOOPERS];
   logic [AGENTS-1:0] ss_valid;
   logic [AGENTS-1:0][BKH_ENTRY_W-1:0] ss_entry;
   logic [AGENTS-1:0][BKH_SECTORS-1:0] ss_mask;
+  logic [AGENTS-1:0] sb_valid;
+  logic [AGENTS-1:0][BKH_ENTRY_W-1:0] sb_entry;
+  logic [AGENTS-1:0][BKH_SECTORS-1:0] sb_mask;
   logic direct_valid;
   bkh_snp_res_t direct;
   logic [BKH_SECTORS-1:0] srsp_drop_valid;
@@ -561,6 +587,10 @@ module bk_home_tt
   for (genvar e = 0; e < SNOOPERS; e++) begin : g_snp_cand
     assign snp_cand[e]  = sc[e];
     assign snp_lines[e] = view[e].line;
+    assign snp_paid[e]  = sc_paid[e];
+    for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_payer
+      assign snp_payers[e][s] = view[e].rec[s][BKH_REC_W-1-:BKH_AGENT_W];
+    end
   end
 
   bk_home_snp #(
@@ -571,12 +601,20 @@ module bk_home_tt
       .rst_n       (rst_n),
       .cand        (snp_cand),
       .lines       (snp_lines),
+      .paid        (snp_paid),
+      .payers      (snp_payers),
       .sent_valid  (ss_valid),
       .sent_entry  (ss_entry),
       .sent_mask   (ss_mask),
+      .cancel      (snoop_cancel),
+      .back_valid  (sb_valid),
+      .back_entry  (sb_entry),
+      .back_mask   (sb_mask),
       .snoop_valid (snoop_valid),
       .snoop_ready (snoop_ready),
       .snoop       (snoop),
+      .snoop_paid  (snoop_paid),
+      .snoop_payer (snoop_payer),
       .srsp_valid  (srsp_valid),
       .srsp_ready  (srsp_ready),
       .srsp        (srsp),
@@ -587,6 +625,13 @@ module bk_home_tt
       .direct      (direct),
       .drop_valid  (srsp_drop_valid),
       .drop_slot   (srsp_drop_slot),
+      .settle_valid(settle_valid),
+      .settle_mask (settle_mask),
+      .settle_paid (settle_paid),
+      .settle_payer(settle_payer),
+      .settle_agent(settle_agent),
+      .settle_data (settle_data),
+      .settle_slot (settle_slot),
       .err_valid   (snp_err_valid),
       .err         (snp_err)
   );
@@ -817,6 +862,7 @@ module bk_home_tt
         .gp_datamask (gp_datamask),
         .gp_wback    (gp_wback),
         .grant_room  (grant_room),
+        .snoop_room  (BKH_AGENTS_MAX'(snoop_room)),
         .rp_valid    (rp_valid),
         .rp_entry    (rp_entry),
         .rp_mask     (rp_mask),
@@ -826,6 +872,9 @@ module bk_home_tt
         .ss_valid    (ss_valid),
         .ss_entry    (ss_entry),
         .ss_mask     (ss_mask),
+        .sb_valid    (sb_valid),
+        .sb_entry    (sb_entry),
+        .sb_mask     (sb_mask),
         .fr_valid    (fr_valid),
         .fr_entry    (fr_entry),
         .hp_valid    (hp_valid),
@@ -846,6 +895,8 @@ module bk_home_tt
         .rc          (rc[e]),
         .wc          (wc[e]),
         .sc          (sc[e]),
+        .sc_paid     (sc_paid[e]),
+        .claim       (claim[e]),
         .rel_valid   (rel_valid[e]),
         .rel_slot    (rel_slot[e])
     );
@@ -866,6 +917,24 @@ module bk_home_tt
       .match_line    (match_line),
       .match         (match)
   );
+
+  // Write-back data that a command handed to a grant is charged to the requester a cycle
+  // later, read from the entry that the command named for the sector.
+  logic [BKH_SECTORS-1:0][ENTRY_IDX_W-1:0] claim_entry;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      claim_entry[s] <= ENTRY_IDX_W'(wb_cmd ? wb_holder[s] : txn_entry);
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      claim_valid[s] = claim[claim_entry[s]][s];
+      claim_slot[s]  = wc[claim_entry[s]].slot[s];
+      claim_agent[s] = view[claim_entry[s]].rec[s][BKH_REC_W-1-:BKH_AGENT_W];
+    end
+  end
 
   // slots given back: entries release only on a write response, a grant read or a grant
   logic [REL_PORTS-1:0] slot_rel_valid;
@@ -959,6 +1028,16 @@ module bk_home_tt
 
   a_release_gathered :
   assert property (@(posedge clk) disable iff (!rst_n) released_all == released_taken);
+
+  int claimed_all;
+
+  always_comb begin
+    claimed_all = 0;
+    for (int e = 0; e < ENTRIES; e++) claimed_all += $countones(claim[e]);
+  end
+
+  a_claim_gathered :
+  assert property (@(posedge clk) disable iff (!rst_n) claimed_all == $countones(claim_valid));
   a_txn_room :
   assert property (@(posedge clk) disable iff (!rst_n) txn_alloc_valid |-> txn_pool != '0);
   a_evict_room :

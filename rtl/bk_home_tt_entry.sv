@@ -77,6 +77,9 @@ module bk_home_tt_entry
     input logic [ CFG.agents-1:0]                  ss_valid,
     input logic [ CFG.agents-1:0][BKH_ENTRY_W-1:0] ss_entry,
     input logic [ CFG.agents-1:0][BKH_SECTORS-1:0] ss_mask,
+    input logic [ CFG.agents-1:0]                  sb_valid,
+    input logic [ CFG.agents-1:0][BKH_ENTRY_W-1:0] sb_entry,
+    input logic [ CFG.agents-1:0][BKH_SECTORS-1:0] sb_mask,
     input logic                                    fr_valid,
     input logic [BKH_ENTRY_W-1:0]                  fr_entry,
 
@@ -92,8 +95,10 @@ module bk_home_tt_entry
     input logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] app_entry,
     input logic [  BKH_REC_W-1:0]                  app_rec,
 
-    // agents whose response channel can take a message
+    // agents whose response channel can take a message, and agents with data-buffer room
+    // for a snoop's data
     input logic [BKH_AGENTS_MAX-1:0] grant_room,
+    input logic [BKH_AGENTS_MAX-1:0] snoop_room,
 
     // state and candidates
     output bkh_tt_view_t                                       view,
@@ -104,6 +109,8 @@ module bk_home_tt_entry
     output bkh_mem_rd_t                                        rc,
     output bkh_mem_wr_t                                        wc,
     output bkh_tt_snp_cand_t [ CFG.agents-1:0]                 sc,
+    output logic             [BKH_SECTORS-1:0]                 sc_paid,
+    output logic             [BKH_SECTORS-1:0]                 claim,
     output logic             [BKH_SECTORS-1:0]                 rel_valid,
     output logic             [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] rel_slot
 );
@@ -133,6 +140,7 @@ module bk_home_tt_entry
   logic [BKH_SECTORS-1:0] sector_ready;
   logic [BKH_SECTORS-1:0] grant_ready;
   logic [BKH_SECTORS-1:0] wback_ready;
+  logic [BKH_SECTORS-1:0] claim_d;
 
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
@@ -263,13 +271,18 @@ module bk_home_tt_entry
     end
   end
 
-  // snoop candidates per agent, sectors of one kind of snoop together
+  // Snoop candidates per agent, sectors of one kind of snoop together. The data of a snoop of
+  // the exclusive holder is charged to the requester, which must have room for it.
   always_comb begin
     logic [BKH_SECTORS-1:0] todo;
     logic [1:0] first;
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      sc_paid[s] = IS_TXN && sec_q[s].mem_if_clean;
+    end
     for (int a = 0; a < AGENTS; a++) begin
       for (int s = 0; s < BKH_SECTORS; s++) begin
-        todo[s] = sec_q[s].snp_out[a] && !sec_q[s].snp_sent[a];
+        todo[s] = sec_q[s].snp_out[a] && !sec_q[s].snp_sent[a] &&
+            (!sc_paid[s] || snoop_room[sec_q[s].rec[BKH_REC_W-1:BKH_TXN_W]]);
       end
       first = bkh_tt_first(todo);
       sc[a].op = sec_q[first].snp_op;
@@ -322,6 +335,7 @@ module bk_home_tt_entry
     sec_d = sec_q;
     rel_valid = '0;
     rel_slot = '0;
+    claim_d = '0;
 
     if (fr_valid && (fr_entry == ME)) begin
       valid_d = 1'b0;
@@ -381,6 +395,7 @@ module bk_home_tt_entry
           sec_d[s].rd_need = 1'b0;
           sec_d[s].mem_if_clean = 1'b0;
           sec_d[s].slot_grant = cmd.need_data[s] && !cmd.flip;
+          claim_d[s] = cmd.need_data[s] && !cmd.flip;
         end
         if (xfer_valid[s]) begin
           sec_d[s].waiters = 1'b1;
@@ -411,6 +426,7 @@ module bk_home_tt_entry
         end else begin
           sec_d[s].slot_grant = awaited[s] && IS_TXN && sec_d[s].need_data && !sec_d[s].flip &&
               sec_d[s].grant_need;
+          claim_d[s] = sec_d[s].slot_grant;
           sec_d[s].slot = wbd.slot[s];
           sec_d[s].slot_valid = 1'b1;
           sec_d[s].slot_write = 1'b1;
@@ -484,10 +500,13 @@ module bk_home_tt_entry
         sec_d[s].wr_busy = 1'b1;
       end
 
-      // snoops sent
+      // snoops sent, and snoops given back unsent
       for (int a = 0; a < AGENTS; a++) begin
         if (ss_valid[a] && (ss_entry[a] == ME) && ss_mask[a][s]) begin
           sec_d[s].snp_sent[a] = 1'b1;
+        end
+        if (sb_valid[a] && (sb_entry[a] == ME) && sb_mask[a][s]) begin
+          sec_d[s].snp_sent[a] = 1'b0;
         end
       end
 
@@ -554,13 +573,16 @@ module bk_home_tt_entry
     end
   end
 
+  // write-back data handed to a grant, reported to the data buffer a cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= 1'b0;
       sec_q   <= '0;
+      claim   <= '0;
     end else begin
       valid_q <= valid_d;
       sec_q   <= sec_d;
+      claim   <= claim_d;
     end
   end
 
@@ -638,6 +660,19 @@ module bk_home_tt_entry
   end
   a_candidate_room :
   assert property (@(posedge clk) disable iff (!rst_n) gc_valid |-> grant_room[gc.agent]);
+  for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_claim_checks
+    if (IS_TXN) begin : g_txn
+      a_claim_slot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          claim[s] |-> sec_q[s].slot_valid && sec_q[s].slot_grant);
+    end
+    for (genvar a = 0; a < AGENTS; a++) begin : g_back
+      a_back_unsent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sb_valid[a] && (sb_entry[a] == ME) && sb_mask[a][s] |->
+          sec_q[s].snp_out[a] && sec_q[s].snp_sent[a]);
+    end
+  end
 `endif
 
 endmodule
