@@ -77,6 +77,8 @@ module bk_home
   localparam int unsigned EVT_MEM = 2;
   localparam int unsigned EVT_SOURCES = 3;
 
+  typedef logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] sector_agents_t;
+
   logic                                                     rst_sync_n;
   logic                                                     init_done;
   logic                                                     pt_init;
@@ -128,7 +130,23 @@ module bk_home
   logic            [         AGENTS-1:0]                    snoop_ready;
   logic            [         AGENTS-1:0]                    snoop_open;
   logic            [         AGENTS-1:0][  BKH_SECTORS-1:0] snoop_mask;
+  logic            [         AGENTS-1:0][  BKH_SECTORS-1:0] snoop_paid;
+  sector_agents_t  [         AGENTS-1:0]                    snoop_payer;
   logic            [         AGENTS-1:0]                    snoop_sent;
+  logic            [         AGENTS-1:0]                    snoop_cancel;
+  logic            [         AGENTS-1:0]                    snoop_room;
+
+  // data-buffer room of answered snoops and of data that grants took
+  logic                                                     settle_valid;
+  logic            [    BKH_SECTORS-1:0]                    settle_mask;
+  logic            [    BKH_SECTORS-1:0]                    settle_paid;
+  sector_agents_t                                           settle_payer;
+  logic            [    BKH_AGENT_W-1:0]                    settle_agent;
+  logic            [    BKH_SECTORS-1:0]                    settle_data;
+  logic            [    BKH_SECTORS-1:0][   BKH_SLOT_W-1:0] settle_slot;
+  logic            [    BKH_SECTORS-1:0]                    claim_valid;
+  logic            [    BKH_SECTORS-1:0][   BKH_SLOT_W-1:0] claim_slot;
+  sector_agents_t                                           claim_agent;
 
   // tables and memory
   logic                                                     rd_valid;
@@ -314,6 +332,9 @@ module bk_home
       .snoop_valid     (snoop_valid),
       .snoop_ready     (snoop_ready),
       .snoop           (snoop),
+      .snoop_paid      (snoop_paid),
+      .snoop_payer     (snoop_payer),
+      .snoop_cancel    (snoop_cancel),
       .rd_valid        (rd_valid),
       .rd_ready        (rd_ready),
       .rd              (rd),
@@ -334,6 +355,17 @@ module bk_home
       .slot_free_valid (slot_free_valid),
       .slot_free       (slot_free),
       .read_room       (read_room),
+      .snoop_room      (snoop_room),
+      .settle_valid    (settle_valid),
+      .settle_mask     (settle_mask),
+      .settle_paid     (settle_paid),
+      .settle_payer    (settle_payer),
+      .settle_agent    (settle_agent),
+      .settle_data     (settle_data),
+      .settle_slot     (settle_slot),
+      .claim_valid     (claim_valid),
+      .claim_slot      (claim_slot),
+      .claim_agent     (claim_agent),
       .evt             (evt[EVT_TT]),
       .err_valid       (err_valid[ERR_TT+:2]),
       .err             (err[ERR_TT:ERR_TT+1])
@@ -371,8 +403,22 @@ module bk_home
       .in_alloc_slot    (in_alloc_slot),
       .snoop_valid      (snoop_valid),
       .snoop_mask       (snoop_mask),
+      .snoop_paid       (snoop_paid),
+      .snoop_payer      (snoop_payer),
       .snoop_sent       (snoop_sent),
       .snoop_open       (snoop_open),
+      .snoop_cancel     (snoop_cancel),
+      .snoop_room       (snoop_room),
+      .settle_valid     (settle_valid),
+      .settle_mask      (settle_mask),
+      .settle_paid      (settle_paid),
+      .settle_payer     (settle_payer),
+      .settle_agent     (settle_agent),
+      .settle_data      (settle_data),
+      .settle_slot      (settle_slot),
+      .claim_valid      (claim_valid),
+      .claim_slot       (claim_slot),
+      .claim_agent      (claim_agent),
       .slot_free_valid  (slot_free_valid),
       .slot_free        (slot_free),
       .in_free_valid    (in_free_valid),

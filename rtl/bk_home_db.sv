@@ -26,11 +26,28 @@ module bk_home_db
     output logic                                   in_alloc_ready,
     output logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] in_alloc_slot,
 
-    // every snoop reserves a slot per sector before it is offered to its agent
-    input  logic [AGENTS-1:0]                  snoop_valid,
-    input  logic [AGENTS-1:0][BKH_SECTORS-1:0] snoop_mask,
-    input  logic [AGENTS-1:0]                  snoop_sent,
-    output logic [AGENTS-1:0]                  snoop_open,
+    // every snoop reserves a slot per sector before it is offered to its agent; a paid sector
+    // is charged to its payer, and a snoop without room goes back to its entry
+    input  logic [AGENTS-1:0]                                   snoop_valid,
+    input  logic [AGENTS-1:0][BKH_SECTORS-1:0]                  snoop_mask,
+    input  logic [AGENTS-1:0][BKH_SECTORS-1:0]                  snoop_paid,
+    input  logic [AGENTS-1:0][BKH_SECTORS-1:0][BKH_AGENT_W-1:0] snoop_payer,
+    input  logic [AGENTS-1:0]                                   snoop_sent,
+    output logic [AGENTS-1:0]                                   snoop_open,
+    output logic [AGENTS-1:0]                                   snoop_cancel,
+    output logic [AGENTS-1:0]                                   snoop_room,
+
+    // snoops answered, and data that transactions took for their grants
+    input logic                                    settle_valid,
+    input logic [BKH_SECTORS-1:0]                  settle_mask,
+    input logic [BKH_SECTORS-1:0]                  settle_paid,
+    input logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] settle_payer,
+    input logic [BKH_AGENT_W-1:0]                  settle_agent,
+    input logic [BKH_SECTORS-1:0]                  settle_data,
+    input logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] settle_slot,
+    input logic [BKH_SECTORS-1:0]                  claim_valid,
+    input logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] claim_slot,
+    input logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_agent,
 
     // slots given back by the tables, and by ingress for data it dropped
     input logic                                   slot_free_valid,
@@ -67,6 +84,7 @@ module bk_home_db
   localparam int unsigned POPS = 2 * BKH_SECTORS;
   localparam int unsigned PUSHES = BKH_SECTORS + 1;
   localparam int unsigned HALF_BITS = BKH_SECTOR_BITS / 2;
+  localparam int unsigned PAYER_W = BKH_SECTORS * BKH_AGENT_W;
 
   logic [     BKH_SLOT_W-1:0] ring            [  RING];
   logic [     SLOT_IDX_W-1:0] head;
@@ -90,7 +108,13 @@ module bk_home_db
   logic [         AGENTS-1:0] held;
   logic [         AGENTS-1:0] reserve_request;
   logic [         AGENTS-1:0] reserve_pick;
+  logic                       reserve_any;
   logic [        COUNT_W-1:0] reserve_need;
+  logic [    BKH_SECTORS-1:0] reserve_mask;
+  logic [    BKH_SECTORS-1:0] reserve_paid;
+  logic [        PAYER_W-1:0] reserve_payer;
+  logic [    BKH_AGENT_W-1:0] reserve_agent;
+  logic                       reserve_room;
   logic                       reserve_grant;
 
   logic [                3:0] pushed;
@@ -117,8 +141,10 @@ module bk_home_db
   assign in_need = in_alloc_valid ? COUNT_W'(bkh_popcount4(in_alloc_mask)) : '0;
   assign in_release = (COUNT_W'(in_alloc_release) < reserved) ? COUNT_W'(in_alloc_release) : reserved;
 
-  // snoop reservations, one agent a cycle, ahead of the allocations
-  assign reserve_request = snoop_valid & ~held;
+  // Snoop reservations, one agent a cycle, ahead of the allocations. A snoop refused for room
+  // goes back to its entry, so that it never holds up its channel's snoops of other payers.
+  assign reserve_request = snoop_valid & ~held & ~snoop_cancel;
+  assign reserve_any = reserve_request != '0;
 
   bk_rr_arb #(
       .N(AGENTS)
@@ -127,19 +153,33 @@ module bk_home_db
       .rst_n(rst_n),
       .req  (reserve_request),
       .grant(reserve_pick),
-      .take (reserve_grant)
+      .take (reserve_any)
   );
 
   always_comb begin
-    reserve_need = '0;
+    reserve_mask  = '0;
+    reserve_paid  = '0;
+    reserve_payer = '0;
+    reserve_agent = '0;
     for (int a = 0; a < AGENTS; a++) begin
-      if (reserve_pick[a]) reserve_need = COUNT_W'(bkh_popcount4(snoop_mask[a]));
+      if (reserve_pick[a]) begin
+        reserve_mask  = snoop_mask[a];
+        reserve_paid  = snoop_paid[a];
+        reserve_payer = snoop_payer[a];
+        reserve_agent = BKH_AGENT_W'(a);
+      end
     end
+    reserve_need = COUNT_W'(bkh_popcount4(reserve_mask));
   end
 
-  assign reserve_grant = (reserve_request != '0) && (reserve_need <= spare);
+  assign reserve_grant = reserve_any && (reserve_need <= spare) && reserve_room;
   assign after_reserve = reserve_grant ? spare - reserve_need : spare;
   assign snoop_open = held | (reserve_grant ? reserve_pick : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snoop_cancel <= '0;
+    else snoop_cancel <= (reserve_any && !reserve_grant) ? reserve_pick : '0;
+  end
 
   // both allocations may be served in one cycle; the one refused last time goes first
   always_comb begin
@@ -228,10 +268,27 @@ module bk_home_db
       .charge_mask    (mem_alloc_mask),
       .charge_slot    (mem_alloc_slot),
       .charge_agent   (mem_alloc_agent),
+      .reserve_take   (reserve_grant),
+      .reserve_mask   (reserve_mask),
+      .reserve_paid   (reserve_paid),
+      .reserve_payer  (reserve_payer),
+      .reserve_agent  (reserve_agent),
+      .reserve_room   (reserve_room),
+      .settle_valid   (settle_valid),
+      .settle_mask    (settle_mask),
+      .settle_paid    (settle_paid),
+      .settle_payer   (settle_payer),
+      .settle_agent   (settle_agent),
+      .settle_data    (settle_data),
+      .settle_slot    (settle_slot),
+      .claim_valid    (claim_valid),
+      .claim_slot     (claim_slot),
+      .claim_agent    (claim_agent),
       .slot_free_valid(slot_free_valid),
       .slot_free      (slot_free),
       .spare          (spare),
-      .read_room      (read_room)
+      .read_room      (read_room),
+      .snoop_room     (snoop_room)
   );
 
   // one sector read a cycle, the two readers take turns when both ask
@@ -334,6 +391,8 @@ module bk_home_db
   assert property (@(posedge clk) disable iff (!rst_n) (snoop_sent & ~snoop_open) == '0);
   a_snoop_sent_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (snoop_sent & ~snoop_valid) == '0);
+  a_cancel_unopened :
+  assert property (@(posedge clk) disable iff (!rst_n) (snoop_cancel & (held | snoop_sent)) == '0);
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + $countones(
       slot_out

@@ -16,6 +16,30 @@ module bk_home_db_room
     input logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] charge_slot,
     input logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] charge_agent,
 
+    // reservation of the snoop offered this cycle; a paid sector is charged to its payer,
+    // the others to the snooped agent's channel
+    input  logic                                    reserve_take,
+    input  logic [BKH_SECTORS-1:0]                  reserve_mask,
+    input  logic [BKH_SECTORS-1:0]                  reserve_paid,
+    input  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] reserve_payer,
+    input  logic [BKH_AGENT_W-1:0]                  reserve_agent,
+    output logic                                    reserve_room,
+
+    // snoop answered: every reserved sector is settled, and paid data keeps its charge on
+    // its slot
+    input logic                                    settle_valid,
+    input logic [BKH_SECTORS-1:0]                  settle_mask,
+    input logic [BKH_SECTORS-1:0]                  settle_paid,
+    input logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] settle_payer,
+    input logic [BKH_AGENT_W-1:0]                  settle_agent,
+    input logic [BKH_SECTORS-1:0]                  settle_data,
+    input logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] settle_slot,
+
+    // snoop or write-back data that a transaction took for its grant
+    input logic [BKH_SECTORS-1:0]                  claim_valid,
+    input logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] claim_slot,
+    input logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_agent,
+
     // slot given back by the tables
     input logic                  slot_free_valid,
     input logic [BKH_SLOT_W-1:0] slot_free,
@@ -23,7 +47,8 @@ module bk_home_db_room
     // free slots not reserved for snoops
     input logic [COUNT_W-1:0] spare,
 
-    output logic [AGENTS-1:0] read_room
+    output logic [AGENTS-1:0] read_room,
+    output logic [AGENTS-1:0] snoop_room
 );
 
   localparam int unsigned SLOTS = CFG.db_slots;
@@ -34,6 +59,11 @@ module bk_home_db_room
   // The flags are registered, so the read picked in the cycle before they apply is not yet
   // counted. Room is therefore kept for it as well as for the read they admit.
   localparam int unsigned MARGIN = 2 * BKH_SECTORS;
+  // the snoop flags also leave room for the reservation of the cycle they were made in
+  localparam int unsigned SNOOP_MARGIN = MARGIN + BKH_SECTORS;
+  localparam int unsigned STEP_W = $clog2(CFG.snoops * BKH_SECTORS + 1);
+  // flags indexed by a count of sectors, the counts past four never set
+  localparam int unsigned STEPS = 8;
 
   if (SLOTS < AGENTS * AGENT_MIN) begin : g_size_check
     $error("db_slots %0d cannot keep %0d slots for each of %0d agents", SLOTS, AGENT_MIN, AGENTS);
@@ -44,34 +74,81 @@ module bk_home_db_room
   logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] charge_slot_q;
   logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] charge_agent_q;
 
+  logic                                    settle_q;
+  logic [BKH_SECTORS-1:0]                  settle_mask_q;
+  logic [BKH_SECTORS-1:0]                  settle_paid_q;
+  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] settle_payer_q;
+  logic [BKH_AGENT_W-1:0]                  settle_agent_q;
+  logic [BKH_SECTORS-1:0]                  settle_data_q;
+  logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] settle_slot_q;
+
   logic [      TABLE-1:0]                  owned;
   logic [      TABLE-1:0][BKH_AGENT_W-1:0] owner;
   logic                                    free_owned;
   logic [BKH_AGENT_W-1:0]                  free_owner;
+  logic [BKH_SECTORS-1:0]                  claim_owned;
+  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_owner;
 
   logic [     AGENTS-1:0][    COUNT_W-1:0] used;
+  logic [     AGENTS-1:0][    COUNT_W-1:0] used_next;
   logic [     AGENTS-1:0][    COUNT_W-1:0] used_ahead;
+  logic [     AGENTS-1:0][     STEP_W-1:0] channel;
+  logic [     AGENTS-1:0][     STEP_W-1:0] channel_next;
   logic [    COUNT_W-1:0]                  pending_count;
   logic [    COUNT_W-1:0]                  spare_ahead;
-  logic [     AGENTS-1:0][            2:0] gained;
-  logic [     AGENTS-1:0]                  lost;
+  logic [     AGENTS-1:0][            4:0] gained;
+  logic [     AGENTS-1:0][            3:0] lost;
   logic [     AGENTS-1:0][    COUNT_W-1:0] deficit;
+  logic [     AGENTS-1:0][    COUNT_W-1:0] deficit_next;
   logic [    COUNT_W-1:0]                  owed;
+  logic [    COUNT_W-1:0]                  owed_next;
   logic [     AGENTS-1:0]                  room_next;
 
-  // owner of the freed slot
+  // registered snoop admission: own room per agent and count, channel room, shared room
+  logic [     AGENTS-1:0][      STEPS-1:0] own_ok;
+  logic [     AGENTS-1:0][      STEPS-1:0] channel_ok;
+  logic [      STEPS-1:0]                  shared_ok;
+
+  // owners of the freed slot and of the claimed slots
   assign free_owned = slot_free_valid && owned[SLOT_IDX_W'(slot_free)];
   assign free_owner = owner[SLOT_IDX_W'(slot_free)];
 
-  // slots held by each agent's reads
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      claim_owned[s] = claim_valid[s] && owned[SLOT_IDX_W'(claim_slot[s])];
+      claim_owner[s] = owner[SLOT_IDX_W'(claim_slot[s])];
+    end
+  end
+
+  // slots and promises held for each agent's grants
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
       gained[a] = '0;
+      lost[a]   = '0;
       for (int s = 0; s < BKH_SECTORS; s++) begin
         if (charge_valid && charge_mask[s] && (32'(charge_agent[s]) == a))
-          gained[a] = gained[a] + 3'd1;
+          gained[a] = gained[a] + 5'd1;
+        if (reserve_take && reserve_mask[s] && reserve_paid[s] && (32'(reserve_payer[s]) == a))
+          gained[a] = gained[a] + 5'd1;
+        if (claim_valid[s] && (32'(claim_agent[s]) == a)) gained[a] = gained[a] + 5'd1;
+        if (claim_owned[s] && (32'(claim_owner[s]) == a)) lost[a] = lost[a] + 4'd1;
+        if (settle_q && settle_mask_q[s] && settle_paid_q[s] && !settle_data_q[s] &&
+            (32'(settle_payer_q[s]) == a))
+          lost[a] = lost[a] + 4'd1;
       end
-      lost[a] = free_owned && (32'(free_owner) == a);
+      if (free_owned && (32'(free_owner) == a)) lost[a] = lost[a] + 4'd1;
+      used_next[a] = used[a] + COUNT_W'(gained[a]) - COUNT_W'(lost[a]);
+    end
+  end
+
+  // unpaid reservations per snooped channel
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      channel_next[a] = channel[a];
+      if (reserve_take && (32'(reserve_agent) == a))
+        channel_next[a] = channel_next[a] + STEP_W'(bkh_popcount4(reserve_mask & ~reserve_paid));
+      if (settle_q && (32'(settle_agent_q) == a))
+        channel_next[a] = channel_next[a] - STEP_W'(bkh_popcount4(settle_mask_q & ~settle_paid_q));
     end
   end
 
@@ -92,14 +169,48 @@ module bk_home_db_room
   // cover what every agent is owed, so that held grants never take another agent's minimum.
   always_comb begin
     owed = '0;
+    owed_next = '0;
     for (int a = 0; a < AGENTS; a++) begin
       deficit[a] = (used_ahead[a] < COUNT_W'(AGENT_MIN)) ? COUNT_W'(AGENT_MIN) - used_ahead[a] : '0;
       owed = owed + deficit[a];
+      deficit_next[a] = (used_next[a] < COUNT_W'(AGENT_MIN)) ? COUNT_W'(AGENT_MIN) - used_next[a] : '0;
+      owed_next = owed_next + deficit_next[a];
     end
     for (int a = 0; a < AGENTS; a++) begin
       room_next[a] = (used_ahead[a] + COUNT_W'(MARGIN) <= COUNT_W'(AGENT_MIN))
           || (spare_ahead >= owed + COUNT_W'(MARGIN));
     end
+  end
+
+  // A snoop is reserved when each payer stays within its minimum and each channel within one
+  // snoop's sectors, or when the spare slots still cover what every agent is owed.
+  always_comb begin
+    logic [2:0] need;
+    logic [AGENTS-1:0][2:0] paid_count;
+    logic [2:0] unpaid_count;
+    logic paid_fits;
+    logic unpaid_fits;
+    need = '0;
+    unpaid_count = '0;
+    for (int a = 0; a < AGENTS; a++) paid_count[a] = '0;
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      if (reserve_mask[s]) begin
+        need = need + 1'b1;
+        if (!reserve_paid[s]) unpaid_count = unpaid_count + 1'b1;
+        for (int a = 0; a < AGENTS; a++) begin
+          if (reserve_paid[s] && (32'(reserve_payer[s]) == a)) paid_count[a] = paid_count[a] + 1'b1;
+        end
+      end
+    end
+    paid_fits = 1'b1;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (!own_ok[a][paid_count[a]]) paid_fits = 1'b0;
+    end
+    unpaid_fits = 1'b1;
+    for (int a = 0; a < AGENTS; a++) begin
+      if ((32'(reserve_agent) == a) && !channel_ok[a][unpaid_count]) unpaid_fits = 1'b0;
+    end
+    reserve_room = (paid_fits && unpaid_fits) || shared_ok[need];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -108,35 +219,68 @@ module bk_home_db_room
       charge_mask_q <= '0;
       charge_slot_q <= '0;
       charge_agent_q <= '0;
+      settle_q <= 1'b0;
+      settle_mask_q <= '0;
+      settle_paid_q <= '0;
+      settle_payer_q <= '0;
+      settle_agent_q <= '0;
+      settle_data_q <= '0;
+      settle_slot_q <= '0;
       owned <= '0;
       owner <= '0;
       used <= '0;
+      channel <= '0;
       read_room <= '0;
+      snoop_room <= '0;
+      own_ok <= '0;
+      channel_ok <= '0;
+      shared_ok <= '0;
     end else begin
       charge_q <= charge_valid;
       charge_mask_q <= charge_mask;
       charge_slot_q <= charge_slot;
       charge_agent_q <= charge_agent;
+      settle_q <= settle_valid;
+      settle_mask_q <= settle_mask;
+      settle_paid_q <= settle_paid;
+      settle_payer_q <= settle_payer;
+      settle_agent_q <= settle_agent;
+      settle_data_q <= settle_data;
+      settle_slot_q <= settle_slot;
       if (slot_free_valid) owned[SLOT_IDX_W'(slot_free)] <= 1'b0;
       for (int s = 0; s < BKH_SECTORS; s++) begin
         if (charge_q && charge_mask_q[s]) begin
           owned[SLOT_IDX_W'(charge_slot_q[s])] <= 1'b1;
           owner[SLOT_IDX_W'(charge_slot_q[s])] <= charge_agent_q[s];
         end
+        if (settle_q && settle_mask_q[s] && settle_paid_q[s] && settle_data_q[s]) begin
+          owned[SLOT_IDX_W'(settle_slot_q[s])] <= 1'b1;
+          owner[SLOT_IDX_W'(settle_slot_q[s])] <= settle_payer_q[s];
+        end
+        if (claim_valid[s]) begin
+          owned[SLOT_IDX_W'(claim_slot[s])] <= 1'b1;
+          owner[SLOT_IDX_W'(claim_slot[s])] <= claim_agent[s];
+        end
       end
-      for (int a = 0; a < AGENTS; a++) used[a] <= used[a] + COUNT_W'(gained[a]) - COUNT_W'(lost[a]);
+      used <= used_next;
+      channel <= channel_next;
       read_room <= room_next;
+      for (int n = 0; n < STEPS; n++) begin
+        shared_ok[n] <= (n <= BKH_SECTORS) && (spare_ahead >= owed_next + COUNT_W'(SNOOP_MARGIN + n));
+        for (int a = 0; a < AGENTS; a++) begin
+          own_ok[a][n] <= (n == 0) ||
+              ((n <= BKH_SECTORS) && (used_next[a] + COUNT_W'(n) <= COUNT_W'(AGENT_MIN)));
+          channel_ok[a][n] <= (n == 0) || (32'(channel_next[a]) + n <= BKH_SECTORS);
+        end
+      end
+      for (int a = 0; a < AGENTS; a++) begin
+        snoop_room[a] <= (used_next[a] + COUNT_W'(BKH_SECTORS) <= COUNT_W'(AGENT_MIN)) ||
+            (spare_ahead >= owed_next + COUNT_W'(SNOOP_MARGIN + BKH_SECTORS));
+      end
     end
   end
 
 `ifndef SYNTHESIS
-  logic [31:0] used_total;
-
-  always_comb begin
-    used_total = '0;
-    for (int a = 0; a < AGENTS; a++) used_total = used_total + 32'(used[a]);
-  end
-
   // the owner is written a cycle after the charge, long before the slot's R beat
   for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_charge
     a_charge_agent :
@@ -145,13 +289,32 @@ module bk_home_db_room
     a_free_after_owner :
     assert property (@(posedge clk) disable iff (!rst_n) charge_q && charge_mask_q[s] |->
         !(slot_free_valid && slot_free == charge_slot_q[s]));
+    a_settle_before_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settle_q && settle_mask_q[s] && settle_paid_q[s] && settle_data_q[s] |->
+        !(slot_free_valid && slot_free == settle_slot_q[s]));
+    a_claim_before_free :
+    assert property (@(posedge clk) disable iff (!rst_n) claim_valid[s] |->
+        !(slot_free_valid && slot_free == claim_slot[s]));
+    a_claim_agent :
+    assert property (@(posedge clk) disable iff (!rst_n) claim_valid[s] |-> 32'(claim_agent[s]) < AGENTS);
   end
   for (genvar a = 0; a < AGENTS; a++) begin : g_used
     a_used_returned :
-    assert property (@(posedge clk) disable iff (!rst_n) lost[a] |-> used[a] != '0);
+    assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(lost[a]) <= used[a] + COUNT_W'(gained[a]));
+    a_channel_returned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settle_q && (32'(settle_agent_q) == a) |->
+        32'(bkh_popcount4(
+        settle_mask_q & ~settle_paid_q
+    )) <= 32'(channel[a]) + ((reserve_take && (32'(reserve_agent) == a)) ? 32'(bkh_popcount4(
+        reserve_mask & ~reserve_paid
+    )) : 0));
+    a_channel_within :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(channel[a]) <= CFG.snoops * BKH_SECTORS);
   end
-  a_used_within :
-  assert property (@(posedge clk) disable iff (!rst_n) used_total <= SLOTS);
+  a_reserve_agent :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_take |-> 32'(reserve_agent) < AGENTS);
 `endif
 
 endmodule

@@ -8,19 +8,28 @@ module bk_home_snp
     input logic clk,
     input logic rst_n,
 
-    // candidates of the transaction and eviction entries, per agent
-    input bkh_tt_snp_cand_t [CFG.agents-1:0] cand [ENTRIES],
-    input logic             [BKH_LINE_W-1:0] lines[ENTRIES],
+    // candidates of the transaction and eviction entries, per agent, and per sector whether
+    // its data is charged to the requester
+    input bkh_tt_snp_cand_t [ CFG.agents-1:0]                  cand  [ENTRIES],
+    input logic             [ BKH_LINE_W-1:0]                  lines [ENTRIES],
+    input logic             [BKH_SECTORS-1:0]                  paid  [ENTRIES],
+    input logic             [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] payers[ENTRIES],
 
-    // snoops taken from their entries
+    // snoops taken from their entries, and those given back for want of room
     output logic [CFG.agents-1:0]                  sent_valid,
     output logic [CFG.agents-1:0][BKH_ENTRY_W-1:0] sent_entry,
     output logic [CFG.agents-1:0][BKH_SECTORS-1:0] sent_mask,
+    input  logic [CFG.agents-1:0]                  cancel,
+    output logic [CFG.agents-1:0]                  back_valid,
+    output logic [CFG.agents-1:0][BKH_ENTRY_W-1:0] back_entry,
+    output logic [CFG.agents-1:0][BKH_SECTORS-1:0] back_mask,
 
     // agent channels
-    output logic         [CFG.agents-1:0] snoop_valid,
-    input  logic         [CFG.agents-1:0] snoop_ready,
-    output bk_home_snp_t                  snoop      [CFG.agents],
+    output logic         [CFG.agents-1:0]                                   snoop_valid,
+    input  logic         [CFG.agents-1:0]                                   snoop_ready,
+    output bk_home_snp_t                                                    snoop      [CFG.agents],
+    output logic         [CFG.agents-1:0][BKH_SECTORS-1:0]                  snoop_paid,
+    output logic         [CFG.agents-1:0][BKH_SECTORS-1:0][BKH_AGENT_W-1:0] snoop_payer,
 
     // snoop responses from ingress
     input  logic      srsp_valid,
@@ -38,6 +47,15 @@ module bk_home_snp
     output logic [BKH_SECTORS-1:0]                 drop_valid,
     output logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] drop_slot,
 
+    // reservation of an answered snoop settled, paid data charged on its slot
+    output logic                                    settle_valid,
+    output logic [BKH_SECTORS-1:0]                  settle_mask,
+    output logic [BKH_SECTORS-1:0]                  settle_paid,
+    output logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] settle_payer,
+    output logic [BKH_AGENT_W-1:0]                  settle_agent,
+    output logic [BKH_SECTORS-1:0]                  settle_data,
+    output logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] settle_slot,
+
     output logic     err_valid,
     output bkh_err_t err
 );
@@ -51,6 +69,8 @@ module bk_home_snp
   logic [AGENTS-1:0][BKH_ENTRY_W-1:0] lookup_entry;
   logic [AGENTS-1:0][BKH_SECTORS-1:0] lookup_mask;
   bkh_snp_op_e [AGENTS-1:0] lookup_op;
+  logic [AGENTS-1:0][BKH_SECTORS-1:0] lookup_paid;
+  logic [AGENTS-1:0][BKH_SECTORS-1:0][BKH_AGENT_W-1:0] lookup_payer;
 
   for (genvar a = 0; a < AGENTS; a++) begin : g_agent
     bkh_tt_snp_cand_t agent_cand[ENTRIES];
@@ -70,18 +90,28 @@ module bk_home_snp
         .rst_n       (rst_n),
         .cand        (agent_cand),
         .lines       (lines),
+        .paid        (paid),
+        .payers      (payers),
         .sent_valid  (sent_valid[a]),
         .sent_entry  (sent_entry[a]),
         .sent_mask   (sent_mask[a]),
+        .cancel      (cancel[a]),
+        .back_valid  (back_valid[a]),
+        .back_entry  (back_entry[a]),
+        .back_mask   (back_mask[a]),
         .snoop_valid (snoop_valid[a]),
         .snoop_ready (snoop_ready[a]),
         .snoop       (snoop[a]),
+        .snoop_paid  (snoop_paid[a]),
+        .snoop_payer (snoop_payer[a]),
         .lookup_valid(lookup_valid[a]),
         .lookup_id   (srsp.id),
         .lookup_hit  (lookup_hit[a]),
         .lookup_entry(lookup_entry[a]),
         .lookup_mask (lookup_mask[a]),
-        .lookup_op   (lookup_op[a])
+        .lookup_op   (lookup_op[a]),
+        .lookup_paid (lookup_paid[a]),
+        .lookup_payer(lookup_payer[a])
     );
   end
 
@@ -94,6 +124,8 @@ module bk_home_snp
   logic kept_bad;
   logic to_pipe;
   bkh_snp_res_t res;
+  logic [BKH_SECTORS-1:0] hit_paid;
+  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] hit_payer;
 
   assign srsp_ready = !snpres_valid || snpres_ready;
   assign take = srsp_valid && srsp_ready;
@@ -103,12 +135,16 @@ module bk_home_snp
     entry = '0;
     mask = '0;
     snoop_op = BKH_SNP_INV;
+    hit_paid = '0;
+    hit_payer = '0;
     for (int a = 0; a < AGENTS; a++) begin
       if (lookup_hit[a]) begin
         hit = 1'b1;
         entry = lookup_entry[a];
         mask = lookup_mask[a];
         snoop_op = lookup_op[a];
+        hit_paid = lookup_paid[a];
+        hit_payer = lookup_payer[a];
       end
     end
     // kept_s after a snoop-invalidate counts as I without data on the snoop's sectors
@@ -140,6 +176,16 @@ module bk_home_snp
   assign record = ((take && !hit) || mask_bad || response_bad) && !srsp.recorded;
   assign direct_valid = take && hit && !to_pipe;
   assign direct = res;
+
+  // The reservation of every snooped sector ends with the response. Paid data keeps its
+  // payer's charge until the slot is given back.
+  assign settle_valid = take && hit;
+  assign settle_mask = mask;
+  assign settle_paid = hit_paid;
+  assign settle_payer = hit_payer;
+  assign settle_agent = srsp.agent;
+  assign settle_data = res.datamask & hit_paid;
+  assign settle_slot = srsp.slot;
 
   // data of sectors that were not snooped, of a response that matches nothing, or of one that kept S
   always_comb begin

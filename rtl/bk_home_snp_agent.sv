@@ -9,36 +9,51 @@ module bk_home_snp_agent
     input logic clk,
     input logic rst_n,
 
-    // candidates of the transaction and eviction entries for this agent
-    input bkh_tt_snp_cand_t                  cand [ENTRIES],
-    input logic             [BKH_LINE_W-1:0] lines[ENTRIES],
+    // candidates of the transaction and eviction entries for this agent, and per sector
+    // whether its data is charged to the requester
+    input bkh_tt_snp_cand_t                                    cand  [ENTRIES],
+    input logic             [ BKH_LINE_W-1:0]                  lines [ENTRIES],
+    input logic             [BKH_SECTORS-1:0]                  paid  [ENTRIES],
+    input logic             [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] payers[ENTRIES],
 
     // snoop taken from its entry
     output logic                   sent_valid,
     output logic [BKH_ENTRY_W-1:0] sent_entry,
     output logic [BKH_SECTORS-1:0] sent_mask,
 
-    // agent channel
-    output logic         snoop_valid,
-    input  logic         snoop_ready,
-    output bk_home_snp_t snoop,
+    // snoop refused room, given back to its entry
+    input  logic                   cancel,
+    output logic                   back_valid,
+    output logic [BKH_ENTRY_W-1:0] back_entry,
+    output logic [BKH_SECTORS-1:0] back_mask,
+
+    // agent channel, with the payers of the snoop in the channel register
+    output logic                                            snoop_valid,
+    input  logic                                            snoop_ready,
+    output bk_home_snp_t                                    snoop,
+    output logic         [BKH_SECTORS-1:0]                  snoop_paid,
+    output logic         [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] snoop_payer,
 
     // snoop response: id back to entry and sectors
-    input  logic                           lookup_valid,
-    input  logic        [BKH_SNP_ID_W-1:0] lookup_id,
-    output logic                           lookup_hit,
-    output logic        [ BKH_ENTRY_W-1:0] lookup_entry,
-    output logic        [ BKH_SECTORS-1:0] lookup_mask,
-    output bkh_snp_op_e                    lookup_op
+    input  logic                                            lookup_valid,
+    input  logic        [BKH_SNP_ID_W-1:0]                  lookup_id,
+    output logic                                            lookup_hit,
+    output logic        [ BKH_ENTRY_W-1:0]                  lookup_entry,
+    output logic        [ BKH_SECTORS-1:0]                  lookup_mask,
+    output bkh_snp_op_e                                     lookup_op,
+    output logic        [ BKH_SECTORS-1:0]                  lookup_paid,
+    output logic        [ BKH_SECTORS-1:0][BKH_AGENT_W-1:0] lookup_payer
 );
 
   localparam int unsigned IDS = CFG.snoops;
   localparam int unsigned ENTRY_IDX_W = $clog2(ENTRIES);
 
   typedef struct packed {
-    logic [BKH_ENTRY_W-1:0] entry;
-    logic [BKH_SECTORS-1:0] mask;
-    bkh_snp_op_e            op;
+    logic [BKH_ENTRY_W-1:0]                  entry;
+    logic [BKH_SECTORS-1:0]                  mask;
+    bkh_snp_op_e                             op;
+    logic [BKH_SECTORS-1:0]                  paid;
+    logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] payer;
   } map_t;
 
   logic [IDS-1:0] busy_q;
@@ -56,10 +71,17 @@ module bk_home_snp_agent
     end
   end
 
+  logic [BKH_SECTORS-1:0] pick_paid;
+  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] pick_payer;
+
   always_comb begin
     pick_index = '0;
+    pick_paid  = '0;
+    pick_payer = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       pick_index = pick_index | (pick[e] ? ENTRY_IDX_W'(e) : '0);
+      pick_paid  = pick_paid | (pick[e] ? paid[e] : '0);
+      pick_payer = pick_payer | (pick[e] ? payers[e] : '0);
     end
   end
 
@@ -101,6 +123,16 @@ module bk_home_snp_agent
   assign lookup_entry = map_q[lookup_id[BKH_SNP_SLOT_W-1:0]].entry;
   assign lookup_mask = map_q[lookup_id[BKH_SNP_SLOT_W-1:0]].mask;
   assign lookup_op = map_q[lookup_id[BKH_SNP_SLOT_W-1:0]].op;
+  assign lookup_paid = map_q[lookup_id[BKH_SNP_SLOT_W-1:0]].paid;
+  assign lookup_payer = map_q[lookup_id[BKH_SNP_SLOT_W-1:0]].payer;
+
+  // a refused snoop frees its id and leaves the channel register
+  logic [BKH_SNP_SLOT_W-1:0] held_id;
+
+  assign held_id = snoop.id[BKH_SNP_SLOT_W-1:0];
+  assign back_valid = cancel;
+  assign back_entry = map_q[held_id].entry;
+  assign back_mask = map_q[held_id].mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,10 +142,13 @@ module bk_home_snp_agent
       if (lookup_hit) begin
         busy_q[lookup_id[BKH_SNP_SLOT_W-1:0]] <= 1'b0;
       end
+      if (cancel) begin
+        busy_q[held_id] <= 1'b0;
+      end
       if (load) begin
         busy_q[id_pick] <= 1'b1;
         snoop_valid <= 1'b1;
-      end else if (snoop_ready) begin
+      end else if (snoop_ready || cancel) begin
         snoop_valid <= 1'b0;
       end
     end
@@ -124,6 +159,10 @@ module bk_home_snp_agent
       map_q[id_pick].entry <= sent_entry;
       map_q[id_pick].mask <= sent_mask;
       map_q[id_pick].op <= cand[pick_index].op;
+      map_q[id_pick].paid <= pick_paid & sent_mask;
+      map_q[id_pick].payer <= pick_payer;
+      snoop_paid <= pick_paid & sent_mask;
+      snoop_payer <= pick_payer;
       snoop.agent <= BKH_AGENT_W'(AGENT);
       snoop.op <= cand[pick_index].op;
       snoop.id <= BKH_SNP_ID_W'(id_pick);
@@ -134,7 +173,7 @@ module bk_home_snp_agent
 
 `ifndef SYNTHESIS
   a_snoop_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) snoop_valid && !snoop_ready |=> snoop_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_valid && !snoop_ready && !cancel |=> snoop_valid && $stable(
       snoop
   ));
   a_snoop_mask :
@@ -145,6 +184,9 @@ module bk_home_snp_agent
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid && id_known |-> !$isunknown(busy_q));
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
+  a_cancel_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel |-> snoop_valid && !snoop_ready && !load &&
+      busy_q[held_id]);
 `endif
 
 endmodule

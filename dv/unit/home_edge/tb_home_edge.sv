@@ -79,6 +79,10 @@ module tb_home_edge;
   logic               [         AGENTS-1:0][  BKH_SECTORS-1:0] snoop_mask;
   logic               [         AGENTS-1:0]                    snoop_sent;
   logic               [         AGENTS-1:0]                    snoop_open;
+  // the tables' settlement of a snoop's reservation, given as the snoop is sent
+  logic                                                        settle_valid = 1'b0;
+  logic               [    BKH_SECTORS-1:0]                    settle_mask = '0;
+  logic               [    BKH_AGENT_W-1:0]                    settle_agent = '0;
   logic                                                        rd_valid;
   bkh_mem_rd_t                                                 rd;
   logic                                                        rd_ready;
@@ -213,8 +217,22 @@ module tb_home_edge;
       .in_alloc_slot   (in_alloc_slot),
       .snoop_valid     (snoop_valid),
       .snoop_mask      (snoop_mask),
+      .snoop_paid      ('0),
+      .snoop_payer     ('0),
       .snoop_sent      (snoop_sent),
       .snoop_open      (snoop_open),
+      .snoop_cancel    (),
+      .snoop_room      (),
+      .settle_valid    (settle_valid),
+      .settle_mask     (settle_mask),
+      .settle_paid     ('0),
+      .settle_payer    ('0),
+      .settle_agent    (settle_agent),
+      .settle_data     ('0),
+      .settle_slot     ('0),
+      .claim_valid     ('0),
+      .claim_slot      ('0),
+      .claim_agent     ('0),
       .slot_free_valid (slot_free_valid),
       .slot_free       (slot_free),
       .in_free_valid   (in_free_valid),
@@ -828,6 +846,14 @@ module tb_home_edge;
     end
   end
 
+  task automatic settle(input int port, input logic [BKH_SECTORS-1:0] mask);
+    settle_valid = 1'b1;
+    settle_mask  = mask;
+    settle_agent = BKH_AGENT_W'(port);
+    @(negedge clk);
+    settle_valid = 1'b0;
+  endtask
+
   // a snoop of agent `port`: reserve room, send it, then answer it with data
   task automatic snoop_and_answer(input int port, input int id,
                                   input logic [BKH_SECTORS-1:0] datamask);
@@ -839,6 +865,7 @@ module tb_home_edge;
     @(negedge clk);
     snoop_valid[port] = 1'b0;
     snoop_sent[port]  = 1'b0;
+    settle(port, datamask);
     send_snoop_response(port, id, datamask, datamask, window_line(400 + id), 50 + id);
   endtask
 
@@ -953,6 +980,7 @@ module tb_home_edge;
     @(negedge clk);
     snoop_valid[2] = 1'b0;
     snoop_sent[2]  = 1'b0;
+    settle(2, 4'b0010);
     send_snoop_response(2, 3, 4'b0010, 4'b0010, window_line(7), 2);
     `WAIT_FOR("snoop response", srsp_seen.size() >= 1)
     s = srsp_seen.pop_front();
