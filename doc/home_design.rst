@@ -505,22 +505,64 @@ write-backs may only take slots beyond the reserved count, while a snoop respons
 its data slots from its snoop's reservation and gives back the rest. Snoop responses
 therefore never wait for room.
 
-Read data waits in its slots until the grant that carries it has left, and an agent can hold
-its response channel for any time, so the slots of memory reads are counted per agent
-(``bk_home_db_room``). Each slot of a read is charged to the agent in the record of its
-sector and given back to that agent's count when the tables free it. Every agent is owed a
-minimum of 8 slots (8 × ⌊``db_slots`` / (16 × ``agents``)⌋ when that is more), less what it
-holds. An agent may start a read while it holds no more than its minimum less 8, or while
-the free slots not reserved for snoops cover what all agents are owed plus 8. The read that
-waits in the memory unit counts as taken. The 8 leave room for the read being admitted and
-for the one picked in the cycle before, which the registered flags have not yet seen. With
-``BKH_CFG_SMALL`` the minimums take all 24 slots, so each agent has at most one memory read
-in flight.
+Data whose slot is freed only when an agent's grant reads it waits for as long as that
+agent holds its response channel, so such room is counted per agent
+(``bk_home_db_room``). The payer of a sector is the agent in the record of its transaction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Room
+     - Charged to the payer
+     - Given back
+   * - memory read
+     - a slot per sector at the allocation
+     - when the tables free the slot
+   * - snoop of the exclusive holder of a transaction sector (``mem_if_clean``)
+     - a slot per sector at the reservation
+     - at the response, unless the sector's data came with it
+   * - snoop data of such a sector
+     - kept on the data's slot from the reservation
+     - when the tables free the slot
+   * - write-back data that a transaction takes for its grant, after ``wbpend``, from a
+       snoop crossing it, or from the last owner before the request
+     - a slot per sector, a cycle after the command that hands it over
+     - when the tables free the slot, or to the next payer that the slot is handed to
+
+Every agent is owed a minimum of 8 slots (8 × ⌊``db_slots`` / (16 × ``agents``)⌋ when that
+is more), less what it holds. An agent may start a read while it holds no more than its
+minimum less 8, or while the free slots not reserved for snoops cover what all agents are
+owed plus 8. The read that waits in the memory unit counts as taken. The 8 leave room for
+the read being admitted and for the one picked in the cycle before, which the registered
+flags have not yet seen. With ``BKH_CFG_SMALL`` the minimums take all 24 slots, so each
+agent has at most one memory read in flight.
+
+Snoops of sharers and of evictions have no payer, because their responses carry no data
+for a grant and their slots are freed by the memory write. Their reservations are counted
+per snooped agent instead. A snoop is reserved when every payer stays within its minimum
+and the snooped agent's unpaid reservations stay within four sectors, or when the free
+slots not reserved, less the snoop, cover what all agents are owed plus 12. The flags that
+decide this are registered from the counts after the cycle's changes, so only the margin
+of the shared case has to cover the reservation of the cycle before. A snoop that gets no
+reservation is given back to its entry: its id is freed, the entry offers its sectors again,
+and the channel register is free for the next snoop of another payer. The entries offer a
+paid sector only while its payer has room for four more sectors, so given-back snoops are
+rare.
 
 The tables offer a sector for a memory read only when its agent has room, so a read of an
 agent without room never waits in front of the others. Agents that hold their response
-channels therefore leave every other agent at least a four-sector read at a time, and
-write-backs take slots that AXI writes give back.
+channels therefore leave every other agent at least a four-sector read or snoop at a time,
+and write-backs take slots that AXI writes give back. A snoop that waits for a held
+``agt_snp_ready`` holds its reservation. Paid sectors count against their payer, and the
+unpaid sectors that come out of the other agents' minimums are at most four per held
+agent.
+
+The unit bench ``tb_home_room`` drives the data buffer alone. One agent's snoops return data
+that never leaves, and the bench checks that the agent is refused before it takes the other
+agents' minimums, that its refused snoop is given back while every other agent, an eviction
+snoop and a write-back still find room at once, that write-back data handed to its grant is
+charged to it, and that every count returns to zero once its slots are back.
 
 Memory
 ------
@@ -785,9 +827,11 @@ Snoop sender
 Each entry offers, per agent, the sectors with a snoop outstanding and not yet sent that
 need the same kind of snoop, so several sectors of a line go to an agent in one snoop. Per
 agent, a round-robin pick over the transaction and eviction entries takes one snoop a cycle
-when the agent's channel register is free and an id is free. Ids come from a pool of
-``snoops`` (8) per agent, numbered 0 to 7. The id map keeps the entry, sectors and op of
-every outstanding snoop. A snoop response is matched by agent and id and frees the id. A
+when the agent's channel register is free and an id is free. A paid sector is offered only
+while its payer has room (see `Data buffer`_), and a snoop that the data buffer gives back
+frees its id and leaves the register. Ids come from a pool of ``snoops`` (8) per agent,
+numbered 0 to 7. The id map keeps the entry, sectors, op and payers of every outstanding
+snoop. A snoop response is matched by agent and id and frees the id. A
 response whose id is not outstanding records ``BKH_ERR_SNP_MATCH`` and is dropped. A response
 whose mask differs from the snoop's also records ``BKH_ERR_SNP_MATCH``, and its ``kept_s``,
 ``datamask`` and ``wbpend`` are applied to the snoop's sectors. A response that has
@@ -974,6 +1018,17 @@ Every group is a valid/ready handshake unless marked as a pulse.
    * - ``snoop_valid``, ``snoop_mask``, ``snoop_open``, ``snoop_sent``
      - top, data buffer
      - reservation of a slot per snooped sector before a snoop is offered to its agent
+   * - ``snoop_paid``, ``snoop_payer``, ``snoop_cancel``
+     - tables, data buffer
+     - the payer of each sector of the snoop in an agent's channel register, and the pulse
+       that gives a snoop without room back to its entry
+   * - ``snoop_room``
+     - data buffer, tables
+     - per agent, room for a snoop of four paid sectors, registered
+   * - ``settle_*``, ``claim_*``
+     - tables, data buffer
+     - a matched snoop response with the payers of its sectors and the slots of paid data,
+       and up to four slots of write-back data handed to grants in the cycle before
    * - ``in_free_valid``, ``in_free``
      - ingress, data buffer
      - up to four slots of a message that ingress dropped

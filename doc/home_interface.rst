@@ -252,7 +252,9 @@ of any agent, so it keeps the host's flow-control obligation of the cache specif
 
 An agent may hold ``agt_rsp_ready`` or ``agt_snp_ready`` low for any time. This delays that
 agent's grants and snoops and every transaction that waits for them. It never stops
-bk_home from taking messages of other agents.
+bk_home from taking messages of other agents. The data that its grants will carry takes at
+most the agent's share of the data buffer, so its later requests may wait for their memory
+reads and snoops until its grants leave.
 
 Messages
 --------

@@ -300,12 +300,15 @@ These items are open in release 1.0. Figures name the make target that measured 
        64 cycles, most of it the snoop-invalidate round trip. The 0.8 target needs a shorter
        round trip or more eviction entries. The test is listed in ``dv/known_failing.txt``.
    * - bk_home data buffer, held response channels
-     - Only the slots of memory reads are counted per agent. Snoop data and write-back data
-       that a grant to an agent takes wait in slots taken from the shared free list, so an
-       agent that holds ``agt_rsp_ready`` low while many of its reads are served from other
-       agents' caches can still fill the data buffer. The reservation of a snoop that waits
-       for ``agt_snp_ready`` also stays out of the spare count while it is held, so several
-       agents holding both channels can take more than their share.
+     - The data of a ``wbpend`` sector is not charged to its payer between the snoop
+       response and the arrival of the write-back, so an agent that holds ``agt_rsp_ready``
+       low can go past its share by the write-backs that are on their way to its
+       transactions. A snoop's charge is given back only when the tables take its response,
+       after the response has waited in ingress, which makes the count conservative. Unpaid
+       reservations of snoops that wait for a held ``agt_snp_ready`` may take up to four
+       sectors per held agent out of the other agents' minimums. In ``BKH_CFG_SMALL``, whose
+       minimums take every slot, an agent then has less than its minimum until the held
+       agent takes the snoop.
    * - bk_home flow-control and error tests
      - ``home_ready_under_load`` reports but does not fail waits under a write-back, because
        the bench cannot tell a wait for data-buffer room from another wait there (the longest
