@@ -141,6 +141,7 @@ module bk_home_tt_entry
   logic [BKH_SECTORS-1:0] grant_ready;
   logic [BKH_SECTORS-1:0] wback_ready;
   logic [BKH_SECTORS-1:0] claim_d;
+  logic [BKH_SECTORS-1:0] serves;
 
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
@@ -336,6 +337,7 @@ module bk_home_tt_entry
     rel_valid = '0;
     rel_slot = '0;
     claim_d = '0;
+    serves = '0;
 
     if (fr_valid && (fr_entry == ME)) begin
       valid_d = 1'b0;
@@ -424,13 +426,20 @@ module bk_home_tt_entry
             sec_d[s].rd_need = 1'b1;
           end
         end else begin
-          sec_d[s].slot_grant = awaited[s] && IS_TXN && sec_d[s].need_data && !sec_d[s].flip &&
+          // The data serves the grant only while the requester has room for it. Otherwise it
+          // is only written, and the grant reads memory after the write's B, so that the slot
+          // never waits for a held response channel.
+          serves[s] = awaited[s] && IS_TXN && sec_d[s].need_data && !sec_d[s].flip &&
               sec_d[s].grant_need;
+          sec_d[s].slot_grant = serves[s] && snoop_room[sec_d[s].rec[BKH_REC_W-1:BKH_TXN_W]];
           claim_d[s] = sec_d[s].slot_grant;
           sec_d[s].slot = wbd.slot[s];
           sec_d[s].slot_valid = 1'b1;
           sec_d[s].slot_write = 1'b1;
-          sec_d[s].have_data = 1'b1;
+          sec_d[s].have_data = !serves[s] || sec_d[s].slot_grant;
+          if (serves[s] && !sec_d[s].slot_grant) begin
+            sec_d[s].rd_need = 1'b1;
+          end
           sec_d[s].wr_need = 1'b1;
           sec_d[s].wback_owed = 1'b1;
           sec_d[s].wback_rec = bkh_tt_rec(wbd.agent, wbd.txn);
