@@ -530,6 +530,11 @@ agent holds its response channel, so such room is counted per agent
      - a slot per sector, a cycle after the command that hands it over
      - when the tables free the slot, or to the next payer that the slot is handed to
 
+Write-back data that arrives for a transaction after ``wbpend``, or while the snoop of its
+writer is outstanding, serves the grant only while the payer has room for a snoop (the same
+flag). Otherwise it is only written to memory, its slot is freed by the B, and the grant
+reads memory after that B like any other read of the payer.
+
 Every agent is owed a minimum of 8 slots (8 × ⌊``db_slots`` / (16 × ``agents``)⌋ when that
 is more), less what it holds. An agent may start a read while it holds no more than its
 minimum less 8, or while the free slots not reserved for snoops cover what all agents are

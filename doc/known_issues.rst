@@ -300,10 +300,10 @@ These items are open in release 1.0. Figures name the make target that measured 
        64 cycles, most of it the snoop-invalidate round trip. The 0.8 target needs a shorter
        round trip or more eviction entries. The test is listed in ``dv/known_failing.txt``.
    * - bk_home data buffer, held response channels
-     - The data of a ``wbpend`` sector is not charged to its payer between the snoop
-       response and the arrival of the write-back, so an agent that holds ``agt_rsp_ready``
-       low can go past its share by the write-backs that are on their way to its
-       transactions. A snoop's charge is given back only when the tables take its response,
+     - The charge of a snoop of an exclusive holder ends at its ``wbpend`` response, and
+       the write-back data that arrives later is charged only when the payer has room, so a
+       transaction whose payer has none reads memory after the write instead of taking the
+       data, an extra memory read for each such sector. A snoop's charge is given back only when the tables take its response,
        after the response has waited in ingress, which makes the count conservative. Unpaid
        reservations of snoops that wait for a held ``agt_snp_ready`` may take up to four
        sectors per held agent out of the other agents' minimums. In ``BKH_CFG_SMALL``, whose
