@@ -35,7 +35,7 @@ module bk_home_db_room
     input logic [BKH_SECTORS-1:0]                  settle_data,
     input logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] settle_slot,
 
-    // snoop or write-back data that a transaction took for its grant
+    // write-back data that a transaction took for its grant, counted a cycle later
     input logic [BKH_SECTORS-1:0]                  claim_valid,
     input logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] claim_slot,
     input logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_agent,
@@ -82,6 +82,10 @@ module bk_home_db_room
   logic [BKH_SECTORS-1:0]                  settle_data_q;
   logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] settle_slot_q;
 
+  logic [BKH_SECTORS-1:0]                  claim_q;
+  logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] claim_slot_q;
+  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_agent_q;
+
   logic [      TABLE-1:0]                  owned;
   logic [      TABLE-1:0][BKH_AGENT_W-1:0] owner;
   logic                                    free_owned;
@@ -115,8 +119,8 @@ module bk_home_db_room
 
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      claim_owned[s] = claim_valid[s] && owned[SLOT_IDX_W'(claim_slot[s])];
-      claim_owner[s] = owner[SLOT_IDX_W'(claim_slot[s])];
+      claim_owned[s] = claim_q[s] && owned[SLOT_IDX_W'(claim_slot_q[s])];
+      claim_owner[s] = owner[SLOT_IDX_W'(claim_slot_q[s])];
     end
   end
 
@@ -130,7 +134,7 @@ module bk_home_db_room
           gained[a] = gained[a] + 5'd1;
         if (reserve_take && reserve_mask[s] && reserve_paid[s] && (32'(reserve_payer[s]) == a))
           gained[a] = gained[a] + 5'd1;
-        if (claim_valid[s] && (32'(claim_agent[s]) == a)) gained[a] = gained[a] + 5'd1;
+        if (claim_q[s] && (32'(claim_agent_q[s]) == a)) gained[a] = gained[a] + 5'd1;
         if (claim_owned[s] && (32'(claim_owner[s]) == a)) lost[a] = lost[a] + 4'd1;
         if (settle_q && settle_mask_q[s] && settle_paid_q[s] && !settle_data_q[s] &&
             (32'(settle_payer_q[s]) == a))
@@ -226,6 +230,9 @@ module bk_home_db_room
       settle_agent_q <= '0;
       settle_data_q <= '0;
       settle_slot_q <= '0;
+      claim_q <= '0;
+      claim_slot_q <= '0;
+      claim_agent_q <= '0;
       owned <= '0;
       owner <= '0;
       used <= '0;
@@ -247,6 +254,9 @@ module bk_home_db_room
       settle_agent_q <= settle_agent;
       settle_data_q <= settle_data;
       settle_slot_q <= settle_slot;
+      claim_q <= claim_valid;
+      claim_slot_q <= claim_slot;
+      claim_agent_q <= claim_agent;
       if (slot_free_valid) owned[SLOT_IDX_W'(slot_free)] <= 1'b0;
       for (int s = 0; s < BKH_SECTORS; s++) begin
         if (charge_q && charge_mask_q[s]) begin
@@ -257,9 +267,9 @@ module bk_home_db_room
           owned[SLOT_IDX_W'(settle_slot_q[s])] <= 1'b1;
           owner[SLOT_IDX_W'(settle_slot_q[s])] <= settle_payer_q[s];
         end
-        if (claim_valid[s]) begin
-          owned[SLOT_IDX_W'(claim_slot[s])] <= 1'b1;
-          owner[SLOT_IDX_W'(claim_slot[s])] <= claim_agent[s];
+        if (claim_q[s]) begin
+          owned[SLOT_IDX_W'(claim_slot_q[s])] <= 1'b1;
+          owner[SLOT_IDX_W'(claim_slot_q[s])] <= claim_agent_q[s];
         end
       end
       used <= used_next;
@@ -294,8 +304,8 @@ module bk_home_db_room
         settle_q && settle_mask_q[s] && settle_paid_q[s] && settle_data_q[s] |->
         !(slot_free_valid && slot_free == settle_slot_q[s]));
     a_claim_before_free :
-    assert property (@(posedge clk) disable iff (!rst_n) claim_valid[s] |->
-        !(slot_free_valid && slot_free == claim_slot[s]));
+    assert property (@(posedge clk) disable iff (!rst_n) claim_q[s] |->
+        !(slot_free_valid && slot_free == claim_slot_q[s]));
     a_claim_agent :
     assert property (@(posedge clk) disable iff (!rst_n) claim_valid[s] |-> 32'(claim_agent[s]) < AGENTS);
   end
