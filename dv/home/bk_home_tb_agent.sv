@@ -840,7 +840,7 @@ module bk_home_tb_agent
         end
       end
       if (flip_phase != 0) flip_step();
-      if (commands[AGENT].size() != 0 && req_q.size() < 8)
+      if (commands[AGENT].size() != 0 && req_q.size() < k.command_room)
         if (run_command(commands[AGENT][0])) void'(commands[AGENT].pop_front());
       if (k.enable && req_q.size() < 4 && mshrs_used + wbs_used < k.max_outstanding && chance(k.rate))
         random_action();

@@ -153,6 +153,8 @@ package bk_home_tb_pkg;
     int      ack_pass_count;
     bit      ack_split;
     int      txn_limit;
+    // request flits queued before the next directed command waits
+    int      command_room;
   } agent_knobs_t;
 
   agent_knobs_t knobs[AGENTS_MAX];
@@ -280,6 +282,7 @@ package bk_home_tb_pkg;
     k.ack_pass_count = 0;
     k.ack_split = 0;
     k.txn_limit = MSHRS;
+    k.command_room = 8;
     return k;
   endfunction
 
