@@ -539,3 +539,21 @@ HOME_TESTS += home_error_pairs
 home_error_pairs_TOP := tb_home
 home_error_pairs_ARGS := +test=error_pairs
 home_error_pairs_SEED := 174
+
+# other agents' messages while agents hold agt_rsp_ready with snoop or write-back data owed, or
+# agt_snp_ready with snoops owed, against the budgets of an idle home
+HOME_TESTS += home_snoop_data_held
+home_snoop_data_held_TOP := tb_home
+home_snoop_data_held_ARGS := +test=snoop_data_held
+home_snoop_data_held_SEED := 181
+
+HOME_TESTS += home_wb_data_held
+home_wb_data_held_TOP := tb_home
+home_wb_data_held_ARGS := +test=wb_data_held
+home_wb_data_held_SEED := 182
+
+HOME_TESTS += home_snoop_room_held
+home_snoop_room_held_TOP := tb_home
+home_snoop_room_held_ARGS := +test=snoop_room_held
+home_snoop_room_held_SEED := 183
+

@@ -652,6 +652,9 @@
         test_error_pairs();
         flow_finish();
       end
+      "snoop_data_held": test_snoop_data_held();
+      "wb_data_held": test_wb_data_held();
+      "snoop_room_held": test_snoop_room_held();
       default: $fatal(1, "no test named %s", test_name);
     endcase
     finish_test();
