@@ -557,3 +557,8 @@ home_snoop_room_held_TOP := tb_home
 home_snoop_room_held_ARGS := +test=snoop_room_held
 home_snoop_room_held_SEED := 183
 
+# one message that breaks two rules of the error table, recorded once
+HOME_TESTS += home_error_once
+home_error_once_TOP := tb_home
+home_error_once_ARGS := +test=error_once
+home_error_once_SEED := 184

@@ -655,6 +655,10 @@
       "snoop_data_held": test_snoop_data_held();
       "wb_data_held": test_wb_data_held();
       "snoop_room_held": test_snoop_room_held();
+      "error_once": begin
+        test_error_once();
+        flow_finish();
+      end
       default: $fatal(1, "no test named %s", test_name);
     endcase
     finish_test();

@@ -1,4 +1,4 @@
-  // data-buffer room of agents that hold a channel
+  // data-buffer room of agents that hold a channel, and messages that break two rules
 
   // ready monitor: a low ready under a valid flit may last 4 x agents cycles, except under a
   // write-back waiting for data-buffer room, which held_probe makes strict for one agent
@@ -368,3 +368,325 @@
     held_watch = 1;
   endtask
 
+  // one message that breaks two rules of the error table is recorded once, with one of its codes
+  typedef struct {
+    string                 name;
+    int                    port;
+    int                    codes[2];
+    logic [BKH_ADDR_W-1:0] address[2];
+    // a code whose address the table leaves open
+    bit                    any_address[2];
+    int                    answer;
+  } once_case_t;
+
+  // the code the specification names for each pair, -1 while it names none
+  function automatic int once_expected(input int code_a, input int code_b);
+    return -1;
+  endfunction
+
+  function automatic string once_codes(input logic [31:0] status);
+    string text = "";
+    for (int code = 1; code <= 12; code++) if (status[code]) text = {text, $sformatf(" %0d", code)};
+    return text == "" ? " none" : text;
+  endfunction
+
+  task automatic once_check(input once_case_t item, input logic [31:0] count_before);
+    logic [31:0] status;
+    logic [31:0] count;
+    logic [BKH_ADDR_W-1:0] address;
+    int recorded = -1;
+    int expected = once_expected(item.codes[0], item.codes[1]);
+    read_first_error(status, count, address);
+    for (int i = 0; i < 2; i++) if (status[12:0] == 13'(1 << item.codes[i])) recorded = i;
+    expect_that(count == count_before + 1 && recorded >= 0,
+                $sformatf("%s: ERR_COUNT +%0d and ERR_STATUS codes%s, expected +1 and exactly one of codes %0d and %0d",
+                          item.name, count - count_before, once_codes(status), item.codes[0], item.codes[1]));
+    if (recorded < 0) return;
+    expect_that(expected < 0 || item.codes[recorded] == expected,
+                $sformatf("%s: code %0d recorded, the specification names %0d", item.name, item.codes[recorded],
+                          expected));
+    expect_that(int'(status[19:16]) == item.codes[recorded] && int'(status[23:20]) == item.port &&
+                (item.any_address[recorded] || address == item.address[recorded]),
+                $sformatf("%s: first error code %0d agent %0d address %h, expected %0d, %0d and %h", item.name,
+                          status[19:16], status[23:20], address, item.codes[recorded], item.port,
+                          item.address[recorded]));
+  endtask
+
+  function automatic once_case_t once_item(input string name, input int port, input int code_a,
+                                           input logic [BKH_ADDR_W-1:0] address_a, input int code_b,
+                                           input logic [BKH_ADDR_W-1:0] address_b, input int answer);
+    once_case_t item;
+    item.name = name;
+    item.port = port;
+    item.codes = '{code_a, code_b};
+    item.address = '{address_a, address_b};
+    item.any_address = '{0, 0};
+    item.answer = answer;
+    return item;
+  endfunction
+
+  function automatic bk_home_srsp_flit_t once_srsp(input int field, input int id, input logic [3:0] mask);
+    bk_home_srsp_flit_t flit = '0;
+    flit.agent = BKH_AGENT_W'(field);
+    flit.op = BKH_SRSP_SNOOP;
+    flit.id = BKH_SNP_ID_W'(id);
+    flit.mask = mask;
+    flit.last = 1'b1;
+    return flit;
+  endfunction
+
+  // a one-sector write-back in two flits; a bad second flit names the wrong sector
+  function automatic void once_writeback(input int port, input int field, input int txn,
+                                         input logic [BKH_LINE_W-1:0] line, input bit bad_flit);
+    bk_home_req_flit_t flit = manual_request(port, BKH_REQ_WRITEBACK, txn, line, 4'b0001);
+    bit [511:0] data;
+    bkh_ref_pattern(int'(line[BKH_WLINE_W-1:0]), 0, 7, data);
+    flit.agent = BKH_AGENT_W'(field);
+    for (int h = 0; h < 2; h++) begin
+      flit.half = 1'(h);
+      flit.sector = h == 1 && bad_flit ? 2'd1 : 2'd0;
+      flit.last = h == 1;
+      flit.data = data[256*h+:256];
+      manual_req[port].push_back(flit);
+    end
+  endfunction
+
+  // the message's answer and nothing else, and no memory write
+  task automatic once_answer(input once_case_t item, input int txn, input logic [3:0] mask, input int writes_before);
+    bk_home_rsp_flit_t head;
+    int flits;
+    bit data_ok;
+    repeat (100) @(posedge clk);
+    expect_that(manual_req[item.port].size() == 0 && manual_srsp[item.port].size() == 0,
+                $sformatf("%s: not taken whole", item.name));
+    if (item.answer != ANSWER_NONE) begin
+      if (!take_message(item.port, '0, head, flits, data_ok)) begin
+        expect_that(0, $sformatf("%s: not answered", item.name));
+      end else begin
+        if (item.answer == ANSWER_WB_ACK)
+          expect_that(head.op == BKH_RSP_WB_ACK && int'(head.txn) == txn && int'(head.agent) == item.port && flits == 1,
+                      $sformatf("%s: answered by op %0d agent %0d txn %0d in %0d flits, expected a write-back acknowledge of txn %0d",
+                                item.name, head.op, head.agent, head.txn, flits, txn));
+        else
+          expect_that(head.op == BKH_RSP_GRANT && int'(head.txn) == txn && int'(head.agent) == item.port &&
+                      head.status == BKH_ERR && head.granted == mask && head.excl == 0 && head.datamask == 0 &&
+                      flits == 1,
+                      $sformatf("%s: answered by op %0d txn %0d status %0d granted %b excl %b datamask %b in %0d flits, expected an error grant of %b",
+                                item.name, head.op, head.txn, head.status, head.granted, head.excl, head.datamask,
+                                flits, mask));
+        if (head.op == BKH_RSP_GRANT && head.granted != 0) begin
+          @(negedge clk) manual_srsp[item.port].push_back(manual_ack(item.port, int'(head.txn), head.granted));
+          repeat (40) @(posedge clk);
+        end
+      end
+    end
+    for (int a = 0; a < AGENTS; a++) begin
+      expect_that(manual_rsp[a].size() == 0 && manual_snp[a].size() == 0,
+                  $sformatf("%s: agent %0d got %0d response and %0d snoop flits more", item.name, a,
+                            manual_rsp[a].size(), manual_snp[a].size()));
+      manual_rsp[a].delete();
+      manual_snp[a].delete();
+    end
+    expect_that(memory.aw_count == writes_before, $sformatf("%s: %0d memory writes, expected none", item.name,
+                                                            memory.aw_count - writes_before));
+  endtask
+
+  // agent 0 holds sectors 0 and 1 of the line, agent 1's read-own snoops it and agent 0 answers
+  // with the flit given; the answer counts as I without data, so agent 1 is granted memory's data
+  // and agent 0 has left the filter
+  task automatic once_snoop_answer(input once_case_t item, input logic [BKH_LINE_W-1:0] line,
+                                   input bk_home_srsp_flit_t answer, input int round);
+    bk_home_snp_t snoop;
+    logic [31:0] count_before;
+    bit ok;
+    int waited;
+    @(negedge clk) manual_req[0].push_back(manual_request(0, BKH_REQ_RD_OWN, 5, line, 4'b0011));
+    manual_serve(0, 5, line, 4'b0011, item.name, ok);
+    if (!ok) return;
+    repeat (40) @(posedge clk);
+    clear_errors(count_before);
+    for (int a = 0; a < AGENTS; a++) manual_snoops[a] = 0;
+
+    @(negedge clk) manual_req[1].push_back(manual_request(1, BKH_REQ_RD_OWN, 9, line, 4'b0011));
+    for (waited = 0; waited < 1000 && manual_snp[0].size() == 0; waited++) @(negedge clk);
+    expect_that(manual_snp[0].size() == 1, $sformatf("%s: agent 0 got %0d snoops for agent 1's read-own", item.name,
+                                                     manual_snp[0].size()));
+    if (manual_snp[0].size() == 0) return;
+    snoop = manual_snp[0].pop_front();
+    expect_that(snoop.op == BKH_SNP_INV && snoop.line == line && snoop.mask == 4'b0011,
+                $sformatf("%s: snoop op %0d line %h mask %b, expected a snoop-invalidate of 0011", item.name, snoop.op,
+                          snoop.line, snoop.mask));
+    answer.id = snoop.id;
+    manual_srsp[0].push_back(answer);
+    manual_serve(1, 9, line, 4'b0011, item.name, ok);
+    if (!ok) return;
+    repeat (40) @(posedge clk);
+    expect_that(manual_srsp[0].size() == 0, $sformatf("%s: answer not taken", item.name));
+    once_check(item, count_before);
+
+    @(negedge clk) manual_req[2].push_back(manual_request(2, BKH_REQ_RD_OWN, 11, line, 4'b0011));
+    manual_serve(2, 11, line, 4'b0011, item.name, ok);
+    expect_that(manual_snoops[0] == 0 && manual_snoops[1] == 1,
+                $sformatf("%s: agent 2's read-own snooped agent 0 %0d and agent 1 %0d times, expected 0 and 1",
+                          item.name, manual_snoops[0], manual_snoops[1]));
+    repeat (40) @(posedge clk);
+    for (int a = 0; a < AGENTS; a++) begin
+      expect_that(manual_rsp[a].size() == 0 && manual_snp[a].size() == 0,
+                  $sformatf("%s: agent %0d got %0d response and %0d snoop flits more", item.name, a,
+                            manual_rsp[a].size(), manual_snp[a].size()));
+      manual_rsp[a].delete();
+      manual_snp[a].delete();
+    end
+  endtask
+
+  task automatic test_error_once();
+    logic [BKH_LINE_W-1:0] outside = {window_base + BKH_BASE_W'(1), 20'h00040};
+    logic [BKH_ADDR_W-1:0] outside_address = {outside, 8'h00};
+    logic [31:0] count_before;
+    once_case_t item;
+    bk_home_srsp_flit_t flit;
+    bk_home_req_flit_t request;
+    int writes_before;
+    int round = 0;
+    take_over();
+
+    // (a) nothing outstanding, a snoop response naming no snoop with kept_s outside its mask
+    item = once_item("snoop response naming no snoop with kept_s 0010 outside mask 0001", 0, BKH_ERR_SNP_MATCH, '0,
+                     BKH_ERR_FLIT, '0, ANSWER_NONE);
+    clear_errors(count_before);
+    writes_before = memory.aw_count;
+    flit = once_srsp(0, 5, 4'b0001);
+    flit.kept_s = 4'b0010;
+    @(negedge clk) manual_srsp[0].push_back(flit);
+    once_answer(item, 0, '0, writes_before);
+    once_check(item, count_before);
+
+    // (b) the answer to a snoop-invalidate with error set and wbpend outside its mask
+    begin
+      logic [BKH_LINE_W-1:0] line = window_line(36864 + 16 * round++);
+      item = once_item("snoop response with error and wbpend 1000 outside mask 0011", 0, BKH_ERR_FLIT, '0,
+                       BKH_ERR_SNP_DEVICE, {line, 8'h00}, ANSWER_NONE);
+      flit = once_srsp(0, 0, 4'b0011);
+      flit.error = 1'b1;
+      flit.wbpend = 4'b1000;
+      once_snoop_answer(item, line, flit, round);
+    end
+
+    // an acknowledge with another agent field that matches nothing
+    item = once_item("acknowledge with agent field 3 of txn 40 mask 0100, nothing granted", 0, BKH_ERR_AGENT, '0,
+                     BKH_ERR_ACK_MATCH, '0, ANSWER_NONE);
+    clear_errors(count_before);
+    writes_before = memory.aw_count;
+    @(negedge clk) manual_srsp[0].push_back(manual_ack(3, 40, 4'b0100));
+    once_answer(item, 0, '0, writes_before);
+    once_check(item, count_before);
+
+    // a snoop response with another agent field that names no snoop
+    item = once_item("snoop response with agent field 2 naming no snoop", 0, BKH_ERR_AGENT, '0, BKH_ERR_SNP_MATCH, '0,
+                     ANSWER_NONE);
+    clear_errors(count_before);
+    writes_before = memory.aw_count;
+    @(negedge clk) manual_srsp[0].push_back(once_srsp(2, 5, 4'b0001));
+    once_answer(item, 0, '0, writes_before);
+    once_check(item, count_before);
+
+    // a snoop response naming no snoop with error set; the line of error 11 has no snoop to come from
+    item = once_item("snoop response naming no snoop with error set", 0, BKH_ERR_SNP_MATCH, '0, BKH_ERR_SNP_DEVICE, '0,
+                     ANSWER_NONE);
+    item.any_address[1] = 1;
+    clear_errors(count_before);
+    writes_before = memory.aw_count;
+    flit = once_srsp(0, 6, 4'b0001);
+    flit.error = 1'b1;
+    @(negedge clk) manual_srsp[0].push_back(flit);
+    once_answer(item, 0, '0, writes_before);
+    once_check(item, count_before);
+
+    // answers to a snoop-invalidate of 0011 that break two rules
+    begin
+      logic [BKH_LINE_W-1:0] line = window_line(36864 + 16 * round++);
+      item = once_item("snoop response with mask 0001 for a snoop of 0011 and error set", 0, BKH_ERR_SNP_MATCH, '0,
+                       BKH_ERR_SNP_DEVICE, {line, 8'h00}, ANSWER_NONE);
+      flit = once_srsp(0, 0, 4'b0001);
+      flit.error = 1'b1;
+      once_snoop_answer(item, line, flit, round);
+    end
+    begin
+      logic [BKH_LINE_W-1:0] line = window_line(36864 + 16 * round++);
+      item = once_item("snoop response with kept_s 0001 to a snoop-invalidate and error set", 0, BKH_ERR_FLIT, '0,
+                       BKH_ERR_SNP_DEVICE, {line, 8'h00}, ANSWER_NONE);
+      flit = once_srsp(0, 0, 4'b0011);
+      flit.kept_s = 4'b0001;
+      flit.error = 1'b1;
+      once_snoop_answer(item, line, flit, round);
+    end
+    begin
+      logic [BKH_LINE_W-1:0] line = window_line(36864 + 16 * round++);
+      item = once_item("snoop response with agent field 4 and kept_s 0001 to a snoop-invalidate", 0, BKH_ERR_AGENT, '0,
+                       BKH_ERR_FLIT, '0, ANSWER_NONE);
+      flit = once_srsp(4, 0, 4'b0011);
+      flit.kept_s = 4'b0001;
+      once_snoop_answer(item, line, flit, round);
+    end
+
+    // write-backs
+    begin
+      logic [BKH_LINE_W-1:0] line = window_line(36864 + 16 * round++);
+      item = once_item("write-back from a non-owner with a second flit of sector 1", 2, BKH_ERR_WB_OWNER,
+                       {line, 8'h00}, BKH_ERR_FLIT, {line, 8'h00}, ANSWER_WB_ACK);
+      clear_errors(count_before);
+      writes_before = memory.aw_count;
+      @(negedge clk) once_writeback(2, 2, 7, line, 1);
+      once_answer(item, 7, '0, writes_before);
+      once_check(item, count_before);
+    end
+    begin
+      logic [BKH_LINE_W-1:0] line = window_line(36864 + 16 * round++);
+      item = once_item("write-back from a non-owner with agent field 5", 2, BKH_ERR_AGENT, {line, 8'h00},
+                       BKH_ERR_WB_OWNER, {line, 8'h00}, ANSWER_WB_ACK);
+      clear_errors(count_before);
+      writes_before = memory.aw_count;
+      @(negedge clk) once_writeback(2, 5, 8, line, 0);
+      once_answer(item, 8, '0, writes_before);
+      once_check(item, count_before);
+    end
+    item = once_item("write-back outside the window with agent field 5", 2, BKH_ERR_AGENT, outside_address,
+                     BKH_ERR_WINDOW, outside_address, ANSWER_WB_ACK);
+    clear_errors(count_before);
+    writes_before = memory.aw_count;
+    @(negedge clk) once_writeback(2, 5, 9, outside, 0);
+    once_answer(item, 9, '0, writes_before);
+    once_check(item, count_before);
+
+    item = once_item("write-back outside the window with a second flit of sector 1", 3, BKH_ERR_WINDOW,
+                     outside_address, BKH_ERR_FLIT, outside_address, ANSWER_WB_ACK);
+    clear_errors(count_before);
+    writes_before = memory.aw_count;
+    @(negedge clk) once_writeback(3, 3, 10, outside, 1);
+    once_answer(item, 10, '0, writes_before);
+    once_check(item, count_before);
+
+    // a release with another agent field of a line not owned, and a read outside the window with one
+    begin
+      logic [BKH_LINE_W-1:0] line = window_line(36864 + 16 * round++ + 3);
+      int txn = BKH_FLIP_TXN_BASE + 3;
+      item = once_item("release with agent field 1 of a line not owned", 0, BKH_ERR_AGENT, {line, 8'h00},
+                       BKH_ERR_RELEASE, {line, 8'h00}, ANSWER_WB_ACK);
+      clear_errors(count_before);
+      writes_before = memory.aw_count;
+      request = manual_request(0, BKH_REQ_RELEASE, txn, line, 4'hf);
+      request.agent = 4'd1;
+      @(negedge clk) manual_req[0].push_back(request);
+      once_answer(item, txn, '0, writes_before);
+      once_check(item, count_before);
+    end
+    item = once_item("read-shared outside the window with agent field 6", 4, BKH_ERR_AGENT, outside_address,
+                     BKH_ERR_WINDOW, outside_address, ANSWER_ERROR_GRANT);
+    clear_errors(count_before);
+    writes_before = memory.aw_count;
+    request = manual_request(4, BKH_REQ_RD_SHARED, 21, outside, 4'b0110);
+    request.agent = 4'd6;
+    @(negedge clk) manual_req[4].push_back(request);
+    once_answer(item, 21, 4'b0110, writes_before);
+    once_check(item, count_before);
+  endtask
