@@ -377,11 +377,17 @@
     // a code whose address the table leaves open
     bit                    any_address[2];
     int                    answer;
+    bit                    early_flit;
   } once_case_t;
 
-  // the code the specification names for each pair, -1 while it names none
-  function automatic int once_expected(input int code_a, input int code_b);
-    return -1;
+  // the first code that applies is recorded, in the order of the Errors section: a reserved op or
+  // a zero mask of a read-shared, read-own or upgrade first, then the codes in this list
+  function automatic int once_rank(input int code, input bit early_flit);
+    int order[9] = '{BKH_ERR_REQ_ID, BKH_ERR_AGENT, BKH_ERR_WINDOW, BKH_ERR_FLIT, BKH_ERR_SNP_MATCH, BKH_ERR_ACK_MATCH,
+                     BKH_ERR_WB_OWNER, BKH_ERR_RELEASE, BKH_ERR_SNP_DEVICE};
+    if (early_flit && code == BKH_ERR_FLIT) return -1;
+    foreach (order[i]) if (order[i] == code) return i;
+    return 99;
   endfunction
 
   function automatic string once_codes(input logic [31:0] status);
@@ -395,16 +401,17 @@
     logic [31:0] count;
     logic [BKH_ADDR_W-1:0] address;
     int recorded = -1;
-    int expected = once_expected(item.codes[0], item.codes[1]);
+    int expected = once_rank(item.codes[0], item.early_flit) < once_rank(item.codes[1], item.early_flit) ?
+        item.codes[0] : item.codes[1];
     read_first_error(status, count, address);
     for (int i = 0; i < 2; i++) if (status[12:0] == 13'(1 << item.codes[i])) recorded = i;
     expect_that(count == count_before + 1 && recorded >= 0,
                 $sformatf("%s: ERR_COUNT +%0d and ERR_STATUS codes%s, expected +1 and exactly one of codes %0d and %0d",
                           item.name, count - count_before, once_codes(status), item.codes[0], item.codes[1]));
     if (recorded < 0) return;
-    expect_that(expected < 0 || item.codes[recorded] == expected,
-                $sformatf("%s: code %0d recorded, the specification names %0d", item.name, item.codes[recorded],
-                          expected));
+    expect_that(item.codes[recorded] == expected,
+                $sformatf("%s: code %0d recorded, expected %0d, the first that applies", item.name,
+                          item.codes[recorded], expected));
     expect_that(int'(status[19:16]) == item.codes[recorded] && int'(status[23:20]) == item.port &&
                 (item.any_address[recorded] || address == item.address[recorded]),
                 $sformatf("%s: first error code %0d agent %0d address %h, expected %0d, %0d and %h", item.name,
@@ -422,6 +429,7 @@
     item.address = '{address_a, address_b};
     item.any_address = '{0, 0};
     item.answer = answer;
+    item.early_flit = 0;
     return item;
   endfunction
 
@@ -689,4 +697,41 @@
     @(negedge clk) manual_req[4].push_back(request);
     once_answer(item, 21, 4'b0110, writes_before);
     once_check(item, count_before);
+
+    // requests whose first code drops them without an answer
+    begin
+      logic [BKH_LINE_W-1:0] line = window_line(36864 + 16 * round++);
+      item = once_item("read-own of txn 200 with agent field 7", 5, BKH_ERR_REQ_ID, {line, 8'h00}, BKH_ERR_AGENT,
+                       {line, 8'h00}, ANSWER_NONE);
+      clear_errors(count_before);
+      writes_before = memory.aw_count;
+      request = manual_request(5, BKH_REQ_RD_OWN, 200, line, 4'b0001);
+      request.agent = 4'd7;
+      @(negedge clk) manual_req[5].push_back(request);
+      once_answer(item, 200, '0, writes_before);
+      once_check(item, count_before);
+    end
+    item = once_item("request of op 5 outside the window", 6, BKH_ERR_FLIT, outside_address, BKH_ERR_WINDOW,
+                     outside_address, ANSWER_NONE);
+    item.early_flit = 1;
+    clear_errors(count_before);
+    writes_before = memory.aw_count;
+    request = manual_request(6, BKH_REQ_RD_SHARED, 22, outside, 4'b0001);
+    request.op = bkh_req_op_e'(3'd5);
+    @(negedge clk) manual_req[6].push_back(request);
+    once_answer(item, 22, '0, writes_before);
+    once_check(item, count_before);
+    begin
+      logic [BKH_LINE_W-1:0] line = window_line(36864 + 16 * round++);
+      item = once_item("read-shared of mask 0000 with agent field 2", 7, BKH_ERR_FLIT, {line, 8'h00}, BKH_ERR_AGENT,
+                       {line, 8'h00}, ANSWER_NONE);
+      item.early_flit = 1;
+      clear_errors(count_before);
+      writes_before = memory.aw_count;
+      request = manual_request(7, BKH_REQ_RD_SHARED, 23, line, 4'b0000);
+      request.agent = 4'd2;
+      @(negedge clk) manual_req[7].push_back(request);
+      once_answer(item, 23, '0, writes_before);
+      once_check(item, count_before);
+    end
   endtask
