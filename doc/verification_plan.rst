@@ -1008,6 +1008,35 @@ Tests
      - ``tb_home``
      - pairs of errors from two sources (ports, tables, memory) 0 to 3 cycles apart either
        way: both code bits set and ERR_COUNT raised by two each time
+   * - ``home_snoop_data_held``
+     - ``tb_home``
+     - agents 1 to 8 hold 56 lines dirty, and agent 0 holds ``agt_rsp_ready`` low with
+       read-owns of all 56, so their snoop data waits for its grants. 1,500 cycles later
+       agent 2's read-shared of a line dirty in agent 4 and agent 3's write-back of a line
+       must meet the budgets of an idle home (request to snoop 8 cycles, snoop data to
+       grant 4, write-back flits taken in 9, its acknowledge within 16 cycles plus the
+       memory's write latency, each plus 4 · ``agents`` cycles), and no ready may stay low
+       under another flit longer than the Flow control section allows. The same probe runs
+       first on the idle home. Everything completes once agent 0 raises its ready.
+   * - ``home_wb_data_held``
+     - ``tb_home``
+     - the same with the owners' write-backs queued before agent 0's snoops, so that the
+       owners answer ``wbpend`` and their write-back data goes to agent 0's transactions.
+       Every owner's write-backs must be taken and acknowledged while agent 0 holds.
+   * - ``home_snoop_room_held``
+     - ``tb_home``
+     - the same probe while six agents hold ``agt_snp_ready`` low with the snoops of 60
+       lines owed, then while six agents hold both channels with snoops of each other's
+       lines and 16 four-sector reads each owed, then while agent 0 holds
+       ``agt_rsp_ready`` with the snoop data of 44 lines owed (176 slots) and agents 5 to 8
+       hold ``agt_snp_ready`` with the snoops of 40 lines owed
+   * - ``home_error_once``
+     - ``tb_home``
+     - messages that break two rules of the error table at once (snoop responses, an
+       acknowledge, write-backs, a release and requests): ERR_COUNT raised by one, exactly
+       the first code that applies in ERR_STATUS and captured with its port and address, the
+       message taken whole and answered as that code requires, and for snoop responses the
+       snoop completed as I without data
    * - ``home_system``
      - ``tb_top``
      - two ``bk_cache`` instances with bk_home as the home of the window lines (a router per
