@@ -90,8 +90,8 @@
 
   // agent reader reads line z, which owner holds dirty, and agent writer writes line y back, both
   // bounded as on an idle home
-  task automatic held_probe_run(input string tag, input string when, input int reader, input int owner, input int writer,
-                                input logic [BKH_LINE_W-1:0] z, input logic [BKH_LINE_W-1:0] y);
+  task automatic held_probe_run(input string tag, input string when, input int reader, input int owner,
+                                input int writer, input logic [BKH_LINE_W-1:0] z, input logic [BKH_LINE_W-1:0] y);
     int margin = held_margin();
     int snoop_budget = 8 + margin;
     int answer_budget = knobs[owner].snoop_delay + 2 + 8 + 1 + margin;
@@ -109,8 +109,8 @@
         longint at;
         int id;
         order(reader, CMD_REQUEST, z, 4'hf, BKH_REQ_RD_SHARED);
-        held_wait($sformatf("%s: agent %0d's read-shared of %h taken", when, reader, z), 2 + margin, ok, waited, HELD_READ_TAKEN,
-                  reader, 0);
+        held_wait($sformatf("%s: agent %0d's read-shared of %h taken", when, reader, z), 2 + margin, ok, waited,
+                  HELD_READ_TAKEN, reader, 0);
         at = cycle;
         held_wait($sformatf("%s: snoop of agent %0d for agent %0d's read-shared of %h", when, owner, reader, z),
                   snoop_budget, ok, waited, HELD_SNOOP, owner, 0);
@@ -120,8 +120,8 @@
                   waited, HELD_ANSWER, owner, id);
         held_wait($sformatf("%s: first grant flit to agent %0d after the snoop data", when, reader), grant_budget,
                   ok, waited, HELD_GRANT, reader, 0);
-        held_wait($sformatf("%s: grant of 1111 to agent %0d", when, reader), 8 + margin, ok, waited, HELD_SECTORS, reader,
-                  granted_before + 4);
+        held_wait($sformatf("%s: grant of 1111 to agent %0d", when, reader), 8 + margin, ok, waited, HELD_SECTORS,
+                  reader, granted_before + 4);
         if (ok) figure({test_name, "_", tag, "_read_latency"}, real'(cycle - at));
       end
       begin
@@ -130,8 +130,8 @@
         int txn;
         longint first;
         order(writer, CMD_WRITEBACK, y, 4'hf);
-        held_wait($sformatf("%s: agent %0d's write-back of %h on its channel", when, writer, y), 20, ok, waited, HELD_WB_VALID,
-                  writer, 0);
+        held_wait($sformatf("%s: agent %0d's write-back of %h on its channel", when, writer, y), 20, ok, waited,
+                  HELD_WB_VALID, writer, 0);
         first = cycle;
         txn = int'(agt_req[writer].txn);
         held_wait($sformatf("%s: agent %0d's write-back of %h taken whole", when, writer, y), flits_budget, ok,
@@ -145,12 +145,11 @@
     held_probe = -1;
   endtask
 
-  // agents 1 to 8 own seven lines each dirty, the fourth also z and the third y, with the probe
-  // lines of the idle run as well
   function automatic logic [BKH_LINE_W-1:0] held_data_line(input int index);
     return window_line(57344 + index);
   endfunction
 
+  // agents 1 to 8 own seven lines each dirty, and agents 4 and 3 the lines of four probes
   task automatic held_setup(input int lines, output bit ok);
     int owners = AGENTS - 1;
     for (int n = 0; n < lines; n++) order(1 + n / (lines / owners), CMD_REQUEST, held_data_line(n), 4'hf,
@@ -274,9 +273,10 @@
   endtask
 
   // Six agents hold agt_snp_ready low while the other three read-own or read the lines they hold
-  // dirty, so that every snoop id of the holders waits with its room reserved. Then four agents
-  // hold both channels, with memory data owed to them as well. Each time agent 2's read of z and
-  // agent 3's write-back of y must go as on an idle home.
+  // dirty, so that every snoop id of the holders waits. Then the six hold both channels and read
+  // each other's lines and 16 lines from memory each. Then agent 0 holds agt_rsp_ready with snoop
+  // data owed while four agents hold agt_snp_ready. Each time agent 2's read of z and agent 3's
+  // write-back of y must go as on an idle home.
   task automatic test_snoop_room_held();
     int holders[$] = '{0, 1, 5, 6, 7, 8};
     int requesters[$] = '{2, 3, 4};
@@ -326,8 +326,9 @@
     held_release(holders);
   endtask
 
-  task automatic held_snoops_owed(input string tag, input string when, input int holders[$], input int requesters[$], input int reads,
-                                  input int base, input logic [BKH_LINE_W-1:0] z, input logic [BKH_LINE_W-1:0] y);
+  task automatic held_snoops_owed(input string tag, input string when, input int holders[$], input int requesters[$],
+                                  input int reads, input int base, input logic [BKH_LINE_W-1:0] z,
+                                  input logic [BKH_LINE_W-1:0] y);
     int lines = 10 * holders.size();
     int granted[AGENTS_MAX];
     bit ok;
