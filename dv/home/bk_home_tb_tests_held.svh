@@ -60,31 +60,39 @@
 
   logic [BKH_LINE_W-1:0] held_read_line;
 
+  function automatic bit held_seen(input int kind, input int agent, input int value);
+    case (kind)
+      HELD_SNOOP: return agt_snp_valid[agent] && agt_snp[agent].line == held_read_line;
+      HELD_ANSWER: return agt_srsp_valid[agent] && agt_srsp_ready[agent] && agt_srsp[agent].op == BKH_SRSP_SNOOP &&
+          agt_srsp[agent].last && int'(agt_srsp[agent].id) == value;
+      HELD_GRANT: return agt_rsp_valid[agent] && agt_rsp[agent].op == BKH_RSP_GRANT;
+      HELD_SECTORS: return sectors_granted[agent] >= value;
+      HELD_WB_VALID: return agt_req_valid[agent] && agt_req[agent].op == BKH_REQ_WRITEBACK;
+      HELD_WB_TAKEN: return agt_req_valid[agent] && agt_req_ready[agent] && agt_req[agent].op == BKH_REQ_WRITEBACK &&
+          agt_req[agent].last;
+      HELD_READ_TAKEN: return agt_req_valid[agent] && agt_req_ready[agent] && agt_req[agent].op == BKH_REQ_RD_SHARED &&
+          agt_req[agent].line == held_read_line;
+      default: return agt_rsp_valid[agent] && agt_rsp_ready[agent] && agt_rsp[agent].op == BKH_RSP_WB_ACK &&
+          int'(agt_rsp[agent].txn) == value;
+    endcase
+  endfunction
+
+  // a miss is reported with how late the event came, up to 3000 cycles more
   task automatic held_wait(input string what, input int limit, inout bit ok, output int waited,
                            input int kind, input int agent, input int value);
     bit seen = 0;
     waited = 0;
-    while (ok && !seen && waited <= limit) begin
+    if (!ok) return;
+    while (!seen && waited < limit + 3000) begin
       @(posedge clk);
       waited++;
-      case (kind)
-        HELD_SNOOP: seen = agt_snp_valid[agent] && agt_snp[agent].line == held_read_line;
-        HELD_ANSWER: seen = agt_srsp_valid[agent] && agt_srsp_ready[agent] && agt_srsp[agent].op == BKH_SRSP_SNOOP &&
-            agt_srsp[agent].last && int'(agt_srsp[agent].id) == value;
-        HELD_GRANT: seen = agt_rsp_valid[agent] && agt_rsp[agent].op == BKH_RSP_GRANT;
-        HELD_SECTORS: seen = sectors_granted[agent] >= value;
-        HELD_WB_VALID: seen = agt_req_valid[agent] && agt_req[agent].op == BKH_REQ_WRITEBACK;
-        HELD_WB_TAKEN: seen = agt_req_valid[agent] && agt_req_ready[agent] && agt_req[agent].op == BKH_REQ_WRITEBACK &&
-            agt_req[agent].last;
-        HELD_READ_TAKEN: seen = agt_req_valid[agent] && agt_req_ready[agent] && agt_req[agent].op == BKH_REQ_RD_SHARED &&
-            agt_req[agent].line == held_read_line;
-        default: seen = agt_rsp_valid[agent] && agt_rsp_ready[agent] && agt_rsp[agent].op == BKH_RSP_WB_ACK &&
-            int'(agt_rsp[agent].txn) == value;
-      endcase
+      seen = held_seen(kind, agent, value);
+      if (!seen && waited == limit) expect_that(0, $sformatf("%s: not within %0d cycles", what, limit));
     end
-    if (ok && !seen) begin
-      expect_that(0, $sformatf("%s: not within %0d cycles", what, limit));
+    if (waited > limit) begin
       ok = 0;
+      $display("%s: %s: %s", test_name, what, seen ? $sformatf("seen after %0d cycles", waited) :
+               $sformatf("still not seen after %0d cycles", waited));
     end
   endtask
 
