@@ -1025,11 +1025,12 @@ Tests
        Every owner's write-backs must be taken and acknowledged while agent 0 holds.
    * - ``home_snoop_room_held``
      - ``tb_home``
-     - the same probe while six agents hold ``agt_snp_ready`` low with the snoops of 60
+     - the same probe while five agents hold ``agt_snp_ready`` low with the snoops of 50
        lines owed, then while six agents hold both channels with snoops of each other's
        lines and 16 four-sector reads each owed, then while agent 0 holds
        ``agt_rsp_ready`` with the snoop data of 44 lines owed (176 slots) and agents 5 to 8
-       hold ``agt_snp_ready`` with the snoops of 40 lines owed
+       hold ``agt_snp_ready`` with the snoops of 40 lines owed. The probe's agents take no
+       part in the held traffic.
    * - ``home_error_once``
      - ``tb_home``
      - messages that break two rules of the error table at once (snoop responses, an

@@ -280,20 +280,22 @@
                                                                sectors_granted[holder], 4 * lines));
   endtask
 
-  // Six agents hold agt_snp_ready low while the other three read-own or read the lines they hold
-  // dirty, so that every snoop id of the holders waits. Then the six hold both channels and read
-  // each other's lines and 16 lines from memory each. Then agent 0 holds agt_rsp_ready with snoop
-  // data owed while four agents hold agt_snp_ready. Each time agent 2's read of z and agent 3's
-  // write-back of y must go as on an idle home.
+  // Five agents hold agt_snp_ready low while agent 8 reads or read-owns the lines they hold dirty,
+  // so that every snoop id of the holders waits. Then six agents hold both channels and read each
+  // other's lines and 16 lines from memory each. Then agent 0 holds agt_rsp_ready with snoop data
+  // owed while four agents hold agt_snp_ready. Each time agent 2's read of z and agent 3's
+  // write-back of y must go as on an idle home. The probe's agents take no part in the held
+  // traffic, so that nothing the probe needs waits for a held channel.
   task automatic test_snoop_room_held();
-    int holders[$] = '{0, 1, 5, 6, 7, 8};
-    int requesters[$] = '{2, 3, 4};
+    int holders[$] = '{0, 1, 5, 6, 7};
+    int requesters[$] = '{8};
     bit ok;
     held_start(0, ok);
     if (!ok) finish_stuck();
-    held_snoops_owed("snoops", "six agents holding agt_snp_ready with snoops owed", holders, requesters, 0, 128,
+    held_snoops_owed("snoops", "five agents holding agt_snp_ready with snoops owed", holders, requesters, 0, 128,
                      held_data_line(64), held_data_line(65));
 
+    holders = '{0, 1, 5, 6, 7, 8};
     requesters = {};
     held_snoops_owed("both", "six agents holding agt_snp_ready and agt_rsp_ready with snoops and reads owed", holders,
                      requesters, 16, 256, held_data_line(68), held_data_line(69));
@@ -321,7 +323,7 @@
     granted_before = sectors_granted[0];
     knobs[0].rsp_stall = 100;
     for (int h = 1; h < holders.size(); h++) knobs[holders[h]].snp_stall = 100;
-    for (int n = 0; n < 40; n++) order(1 + n % 3, CMD_REQUEST, held_data_line(base + 64 + n), 4'hf,
+    for (int n = 0; n < 40; n++) order(1, CMD_REQUEST, held_data_line(base + 64 + n), 4'hf,
                                        n % 2 ? BKH_REQ_RD_OWN : BKH_REQ_RD_SHARED);
     for (int n = 0; n < 44; n++) order(0, CMD_REQUEST, held_data_line(base + n), 4'hf, BKH_REQ_RD_OWN);
     repeat (1500) @(posedge clk);
