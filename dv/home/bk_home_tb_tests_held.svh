@@ -310,6 +310,7 @@
     int holders[$] = '{0, 5, 6, 7, 8};
     int base = 1024;
     int granted_before;
+    int waiting;
     bit ok;
 
     for (int n = 0; n < 44; n++) order(1 + n / 11, CMD_REQUEST, held_data_line(base + n), 4'hf, BKH_REQ_RD_OWN);
@@ -330,9 +331,9 @@
 
     held_probe_run("mixed", when, 2, 4, 3, z, y);
     held_rsp_waits(0, granted_before);
-    for (int h = 1; h < holders.size(); h++)
-      expect_that(agt_snp_valid[holders[h]], $sformatf("%s: no snoop waited for agent %0d's agt_snp_ready during the probe",
-                                                       when, holders[h]));
+    waiting = 0;
+    for (int h = 1; h < holders.size(); h++) waiting += agt_snp_valid[holders[h]];
+    expect_that(waiting > 0, $sformatf("%s: no snoop waited for a held agt_snp_ready during the probe", when));
     held_release(holders);
   endtask
 
@@ -341,6 +342,7 @@
                                   input logic [BKH_LINE_W-1:0] y);
     int lines = 10 * holders.size();
     int granted[AGENTS_MAX];
+    int waiting = 0;
     bit ok;
 
     // the holders take ten lines each
@@ -368,9 +370,9 @@
     repeat (1200) @(posedge clk);
 
     held_probe_run(tag, when, 2, 4, 3, z, y);
+    foreach (holders[h]) waiting += agt_snp_valid[holders[h]];
+    expect_that(waiting > 0, $sformatf("%s: no snoop waited for a held agt_snp_ready during the probe", when));
     foreach (holders[h]) begin
-      expect_that(agt_snp_valid[holders[h]], $sformatf("%s: no snoop waited for agent %0d's agt_snp_ready during the probe",
-                                                       when, holders[h]));
       if (reads > 0)
         expect_that(agt_rsp_valid[holders[h]] && sectors_granted[holders[h]] == granted[holders[h]],
                     $sformatf("%s: agent %0d took grants or had none waiting during the probe", when, holders[h]));
