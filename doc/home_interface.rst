@@ -615,7 +615,8 @@ the message, which is not necessarily its ``agent`` field. For a memory error it
 agent whose request or write-back the memory access served (0 for an eviction). A message
 that breaks several rules is recorded once, with the first of these codes that applies:
 FLIT for a reserved ``op`` or a zero ``mask`` of a read-shared, read-own or upgrade, then
-REQ_ID, AGENT, WINDOW, FLIT, SNP_MATCH, ACK_MATCH, WB_OWNER, RELEASE and SNP_DEVICE.
+REQ_ID, AGENT, WINDOW, FLIT, SNP_MATCH, ACK_MATCH, WB_OWNER, RELEASE and SNP_DEVICE. The
+effect and answer are those of the recorded code.
 
 .. list-table::
    :header-rows: 1
