@@ -562,3 +562,10 @@ HOME_TESTS += home_error_once
 home_error_once_TOP := tb_home
 home_error_once_ARGS := +test=error_once
 home_error_once_SEED := 184
+
+# random traffic of every kind while random agents hold their response and snoop channels for
+# thousands of cycles; the other agents' requests must keep their bound and the flow control rule
+HOME_TESTS += home_held_random
+home_held_random_TOP := tb_home
+home_held_random_ARGS := +test=held_random +cycles=30000 +max_cycles=120000
+home_held_random_SEED := 181

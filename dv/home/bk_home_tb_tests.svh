@@ -640,6 +640,7 @@
       "snp_hold": test_snp_hold();
       "slots_held": test_slots_held();
       "ready_under_load": test_ready_under_load(cycles);
+      "held_random": test_held_random(cycles);
       "release_answers": begin
         test_release_answers();
         flow_finish();

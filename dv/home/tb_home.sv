@@ -190,5 +190,6 @@ module tb_home
   `include "bk_home_tb_tests_slots.svh"
   `include "bk_home_tb_tests_flow.svh"
   `include "bk_home_tb_tests_held.svh"
+  `include "bk_home_tb_tests_stress.svh"
 
 endmodule
