@@ -32,6 +32,8 @@
   longint stress_open[AGENTS_MAX][MSHRS][4];
   bit     stress_late[AGENTS_MAX][MSHRS][4];
   longint stress_wb_open[AGENTS_MAX][WB_IDS];
+  int     stress_line[AGENTS_MAX][MSHRS];
+  int     stress_wb_line[AGENTS_MAX][WB_IDS];
   bit     stress_wb_late[AGENTS_MAX][WB_IDS];
   bit     stress_mid_message[AGENTS_MAX];
   longint stress_snoop_at[AGENTS_MAX][256];
@@ -81,17 +83,21 @@
 
     // a write-back counts from its first flit on the channel
     if (agt_req_valid[a] && !stress_mid_message[a] && req.op == BKH_REQ_WRITEBACK && stress_free_line(req.line) &&
-        stress_wb_open[a][req.txn] == 0)
+        stress_wb_open[a][req.txn] == 0) begin
       stress_wb_open[a][req.txn] = cycle;
+      stress_wb_line[a][req.txn] = int'(req.line[BKH_WLINE_W-1:0]);
+    end
     if (agt_req_valid[a] && agt_req_ready[a]) begin
       stress_mid_message[a] = !req.last;
       if (req.last && req.op != BKH_REQ_WRITEBACK && req.op != BKH_REQ_RELEASE && stress_free_line(req.line) &&
-          int'(req.txn) < MSHRS)
+          int'(req.txn) < MSHRS) begin
+        stress_line[a][req.txn] = int'(req.line[BKH_WLINE_W-1:0]);
         for (int s = 0; s < 4; s++)
           if (req.mask[s]) begin
             stress_open[a][req.txn][s] = cycle;
             stress_late[a][req.txn][s] = 0;
           end
+      end
     end
 
     // grants and write-back acknowledges
@@ -106,8 +112,8 @@
           if (stress_any_held()) stress_requests_held++;
           if (latency > stress_worst_request) stress_worst_request = latency;
           if (latency > stress_bound && !stress_late[a][rsp.txn][s])
-            stress_late_seen($sformatf("agent %0d txn %0d sector %0d granted %0d cycles after its request, bound %0d",
-                                       a, rsp.txn, s, latency, stress_bound));
+            stress_late_seen($sformatf("agent %0d txn %0d line %0h sector %0d granted %0d cycles after its request, bound %0d",
+                                       a, rsp.txn, stress_line[a][rsp.txn], s, latency, stress_bound));
           stress_open[a][rsp.txn][s] = 0;
         end
       end else if (rsp.op == BKH_RSP_WB_ACK && int'(rsp.txn) < WB_IDS && stress_wb_open[a][rsp.txn] != 0) begin
@@ -115,8 +121,8 @@
         stress_writebacks++;
         if (latency > stress_worst_writeback) stress_worst_writeback = latency;
         if (latency > stress_bound && !stress_wb_late[a][rsp.txn])
-          stress_late_seen($sformatf("agent %0d write-back id %0d acknowledged %0d cycles after its first flit, bound %0d",
-                                     a, rsp.txn, latency, stress_bound));
+          stress_late_seen($sformatf("agent %0d write-back id %0d line %0h acknowledged %0d cycles after its first flit, bound %0d",
+                                     a, rsp.txn, stress_wb_line[a][rsp.txn], latency, stress_bound));
         stress_wb_open[a][rsp.txn] = 0;
         stress_wb_late[a][rsp.txn] = 0;
       end
@@ -149,15 +155,16 @@
           if (stress_open[a][txn][s] != 0 && !stress_late[a][txn][s] && cycle - stress_open[a][txn][s] > stress_bound)
           begin
             stress_late[a][txn][s] = 1;
-            stress_late_seen($sformatf("agent %0d txn %0d sector %0d not granted %0d cycles after its request at cycle %0d, bound %0d",
-                                       a, txn, s, cycle - stress_open[a][txn][s], stress_open[a][txn][s],
-                                       stress_bound));
+            stress_late_seen($sformatf("agent %0d txn %0d line %0h sector %0d not granted %0d cycles after its request at cycle %0d, bound %0d",
+                                       a, txn, stress_line[a][txn], s, cycle - stress_open[a][txn][s],
+                                       stress_open[a][txn][s], stress_bound));
           end
       for (int id = 0; id < WB_IDS; id++)
         if (stress_wb_open[a][id] != 0 && !stress_wb_late[a][id] && cycle - stress_wb_open[a][id] > stress_bound) begin
           stress_wb_late[a][id] = 1;
-          stress_late_seen($sformatf("agent %0d write-back id %0d not acknowledged %0d cycles after its first flit at cycle %0d, bound %0d",
-                                     a, id, cycle - stress_wb_open[a][id], stress_wb_open[a][id], stress_bound));
+          stress_late_seen($sformatf("agent %0d write-back id %0d line %0h not acknowledged %0d cycles after its first flit at cycle %0d, bound %0d",
+                                     a, id, stress_wb_line[a][id], cycle - stress_wb_open[a][id], stress_wb_open[a][id],
+                                     stress_bound));
         end
     end
   endfunction
