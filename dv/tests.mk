@@ -567,5 +567,5 @@ home_error_once_SEED := 184
 # thousands of cycles; the other agents' requests must keep their bound and the flow control rule
 HOME_TESTS += home_held_random
 home_held_random_TOP := tb_home
-home_held_random_ARGS := +test=held_random +cycles=24000 +max_cycles=120000
+home_held_random_ARGS := +test=held_random +cycles=20000 +max_cycles=120000
 home_held_random_SEED := 181

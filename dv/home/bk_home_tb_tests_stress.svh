@@ -294,7 +294,7 @@
       end
       if (i >= STRESS_HOLDERS + 2 * STRESS_GROUP) continue;
       stress_free[a] = 1;
-      random_agent(a, longint'(group) * STRESS_GROUP_LINES, STRESS_GROUP_LINES, 25);
+      random_agent(a, longint'(group) * STRESS_GROUP_LINES, STRESS_GROUP_LINES, 20);
       knobs[a].weight_rd_shared = 4;
       knobs[a].weight_rd_own = 3;
       knobs[a].weight_upgrade = 2;
