@@ -217,11 +217,11 @@
   endtask
 
   task automatic stress_hold(input int holder, input longint stop_at, input int hold_min, input int hold_max);
-    while (cycle + hold_min + 3000 < stop_at) begin
+    while (cycle + hold_min + 2000 < stop_at) begin
       int mode;
       int length;
       bit supply = 0;
-      repeat ($urandom_range(3000, 500)) @(posedge clk);
+      repeat ($urandom_range(2000, 300)) @(posedge clk);
       mode = $urandom_range(99) < 35 ? 0 : $urandom_range(99) < 40 ? 1 : 2;
       length = $urandom_range(hold_max, hold_min);
       if (mode != 1 && !stress_supplying && stress_supplies < STRESS_SUPPLY_ROUNDS) begin
@@ -266,8 +266,8 @@
     longint stop_at;
     bit done;
 
-    if (!$value$plusargs("hold_min=%d", hold_min)) hold_min = 7000;
-    if (!$value$plusargs("hold_max=%d", hold_max)) hold_max = 11000;
+    if (!$value$plusargs("hold_min=%d", hold_min)) hold_min = 6000;
+    if (!$value$plusargs("hold_max=%d", hold_max)) hold_max = 9000;
     if (!$value$plusargs("flow_limit=%d", flow_limit)) flow_limit = 4 * AGENTS;
     stress_bound = stress_bound_for();
     expect_that(AGENTS >= STRESS_HOLDERS + 2 * STRESS_GROUP,
