@@ -338,7 +338,7 @@
 
     $display("%s: %0d hold windows of agt_rsp_ready, %0d of agt_snp_ready, %0d of both, %0d with lines owed in M",
              test_name, stress_windows[0], stress_windows[1], stress_windows[2], stress_supplies);
-    $display("%s: %0d free requests granted, %0d of them while a channel was held, %0d free write-backs", test_name,
+    $display("%s: %0d free request sectors granted, %0d of them while a channel was held, %0d free write-backs", test_name,
              stress_requests, stress_requests_held, stress_writebacks);
     figure("held_random_bound", real'(stress_bound));
     figure("held_random_worst_request", real'(stress_worst_request));
@@ -362,6 +362,6 @@
                 $sformatf("a held channel had a message waiting for %0d cycles (responses) and %0d (snoops)",
                           stress_rsp_waiting, stress_snp_waiting));
     expect_that(stress_requests_held > 200 && stress_writebacks > 20,
-                $sformatf("only %0d free requests granted during holds and %0d free write-backs", stress_requests_held,
+                $sformatf("only %0d free request sectors granted during holds and %0d free write-backs", stress_requests_held,
                           stress_writebacks));
   endtask
