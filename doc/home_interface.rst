@@ -254,7 +254,9 @@ An agent may hold ``agt_rsp_ready`` or ``agt_snp_ready`` low for any time. This 
 agent's grants and snoops and every transaction that waits for them. It never stops
 bk_home from taking messages of other agents. The data that its grants will carry takes at
 most the agent's share of the data buffer, so its later requests may wait for their memory
-reads and snoops until its grants leave.
+reads and snoops until its grants leave. A request or write-back that waits for no
+transaction of a held agent keeps the completion bound (see `Completion bound`_), counted
+with the held agents left out.
 
 Messages
 --------

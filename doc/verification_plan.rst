@@ -1038,6 +1038,15 @@ Tests
        the first code that applies in ERR_STATUS and captured with its port and address, the
        message taken whole and answered as that code requires, and for snoop responses the
        snoop completed as I without data
+   * - ``home_held_random``
+     - ``tb_home``
+     - random traffic of every kind while three agents hold ``agt_rsp_ready``,
+       ``agt_snp_ready`` or both for 6,000 to 9,000 cycles at a time, some holders with
+       snoop data of 56 lines owed, on lines that the other six agents never touch. Every
+       request and write-back of the other agents must complete within 4,280 cycles (the
+       completion bound for the bench's latencies, three agents per line and two rounds of
+       each id pool), their readies may stay low at most 4 · ``agents`` cycles, and the
+       reference model checks every grant
    * - ``home_system``
      - ``tb_top``
      - two ``bk_cache`` instances with bk_home as the home of the window lines (a router per
