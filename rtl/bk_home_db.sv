@@ -115,6 +115,7 @@ module bk_home_db
   logic [        PAYER_W-1:0] reserve_payer;
   logic [    BKH_AGENT_W-1:0] reserve_agent;
   logic                       reserve_room;
+  logic                       reserve_fit;
   logic                       reserve_grant;
 
   logic [                3:0] pushed;
@@ -172,8 +173,11 @@ module bk_home_db
     reserve_need = COUNT_W'(bkh_popcount4(reserve_mask));
   end
 
-  assign reserve_grant = reserve_any && (reserve_need <= spare) && reserve_room;
-  assign after_reserve = reserve_grant ? spare - reserve_need : spare;
+  // the allocations leave room for the picked snoop before its room is known, which keeps the
+  // room check off their path and only holds them back in a cycle of refusal
+  assign reserve_fit = reserve_any && (reserve_need <= spare);
+  assign reserve_grant = reserve_fit && reserve_room;
+  assign after_reserve = reserve_fit ? spare - reserve_need : spare;
   assign snoop_open = held | (reserve_grant ? reserve_pick : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin

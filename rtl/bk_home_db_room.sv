@@ -40,7 +40,7 @@ module bk_home_db_room
     input logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] claim_slot,
     input logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_agent,
 
-    // slot given back by the tables
+    // slot given back by the tables, counted a cycle later
     input logic                  slot_free_valid,
     input logic [BKH_SLOT_W-1:0] slot_free,
 
@@ -59,8 +59,11 @@ module bk_home_db_room
   // The flags are registered, so the read picked in the cycle before they apply is not yet
   // counted. Room is therefore kept for it as well as for the read they admit.
   localparam int unsigned MARGIN = 2 * BKH_SECTORS;
-  // the snoop flags also leave room for the reservation of the cycle they were made in
-  localparam int unsigned SNOOP_MARGIN = MARGIN + BKH_SECTORS;
+  // The snoop flags also leave room for the reservation of the cycle they are made in and for
+  // the slots that come back to their agents in that cycle, which the count of what is owed
+  // has not yet seen.
+  localparam int unsigned RETURNS = 2 * BKH_SECTORS + 1;
+  localparam int unsigned SNOOP_MARGIN = MARGIN + BKH_SECTORS + RETURNS;
   localparam int unsigned STEP_W = $clog2(CFG.snoops * BKH_SECTORS + 1);
   // flags indexed by a count of sectors, the counts past four never set
   localparam int unsigned STEPS = 8;
@@ -73,6 +76,15 @@ module bk_home_db_room
   logic [BKH_SECTORS-1:0]                  charge_mask_q;
   logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] charge_slot_q;
   logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] charge_agent_q;
+
+  logic                                    free_q;
+  logic [ BKH_SLOT_W-1:0]                  free_slot_q;
+
+  logic                                    reserve_q;
+  logic [BKH_SECTORS-1:0]                  reserve_mask_q;
+  logic [BKH_SECTORS-1:0]                  reserve_paid_q;
+  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] reserve_payer_q;
+  logic [BKH_AGENT_W-1:0]                  reserve_agent_q;
 
   logic                                    settle_q;
   logic [BKH_SECTORS-1:0]                  settle_mask_q;
@@ -103,9 +115,7 @@ module bk_home_db_room
   logic [     AGENTS-1:0][            4:0] gained;
   logic [     AGENTS-1:0][            3:0] lost;
   logic [     AGENTS-1:0][    COUNT_W-1:0] deficit;
-  logic [     AGENTS-1:0][    COUNT_W-1:0] deficit_next;
   logic [    COUNT_W-1:0]                  owed;
-  logic [    COUNT_W-1:0]                  owed_next;
   logic [     AGENTS-1:0]                  room_next;
 
   // registered snoop admission: own room per agent and count, channel room, shared room
@@ -114,8 +124,8 @@ module bk_home_db_room
   logic [      STEPS-1:0]                  shared_ok;
 
   // owners of the freed slot and of the claimed slots
-  assign free_owned = slot_free_valid && owned[SLOT_IDX_W'(slot_free)];
-  assign free_owner = owner[SLOT_IDX_W'(slot_free)];
+  assign free_owned = free_q && owned[SLOT_IDX_W'(free_slot_q)];
+  assign free_owner = owner[SLOT_IDX_W'(free_slot_q)];
 
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
@@ -130,9 +140,9 @@ module bk_home_db_room
       gained[a] = '0;
       lost[a]   = '0;
       for (int s = 0; s < BKH_SECTORS; s++) begin
-        if (charge_valid && charge_mask[s] && (32'(charge_agent[s]) == a))
+        if (charge_q && charge_mask_q[s] && (32'(charge_agent_q[s]) == a))
           gained[a] = gained[a] + 5'd1;
-        if (reserve_take && reserve_mask[s] && reserve_paid[s] && (32'(reserve_payer[s]) == a))
+        if (reserve_q && reserve_mask_q[s] && reserve_paid_q[s] && (32'(reserve_payer_q[s]) == a))
           gained[a] = gained[a] + 5'd1;
         if (claim_q[s] && (32'(claim_agent_q[s]) == a)) gained[a] = gained[a] + 5'd1;
         if (claim_owned[s] && (32'(claim_owner[s]) == a)) lost[a] = lost[a] + 4'd1;
@@ -149,8 +159,10 @@ module bk_home_db_room
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
       channel_next[a] = channel[a];
-      if (reserve_take && (32'(reserve_agent) == a))
-        channel_next[a] = channel_next[a] + STEP_W'(bkh_popcount4(reserve_mask & ~reserve_paid));
+      if (reserve_q && (32'(reserve_agent_q) == a))
+        channel_next[a] = channel_next[a] + STEP_W'(bkh_popcount4(
+          reserve_mask_q & ~reserve_paid_q
+        ));
       if (settle_q && (32'(settle_agent_q) == a))
         channel_next[a] = channel_next[a] - STEP_W'(bkh_popcount4(settle_mask_q & ~settle_paid_q));
     end
@@ -165,6 +177,8 @@ module bk_home_db_room
       for (int s = 0; s < BKH_SECTORS; s++) begin
         if (pending && charge_mask[s] && (32'(charge_agent[s]) == a))
           used_ahead[a] = used_ahead[a] + 1'b1;
+        if (charge_q && charge_mask_q[s] && (32'(charge_agent_q[s]) == a))
+          used_ahead[a] = used_ahead[a] + 1'b1;
       end
     end
   end
@@ -173,12 +187,9 @@ module bk_home_db_room
   // cover what every agent is owed, so that held grants never take another agent's minimum.
   always_comb begin
     owed = '0;
-    owed_next = '0;
     for (int a = 0; a < AGENTS; a++) begin
       deficit[a] = (used_ahead[a] < COUNT_W'(AGENT_MIN)) ? COUNT_W'(AGENT_MIN) - used_ahead[a] : '0;
       owed = owed + deficit[a];
-      deficit_next[a] = (used_next[a] < COUNT_W'(AGENT_MIN)) ? COUNT_W'(AGENT_MIN) - used_next[a] : '0;
-      owed_next = owed_next + deficit_next[a];
     end
     for (int a = 0; a < AGENTS; a++) begin
       room_next[a] = (used_ahead[a] + COUNT_W'(MARGIN) <= COUNT_W'(AGENT_MIN))
@@ -187,13 +198,16 @@ module bk_home_db_room
   end
 
   // A snoop is reserved when each payer stays within its minimum and each channel within one
-  // snoop's sectors, or when the spare slots still cover what every agent is owed.
+  // snoop's sectors, or when the spare slots still cover what every agent is owed. The counts
+  // take a reservation a cycle late, so a snoop that shares a payer or a channel's unpaid room
+  // with the one reserved in the cycle before takes only the shared room.
   always_comb begin
     logic [2:0] need;
     logic [AGENTS-1:0][2:0] paid_count;
     logic [2:0] unpaid_count;
     logic paid_fits;
     logic unpaid_fits;
+    logic clash;
     need = '0;
     unpaid_count = '0;
     for (int a = 0; a < AGENTS; a++) paid_count[a] = '0;
@@ -214,7 +228,16 @@ module bk_home_db_room
     for (int a = 0; a < AGENTS; a++) begin
       if ((32'(reserve_agent) == a) && !channel_ok[a][unpaid_count]) unpaid_fits = 1'b0;
     end
-    reserve_room = (paid_fits && unpaid_fits) || shared_ok[need];
+    clash = reserve_q && (unpaid_count != '0) && (reserve_mask_q & ~reserve_paid_q) != '0 &&
+        (reserve_agent == reserve_agent_q);
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      for (int t = 0; t < BKH_SECTORS; t++) begin
+        if (reserve_q && reserve_mask[s] && reserve_paid[s] && reserve_mask_q[t] && reserve_paid_q[t] &&
+            (reserve_payer[s] == reserve_payer_q[t]))
+          clash = 1'b1;
+      end
+    end
+    reserve_room = (paid_fits && unpaid_fits && !clash) || shared_ok[need];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,6 +246,13 @@ module bk_home_db_room
       charge_mask_q <= '0;
       charge_slot_q <= '0;
       charge_agent_q <= '0;
+      free_q <= 1'b0;
+      free_slot_q <= '0;
+      reserve_q <= 1'b0;
+      reserve_mask_q <= '0;
+      reserve_paid_q <= '0;
+      reserve_payer_q <= '0;
+      reserve_agent_q <= '0;
       settle_q <= 1'b0;
       settle_mask_q <= '0;
       settle_paid_q <= '0;
@@ -247,6 +277,11 @@ module bk_home_db_room
       charge_mask_q <= charge_mask;
       charge_slot_q <= charge_slot;
       charge_agent_q <= charge_agent;
+      reserve_q <= reserve_take;
+      reserve_mask_q <= reserve_mask;
+      reserve_paid_q <= reserve_paid;
+      reserve_payer_q <= reserve_payer;
+      reserve_agent_q <= reserve_agent;
       settle_q <= settle_valid;
       settle_mask_q <= settle_mask;
       settle_paid_q <= settle_paid;
@@ -257,7 +292,9 @@ module bk_home_db_room
       claim_q <= claim_valid;
       claim_slot_q <= claim_slot;
       claim_agent_q <= claim_agent;
-      if (slot_free_valid) owned[SLOT_IDX_W'(slot_free)] <= 1'b0;
+      free_q <= slot_free_valid;
+      free_slot_q <= slot_free;
+      if (free_q) owned[SLOT_IDX_W'(free_slot_q)] <= 1'b0;
       for (int s = 0; s < BKH_SECTORS; s++) begin
         if (charge_q && charge_mask_q[s]) begin
           owned[SLOT_IDX_W'(charge_slot_q[s])] <= 1'b1;
@@ -276,7 +313,7 @@ module bk_home_db_room
       channel <= channel_next;
       read_room <= room_next;
       for (int n = 0; n < STEPS; n++) begin
-        shared_ok[n] <= (n <= BKH_SECTORS) && (spare_ahead >= owed_next + COUNT_W'(SNOOP_MARGIN + n));
+        shared_ok[n] <= (n <= BKH_SECTORS) && (spare_ahead >= owed + COUNT_W'(SNOOP_MARGIN + n));
         for (int a = 0; a < AGENTS; a++) begin
           own_ok[a][n] <= (n == 0) ||
               ((n <= BKH_SECTORS) && (used_next[a] + COUNT_W'(n) <= COUNT_W'(AGENT_MIN)));
@@ -285,7 +322,7 @@ module bk_home_db_room
       end
       for (int a = 0; a < AGENTS; a++) begin
         snoop_room[a] <= (used_next[a] + COUNT_W'(BKH_SECTORS) <= COUNT_W'(AGENT_MIN)) ||
-            (spare_ahead >= owed_next + COUNT_W'(SNOOP_MARGIN + BKH_SECTORS));
+            (spare_ahead >= owed + COUNT_W'(SNOOP_MARGIN + BKH_SECTORS));
       end
     end
   end
@@ -298,14 +335,14 @@ module bk_home_db_room
         32'(charge_agent[s]) < AGENTS);
     a_free_after_owner :
     assert property (@(posedge clk) disable iff (!rst_n) charge_q && charge_mask_q[s] |->
-        !(slot_free_valid && slot_free == charge_slot_q[s]));
+        !(free_q && free_slot_q == charge_slot_q[s]));
     a_settle_before_free :
     assert property (@(posedge clk) disable iff (!rst_n)
         settle_q && settle_mask_q[s] && settle_paid_q[s] && settle_data_q[s] |->
-        !(slot_free_valid && slot_free == settle_slot_q[s]));
+        !(free_q && free_slot_q == settle_slot_q[s]));
     a_claim_before_free :
     assert property (@(posedge clk) disable iff (!rst_n) claim_q[s] |->
-        !(slot_free_valid && slot_free == claim_slot_q[s]));
+        !(free_q && free_slot_q == claim_slot_q[s]));
     a_claim_agent :
     assert property (@(posedge clk) disable iff (!rst_n) claim_valid[s] |-> 32'(claim_agent[s]) < AGENTS);
   end
@@ -317,8 +354,8 @@ module bk_home_db_room
         settle_q && (32'(settle_agent_q) == a) |->
         32'(bkh_popcount4(
         settle_mask_q & ~settle_paid_q
-    )) <= 32'(channel[a]) + ((reserve_take && (32'(reserve_agent) == a)) ? 32'(bkh_popcount4(
-        reserve_mask & ~reserve_paid
+    )) <= 32'(channel[a]) + ((reserve_q && (32'(reserve_agent_q) == a)) ? 32'(bkh_popcount4(
+        reserve_mask_q & ~reserve_paid_q
     )) : 0));
     a_channel_within :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(channel[a]) <= CFG.snoops * BKH_SECTORS);
