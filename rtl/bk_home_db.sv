@@ -115,6 +115,7 @@ module bk_home_db
   logic [        PAYER_W-1:0] reserve_payer;
   logic [    BKH_AGENT_W-1:0] reserve_agent;
   logic                       reserve_room;
+  logic [         AGENTS-1:0] offer_room;
   logic                       reserve_fit;
   logic                       reserve_grant;
 
@@ -176,6 +177,7 @@ module bk_home_db
   // the allocations leave room for the picked snoop before its room is known, which keeps the
   // room check off their path and only holds them back in a cycle of refusal
   assign reserve_fit = reserve_any && (reserve_need <= spare);
+  assign reserve_room = (reserve_pick & offer_room) != '0;
   assign reserve_grant = reserve_fit && reserve_room;
   assign after_reserve = reserve_fit ? spare - reserve_need : spare;
   assign snoop_open = held | (reserve_grant ? reserve_pick : '0);
@@ -277,7 +279,10 @@ module bk_home_db
       .reserve_paid   (reserve_paid),
       .reserve_payer  (reserve_payer),
       .reserve_agent  (reserve_agent),
-      .reserve_room   (reserve_room),
+      .offer_mask     (snoop_mask),
+      .offer_paid     (snoop_paid),
+      .offer_payer    (snoop_payer),
+      .offer_room     (offer_room),
       .settle_valid   (settle_valid),
       .settle_mask    (settle_mask),
       .settle_paid    (settle_paid),

@@ -18,12 +18,17 @@ module bk_home_db_room
 
     // reservation of the snoop offered this cycle; a paid sector is charged to its payer,
     // the others to the snooped agent's channel
-    input  logic                                    reserve_take,
-    input  logic [BKH_SECTORS-1:0]                  reserve_mask,
-    input  logic [BKH_SECTORS-1:0]                  reserve_paid,
-    input  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] reserve_payer,
-    input  logic [BKH_AGENT_W-1:0]                  reserve_agent,
-    output logic                                    reserve_room,
+    input logic                                    reserve_take,
+    input logic [BKH_SECTORS-1:0]                  reserve_mask,
+    input logic [BKH_SECTORS-1:0]                  reserve_paid,
+    input logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] reserve_payer,
+    input logic [BKH_AGENT_W-1:0]                  reserve_agent,
+
+    // the snoop in each agent's channel register, and whether it has room
+    input  logic [AGENTS-1:0][BKH_SECTORS-1:0]                  offer_mask,
+    input  logic [AGENTS-1:0][BKH_SECTORS-1:0]                  offer_paid,
+    input  logic [AGENTS-1:0][BKH_SECTORS-1:0][BKH_AGENT_W-1:0] offer_payer,
+    output logic [AGENTS-1:0]                                   offer_room,
 
     // snoop answered: every reserved sector is settled, and paid data keeps its charge on
     // its slot
@@ -200,44 +205,43 @@ module bk_home_db_room
   // A snoop is reserved when each payer stays within its minimum and each channel within one
   // snoop's sectors, or when the spare slots still cover what every agent is owed. The counts
   // take a reservation a cycle late, so a snoop that shares a payer or a channel's unpaid room
-  // with the one reserved in the cycle before takes only the shared room.
+  // with the one reserved in the cycle before takes only the shared room. Every channel's
+  // snoop is checked at once, beside the pick.
   always_comb begin
     logic [2:0] need;
     logic [AGENTS-1:0][2:0] paid_count;
     logic [2:0] unpaid_count;
     logic paid_fits;
-    logic unpaid_fits;
     logic clash;
-    need = '0;
-    unpaid_count = '0;
-    for (int a = 0; a < AGENTS; a++) paid_count[a] = '0;
-    for (int s = 0; s < BKH_SECTORS; s++) begin
-      if (reserve_mask[s]) begin
-        need = need + 1'b1;
-        if (!reserve_paid[s]) unpaid_count = unpaid_count + 1'b1;
-        for (int a = 0; a < AGENTS; a++) begin
-          if (reserve_paid[s] && (32'(reserve_payer[s]) == a)) paid_count[a] = paid_count[a] + 1'b1;
+    for (int c = 0; c < AGENTS; c++) begin
+      need = '0;
+      unpaid_count = '0;
+      for (int a = 0; a < AGENTS; a++) paid_count[a] = '0;
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        if (offer_mask[c][s]) begin
+          need = need + 1'b1;
+          if (!offer_paid[c][s]) unpaid_count = unpaid_count + 1'b1;
+          for (int a = 0; a < AGENTS; a++) begin
+            if (offer_paid[c][s] && (32'(offer_payer[c][s]) == a))
+              paid_count[a] = paid_count[a] + 1'b1;
+          end
         end
       end
-    end
-    paid_fits = 1'b1;
-    for (int a = 0; a < AGENTS; a++) begin
-      if (!own_ok[a][paid_count[a]]) paid_fits = 1'b0;
-    end
-    unpaid_fits = 1'b1;
-    for (int a = 0; a < AGENTS; a++) begin
-      if ((32'(reserve_agent) == a) && !channel_ok[a][unpaid_count]) unpaid_fits = 1'b0;
-    end
-    clash = reserve_q && (unpaid_count != '0) && (reserve_mask_q & ~reserve_paid_q) != '0 &&
-        (reserve_agent == reserve_agent_q);
-    for (int s = 0; s < BKH_SECTORS; s++) begin
-      for (int t = 0; t < BKH_SECTORS; t++) begin
-        if (reserve_q && reserve_mask[s] && reserve_paid[s] && reserve_mask_q[t] && reserve_paid_q[t] &&
-            (reserve_payer[s] == reserve_payer_q[t]))
-          clash = 1'b1;
+      paid_fits = 1'b1;
+      for (int a = 0; a < AGENTS; a++) begin
+        if (!own_ok[a][paid_count[a]]) paid_fits = 1'b0;
       end
+      clash = reserve_q && (unpaid_count != '0) && ((reserve_mask_q & ~reserve_paid_q) != '0) &&
+          (32'(reserve_agent_q) == c);
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        for (int t = 0; t < BKH_SECTORS; t++) begin
+          if (reserve_q && offer_mask[c][s] && offer_paid[c][s] && reserve_mask_q[t] &&
+              reserve_paid_q[t] && (offer_payer[c][s] == reserve_payer_q[t]))
+            clash = 1'b1;
+        end
+      end
+      offer_room[c] = (paid_fits && channel_ok[c][unpaid_count] && !clash) || shared_ok[need];
     end
-    reserve_room = (paid_fits && unpaid_fits && !clash) || shared_ok[need];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
