@@ -89,7 +89,8 @@ Directory pipe
      - Tag compare, forwarding of the filter set and the line match from D3 and D4, flip
        record check, decision.
    * - D3
-     - Command to the tables, filter and page row written, pseudo-LRU update.
+     - Command to the tables, filter and page row written, pseudo-LRU update, flip record
+       written.
 
 ``bk_home_dir`` holds the stage registers and a copy of the D3 state kept one more cycle
 as D4 for forwarding. Its parts are listed below. The pick, the flip records and the RAM
@@ -267,7 +268,9 @@ configuration the page index is the low 8 bits of the page, and pages 256 apart 
 entry.
 
 Each agent has one flip record (busy, direction, page, 16-line mask and 16-line refused
-mask), updated at the end of D2.
+mask). D2 prepares the record that each outcome of its decision would leave, registers them
+with the outcome, and D3 writes the chosen one. The operation then in D2 reads the records
+with that write already applied.
 
 .. list-table::
    :header-rows: 1

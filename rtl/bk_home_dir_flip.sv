@@ -22,7 +22,7 @@ module bk_home_dir_flip
     output logic release_owner,
     output logic refused_before,
 
-    // record updates at the end of D2
+    // record updates decided in D2
     input logic flip_take,
     input logic flip_new,
     input logic flip_refuse,
@@ -50,9 +50,19 @@ module bk_home_dir_flip
     logic [BKH_PAGE_LINES-1:0] refused;
   } record_t;
 
-  record_t                      records       [AGENTS];
+  typedef enum logic [1:0] {
+    KEEP   = 2'd0,
+    TAKE   = 2'd1,
+    REFUSE = 2'd2
+  } outcome_e;
+
+  localparam int unsigned OUTCOMES = 3;
+
+  record_t                      records        [  AGENTS];
+  record_t                      current        [  AGENTS];
   record_t                      own;
-  record_t                      own_next;
+  record_t                      taken;
+  record_t                      kept;
   logic    [BKH_PAGE_LINES-1:0] line_bit;
   logic    [        AGENTS-1:0] granted_here;
   logic                         released_here;
@@ -61,16 +71,39 @@ module bk_home_dir_flip
   logic                         own_aborting;
   logic                         own_page;
   logic                         late_sector;
-  logic                         mark_write;
+  logic                         mark_open;
+  logic    [BKH_PAGE_LINES-1:0] take_lines;
   logic    [BKH_PAGE_LINES-1:0] lines_next;
-  logic    [BKH_PAGE_LINES-1:0] marks_next;
+  logic    [BKH_PAGE_LINES-1:0] marks_base;
+  logic                         take_page_set;
+  logic                         keep_page_set;
+  record_t                      choice         [OUTCOMES];
+  logic    [      OUTCOMES-1:0] choice_mark;
+  logic    [BKH_PAGE_LINES-1:0] choice_marks   [OUTCOMES];
+  logic    [      OUTCOMES-1:0] choice_write;
+  logic                         update;
+
+  // update of D2, written in D3
+  logic                         pending;
+  logic                         pending_take;
+  logic                         pending_refuse;
+  logic    [   BKH_AGENT_W-1:0] pending_agent;
+  record_t                      pending_choice [OUTCOMES];
+  record_t                      pending_record;
+
+  // records as the update in D3 leaves them
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      current[a] = (pending && BKH_AGENT_W'(a) == pending_agent) ? pending_record : records[a];
+    end
+  end
 
   assign line_bit = BKH_PAGE_LINES'(1) << page_line;
   always_comb begin
     own = '0;
     for (int a = 0; a < AGENTS; a++) begin
       if (BKH_AGENT_W'(a) == agent) begin
-        own = records[a];
+        own = current[a];
       end
     end
   end
@@ -78,8 +111,8 @@ module bk_home_dir_flip
   // lines held by a flip to device, the agent's own included
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
-      granted_here[a] = records[a].busy && records[a].direction == TO_DEVICE &&
-          records[a].page == page && (records[a].lines & line_bit) != '0;
+      granted_here[a] = current[a].busy && current[a].direction == TO_DEVICE &&
+          current[a].page == page && (current[a].lines & line_bit) != '0;
     end
   end
 
@@ -87,8 +120,8 @@ module bk_home_dir_flip
   always_comb begin
     released_here = 1'b0;
     for (int a = 0; a < AGENTS; a++) begin
-      if (BKH_AGENT_W'(a) == page_owner && records[a].busy && records[a].direction == TO_HOST &&
-          records[a].page == page && (records[a].lines & line_bit) != '0) begin
+      if (BKH_AGENT_W'(a) == page_owner && current[a].busy && current[a].direction == TO_HOST &&
+          current[a].page == page && (current[a].lines & line_bit) != '0) begin
         released_here = 1'b1;
       end
     end
@@ -109,56 +142,97 @@ module bk_home_dir_flip
   assign own_page = own.page == page;
   assign refused_before = own_page && (own.refused & line_bit) != '0;
   assign late_sector = page_device && page_owner == agent;
-  assign mark_write = (flip_new || flip_refuse) && (!own.busy || own_page);
+  assign mark_open = !own.busy || own_page;
+  assign marks_base = (own_page ? own.refused : '0) & ~(flip_new ? line_bit : '0);
 
+  // record after a served sector of a no-data upgrade
   always_comb begin
-    marks_next = own_page ? own.refused : '0;
-    if (flip_new) begin
-      marks_next = marks_next & ~line_bit;
-    end
-    if (flip_refuse) begin
-      marks_next = marks_next | line_bit;
+    taken = own;
+    take_lines = (own_to_device ? own.lines : '0) | line_bit;
+    take_page_set = 1'b0;
+    if (!late_sector) begin
+      taken.busy = !(&take_lines);
+      taken.direction = TO_DEVICE;
+      taken.page = page;
+      taken.lines = take_lines;
+      take_page_set = &take_lines;
     end
   end
 
-  // next state of the operation's own record
+  // record after anything else
   always_comb begin
-    own_next = own;
+    kept = own;
     lines_next = '0;
-    page_set = 1'b0;
-    page_set_device = 1'b0;
-    page_set_owner = agent;
-    if (flip_take && late_sector) begin
-      // a late sector of a flip that has already given the page to its agent
-    end else if (flip_take) begin
-      lines_next = (own_to_device ? own.lines : '0) | line_bit;
-      own_next.busy = !(&lines_next);
-      own_next.direction = TO_DEVICE;
-      own_next.page = page;
-      own_next.lines = lines_next;
-      page_set = &lines_next;
-      page_set_device = 1'b1;
-    end else if (release_take && own_aborting) begin
+    keep_page_set = 1'b0;
+    if (release_take && own_aborting) begin
       lines_next = own.lines & ~line_bit;
-      own_next.busy = |lines_next;
-      own_next.lines = lines_next;
+      kept.busy  = |lines_next;
+      kept.lines = lines_next;
     end else if (release_take && release_owner) begin
       lines_next = (own_to_host ? own.lines : '0) | line_bit;
-      own_next.busy = !(&lines_next);
-      own_next.direction = TO_HOST;
-      own_next.page = page;
-      own_next.lines = lines_next;
-      page_set = &lines_next;
-    end
-
-    if (own_next.page != own.page) begin
-      own_next.refused = '0;
-    end
-    if (mark_write) begin
-      own_next.page = page;
-      own_next.refused = marks_next;
+      kept.busy = !(&lines_next);
+      kept.direction = TO_HOST;
+      kept.page = page;
+      kept.lines = lines_next;
+      keep_page_set = &lines_next;
     end
   end
+
+  // one record per outcome of the decision, so that the decision only picks one in D3
+  assign choice_mark[TAKE] = flip_new && mark_open;
+  assign choice_mark[KEEP] = flip_new && mark_open;
+  assign choice_mark[REFUSE] = mark_open;
+  assign choice_marks[TAKE] = marks_base;
+  assign choice_marks[KEEP] = marks_base;
+  assign choice_marks[REFUSE] = marks_base | line_bit;
+
+  always_comb begin
+    for (int o = 0; o < OUTCOMES; o++) begin
+      choice[o] = (o == int'(TAKE)) ? taken : kept;
+      if (choice[o].page != own.page) begin
+        choice[o].refused = '0;
+      end
+      if (choice_mark[o]) begin
+        choice[o].page = page;
+        choice[o].refused = choice_marks[o];
+      end
+    end
+  end
+
+  assign choice_write[TAKE] = 1'b1;
+  assign choice_write[KEEP] = (flip_new && mark_open) || release_take;
+  assign choice_write[REFUSE] = mark_open || release_take;
+
+  assign update = flip_take ? choice_write[TAKE]
+                            : (flip_refuse ? choice_write[REFUSE] : choice_write[KEEP]);
+
+  // page entry write
+  assign page_set = flip_take ? take_page_set : keep_page_set;
+  assign page_set_device = flip_take && !late_sector;
+  assign page_set_owner = agent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      pending_take <= 1'b0;
+      pending_refuse <= 1'b0;
+      pending_agent <= '0;
+    end else begin
+      pending <= update && !pt_init;
+      pending_take <= flip_take;
+      pending_refuse <= flip_refuse;
+      pending_agent <= agent;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int o = 0; o < OUTCOMES; o++) begin
+      pending_choice[o] <= choice[o];
+    end
+  end
+
+  assign pending_record = pending_take ? pending_choice[TAKE]
+                                       : (pending_refuse ? pending_choice[REFUSE] : pending_choice[KEEP]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,10 +243,10 @@ module bk_home_dir_flip
       for (int a = 0; a < AGENTS; a++) begin
         records[a] <= '0;
       end
-    end else if (flip_take || mark_write || release_take) begin
+    end else if (pending) begin
       for (int a = 0; a < AGENTS; a++) begin
-        if (BKH_AGENT_W'(a) == agent) begin
-          records[a] <= own_next;
+        if (BKH_AGENT_W'(a) == pending_agent) begin
+          records[a] <= pending_record;
         end
       end
     end
@@ -190,6 +264,10 @@ module bk_home_dir_flip
   a_agent_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       flip_take || flip_new || flip_refuse || release_take |-> 32'(agent) < AGENTS);
+  a_pending_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) pending |-> !(pending_take && pending_refuse));
+  a_pending_agent_range :
+  assert property (@(posedge clk) disable iff (!rst_n) pending |-> 32'(pending_agent) < AGENTS);
 
   // a line is granted to at most one flip to device
   for (genvar a = 0; a < AGENTS; a++) begin : g_exclusive
