@@ -493,7 +493,10 @@ two arrays of 256-bit halves, one flit per half a cycle, so two agents can write
 R beats and flits therefore never wait for each other, which costs a second copy of the
 slot storage. A flag per slot, set by an R beat and cleared by a flit, selects the array
 that a read returns. One whole sector is read per cycle, the response unit and the AXI
-write path taking turns when both ask, and the data comes the cycle after the read.
+write path taking turns when both ask, and the data comes the cycle after the read. The
+read address and enable reach the arrays in copies that synthesis keeps apart, each
+driving a share of the macros, and the flag is looked up from each reader's slot beside
+them.
 
 Free slots are kept in a ring of slot numbers that starts full after reset. The ring is
 read eight deep, so a memory read and a write-back or snoop response can both take up to

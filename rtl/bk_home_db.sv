@@ -126,7 +126,6 @@ module bk_home_db
 
   logic                       read_wr_turn;
   logic                       read_fire;
-  logic [     SLOT_IDX_W-1:0] read_slot;
   logic [                1:0] half_fire;
   logic [          SLOTS-1:0] from_memory;
   logic                       read_memory;
@@ -300,11 +299,36 @@ module bk_home_db
       .snoop_room     (snoop_room)
   );
 
+  localparam int unsigned MEMORY_COPIES = 4;
+  localparam int unsigned HALF_COPIES = 2;
+
+  logic rsp_from_memory;
+  logic wr_from_memory;
+
+  // copies of the read address and enable that synthesis keeps apart, each loading a share of
+  // the array macros
+  (* dont_touch *) logic [MEMORY_COPIES-1:0][SLOT_IDX_W-1:0] memory_read_slot;
+  (* dont_touch *) logic [1:0][HALF_COPIES-1:0][SLOT_IDX_W-1:0] half_read_slot;
+  (* dont_touch *) logic memory_read_enable;
+  (* dont_touch *) logic [1:0] half_read_enable;
+
   // one sector read a cycle, the two readers take turns when both ask
   assign rsp_read_ready = rsp_read_valid && !(wr_read_valid && read_wr_turn);
   assign wr_read_ready = wr_read_valid && !rsp_read_ready;
   assign read_fire = rsp_read_ready || wr_read_ready;
-  assign read_slot = SLOT_IDX_W'(rsp_read_ready ? rsp_read_slot : wr_read_slot);
+
+  always_comb begin
+    memory_read_enable = read_fire;
+    for (int copy = 0; copy < MEMORY_COPIES; copy++) begin
+      memory_read_slot[copy] = SLOT_IDX_W'(rsp_read_ready ? rsp_read_slot : wr_read_slot);
+    end
+    for (int half = 0; half < 2; half++) begin
+      half_read_enable[half] = read_fire;
+      for (int copy = 0; copy < HALF_COPIES; copy++) begin
+        half_read_slot[half][copy] = SLOT_IDX_W'(rsp_read_ready ? rsp_read_slot : wr_read_slot);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,6 +343,10 @@ module bk_home_db
   assign half_write_ready = half_write_valid;
   assign half_fire = half_write_ready;
 
+  // the flag is looked up for each reader apart from the copies of the read address
+  assign rsp_from_memory = from_memory[SLOT_IDX_W'(rsp_read_slot)];
+  assign wr_from_memory = from_memory[SLOT_IDX_W'(wr_read_slot)];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       from_memory <= '0;
@@ -328,17 +356,18 @@ module bk_home_db
         if (half_fire[half]) from_memory[SLOT_IDX_W'(half_write_slot[half])] <= 1'b0;
       end
       if (mem_write) from_memory[SLOT_IDX_W'(mem_write_slot)] <= 1'b1;
-      if (read_fire) read_memory <= from_memory[read_slot];
+      if (read_fire) read_memory <= rsp_read_ready ? rsp_from_memory : wr_from_memory;
     end
   end
 
   bk_ram_2p #(
-      .DEPTH(SLOTS),
-      .WIDTH(BKH_SECTOR_BITS)
+      .DEPTH      (SLOTS),
+      .WIDTH      (BKH_SECTOR_BITS),
+      .READ_COPIES(MEMORY_COPIES)
   ) u_memory_ram (
       .clk  (clk),
-      .re   (read_fire),
-      .raddr(read_slot),
+      .re   (memory_read_enable),
+      .raddr(memory_read_slot),
       .rdata(memory_data),
       .we   (mem_write),
       .waddr(SLOT_IDX_W'(mem_write_slot)),
@@ -348,12 +377,13 @@ module bk_home_db
   // sector halves of data flits
   for (genvar half = 0; half < 2; half++) begin : g_half
     bk_ram_2p #(
-        .DEPTH(SLOTS),
-        .WIDTH(HALF_BITS)
+        .DEPTH      (SLOTS),
+        .WIDTH      (HALF_BITS),
+        .READ_COPIES(HALF_COPIES)
     ) u_ram (
         .clk  (clk),
-        .re   (read_fire),
-        .raddr(read_slot),
+        .re   (half_read_enable[half]),
+        .raddr(half_read_slot[half]),
         .rdata(flit_data[half*HALF_BITS+:HALF_BITS]),
         .we   (half_fire[half]),
         .waddr(SLOT_IDX_W'(half_write_slot[half])),
