@@ -51,18 +51,20 @@ module bk_home_dir_flip
   } record_t;
 
   typedef enum logic [1:0] {
-    KEEP   = 2'd0,
-    TAKE   = 2'd1,
-    REFUSE = 2'd2
-  } outcome_e;
+    KEEP_OWN     = 2'd0,
+    KEEP_ABORT   = 2'd1,
+    KEEP_TO_HOST = 2'd2
+  } keep_e;
 
-  localparam int unsigned OUTCOMES = 3;
-
-  record_t                      records        [  AGENTS];
-  record_t                      current        [  AGENTS];
+  record_t                      records             [AGENTS];
+  record_t                      own_stored;
+  logic                         own_pending;
+  logic                         pending_device_line;
+  logic                         pending_host_line;
   record_t                      own;
   record_t                      taken;
-  record_t                      kept;
+  record_t                      aborted;
+  record_t                      to_host;
   logic    [BKH_PAGE_LINES-1:0] line_bit;
   logic    [        AGENTS-1:0] granted_here;
   logic                         released_here;
@@ -73,46 +75,58 @@ module bk_home_dir_flip
   logic                         late_sector;
   logic                         mark_open;
   logic    [BKH_PAGE_LINES-1:0] take_lines;
-  logic    [BKH_PAGE_LINES-1:0] lines_next;
+  logic    [BKH_PAGE_LINES-1:0] abort_lines;
+  logic    [BKH_PAGE_LINES-1:0] host_lines;
   logic    [BKH_PAGE_LINES-1:0] marks_base;
-  logic                         take_page_set;
-  logic                         keep_page_set;
-  record_t                      choice         [OUTCOMES];
-  logic    [      OUTCOMES-1:0] choice_mark;
-  logic    [BKH_PAGE_LINES-1:0] choice_marks   [OUTCOMES];
-  logic    [      OUTCOMES-1:0] choice_write;
+  keep_e                        keep;
   logic                         update;
 
-  // update of D2, written in D3
-  logic                         pending;
+  // update of D2, written in D3 by the outcome of the decision
+  logic    [        AGENTS-1:0] pending_hit;
   logic                         pending_take;
   logic                         pending_refuse;
-  logic    [   BKH_AGENT_W-1:0] pending_agent;
-  record_t                      pending_choice [OUTCOMES];
+  logic                         pending_late;
+  keep_e                        pending_keep;
+  record_t                      pending_own;
+  record_t                      pending_taken;
+  record_t                      pending_aborted;
+  record_t                      pending_to_host;
+  logic    [    BKH_PAGE_W-1:0] pending_page;
+  logic                         pending_mark_new;
+  logic                         pending_mark_open;
+  logic    [BKH_PAGE_LINES-1:0] pending_marks;
+  logic    [BKH_PAGE_LINES-1:0] pending_line_bit;
+  record_t                      pending_base;
   record_t                      pending_record;
 
-  // records as the update in D3 leaves them
-  always_comb begin
-    for (int a = 0; a < AGENTS; a++) begin
-      current[a] = (pending && BKH_AGENT_W'(a) == pending_agent) ? pending_record : records[a];
-    end
-  end
-
   assign line_bit = BKH_PAGE_LINES'(1) << page_line;
+
+  // The records are read as the write in D3 leaves them. The written record is checked on its
+  // own and chosen per agent by a registered select, to keep the write's decode off D2.
   always_comb begin
-    own = '0;
+    own_stored  = '0;
+    own_pending = 1'b0;
     for (int a = 0; a < AGENTS; a++) begin
       if (BKH_AGENT_W'(a) == agent) begin
-        own = current[a];
+        own_stored  = records[a];
+        own_pending = pending_hit[a];
       end
     end
   end
 
+  assign own = own_pending ? pending_record : own_stored;
+
+  assign pending_device_line = pending_record.busy && pending_record.direction == TO_DEVICE &&
+      pending_record.page == page && (pending_record.lines & line_bit) != '0;
+  assign pending_host_line = pending_record.busy && pending_record.direction == TO_HOST &&
+      pending_record.page == page && (pending_record.lines & line_bit) != '0;
+
   // lines held by a flip to device, the agent's own included
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
-      granted_here[a] = current[a].busy && current[a].direction == TO_DEVICE &&
-          current[a].page == page && (current[a].lines & line_bit) != '0;
+      granted_here[a] = pending_hit[a] ? pending_device_line
+          : records[a].busy && records[a].direction == TO_DEVICE && records[a].page == page &&
+            (records[a].lines & line_bit) != '0;
     end
   end
 
@@ -120,9 +134,10 @@ module bk_home_dir_flip
   always_comb begin
     released_here = 1'b0;
     for (int a = 0; a < AGENTS; a++) begin
-      if (BKH_AGENT_W'(a) == page_owner && current[a].busy && current[a].direction == TO_HOST &&
-          current[a].page == page && (current[a].lines & line_bit) != '0) begin
-        released_here = 1'b1;
+      if (BKH_AGENT_W'(a) == page_owner) begin
+        released_here = pending_hit[a] ? pending_host_line
+            : records[a].busy && records[a].direction == TO_HOST && records[a].page == page &&
+              (records[a].lines & line_bit) != '0;
       end
     end
   end
@@ -145,94 +160,99 @@ module bk_home_dir_flip
   assign mark_open = !own.busy || own_page;
   assign marks_base = (own_page ? own.refused : '0) & ~(flip_new ? line_bit : '0);
 
-  // record after a served sector of a no-data upgrade
+  // records after a served sector of a no-data upgrade, an undone line and a line
+  // released by the owner, each with the refused marks of a moved record cleared
+  assign take_lines = (own_to_device ? own.lines : '0) | line_bit;
+  assign abort_lines = own.lines & ~line_bit;
+  assign host_lines = (own_to_host ? own.lines : '0) | line_bit;
+
   always_comb begin
     taken = own;
-    take_lines = (own_to_device ? own.lines : '0) | line_bit;
-    take_page_set = 1'b0;
-    if (!late_sector) begin
-      taken.busy = !(&take_lines);
-      taken.direction = TO_DEVICE;
-      taken.page = page;
-      taken.lines = take_lines;
-      take_page_set = &take_lines;
-    end
+    taken.busy = !(&take_lines);
+    taken.direction = TO_DEVICE;
+    taken.page = page;
+    taken.lines = take_lines;
+    taken.refused = own_page ? own.refused : '0;
+
+    aborted = own;
+    aborted.busy = |abort_lines;
+    aborted.lines = abort_lines;
+
+    to_host = own;
+    to_host.busy = !(&host_lines);
+    to_host.direction = TO_HOST;
+    to_host.page = page;
+    to_host.lines = host_lines;
+    to_host.refused = own_page ? own.refused : '0;
   end
 
-  // record after anything else
   always_comb begin
-    kept = own;
-    lines_next = '0;
-    keep_page_set = 1'b0;
+    keep = KEEP_OWN;
     if (release_take && own_aborting) begin
-      lines_next = own.lines & ~line_bit;
-      kept.busy  = |lines_next;
-      kept.lines = lines_next;
+      keep = KEEP_ABORT;
     end else if (release_take && release_owner) begin
-      lines_next = (own_to_host ? own.lines : '0) | line_bit;
-      kept.busy = !(&lines_next);
-      kept.direction = TO_HOST;
-      kept.page = page;
-      kept.lines = lines_next;
-      keep_page_set = &lines_next;
+      keep = KEEP_TO_HOST;
     end
   end
 
-  // one record per outcome of the decision, so that the decision only picks one in D3
-  assign choice_mark[TAKE] = flip_new && mark_open;
-  assign choice_mark[KEEP] = flip_new && mark_open;
-  assign choice_mark[REFUSE] = mark_open;
-  assign choice_marks[TAKE] = marks_base;
-  assign choice_marks[KEEP] = marks_base;
-  assign choice_marks[REFUSE] = marks_base | line_bit;
-
-  always_comb begin
-    for (int o = 0; o < OUTCOMES; o++) begin
-      choice[o] = (o == int'(TAKE)) ? taken : kept;
-      if (choice[o].page != own.page) begin
-        choice[o].refused = '0;
-      end
-      if (choice_mark[o]) begin
-        choice[o].page = page;
-        choice[o].refused = choice_marks[o];
-      end
-    end
-  end
-
-  assign choice_write[TAKE] = 1'b1;
-  assign choice_write[KEEP] = (flip_new && mark_open) || release_take;
-  assign choice_write[REFUSE] = mark_open || release_take;
-
-  assign update = flip_take ? choice_write[TAKE]
-                            : (flip_refuse ? choice_write[REFUSE] : choice_write[KEEP]);
+  assign update = flip_take || ((flip_new || flip_refuse) && mark_open) || release_take;
 
   // page entry write
-  assign page_set = flip_take ? take_page_set : keep_page_set;
+  assign page_set = flip_take ? !late_sector && (&take_lines)
+                              : keep == KEEP_TO_HOST && (&host_lines);
   assign page_set_device = flip_take && !late_sector;
   assign page_set_owner = agent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending <= 1'b0;
+      pending_hit <= '0;
       pending_take <= 1'b0;
       pending_refuse <= 1'b0;
-      pending_agent <= '0;
+      pending_late <= 1'b0;
+      pending_keep <= KEEP_OWN;
+      pending_mark_new <= 1'b0;
+      pending_mark_open <= 1'b0;
     end else begin
-      pending <= update && !pt_init;
+      for (int a = 0; a < AGENTS; a++) begin
+        pending_hit[a] <= update && !pt_init && BKH_AGENT_W'(a) == agent;
+      end
       pending_take <= flip_take;
       pending_refuse <= flip_refuse;
-      pending_agent <= agent;
+      pending_late <= late_sector;
+      pending_keep <= keep;
+      pending_mark_new <= flip_new;
+      pending_mark_open <= mark_open;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int o = 0; o < OUTCOMES; o++) begin
-      pending_choice[o] <= choice[o];
-    end
+    pending_own <= own;
+    pending_taken <= taken;
+    pending_aborted <= aborted;
+    pending_to_host <= to_host;
+    pending_page <= page;
+    pending_marks <= marks_base;
+    pending_line_bit <= line_bit;
   end
 
-  assign pending_record = pending_take ? pending_choice[TAKE]
-                                       : (pending_refuse ? pending_choice[REFUSE] : pending_choice[KEEP]);
+  // D3: the record the decision chose, with the refused marks of a new or refused no-data
+  // upgrade
+  always_comb begin
+    if (pending_take) begin
+      pending_base = pending_late ? pending_own : pending_taken;
+    end else begin
+      unique case (pending_keep)
+        KEEP_ABORT: pending_base = pending_aborted;
+        KEEP_TO_HOST: pending_base = pending_to_host;
+        default: pending_base = pending_own;
+      endcase
+    end
+    pending_record = pending_base;
+    if ((pending_mark_new || pending_refuse) && pending_mark_open) begin
+      pending_record.page = pending_page;
+      pending_record.refused = pending_refuse ? pending_marks | pending_line_bit : pending_marks;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,9 +263,9 @@ module bk_home_dir_flip
       for (int a = 0; a < AGENTS; a++) begin
         records[a] <= '0;
       end
-    end else if (pending) begin
+    end else begin
       for (int a = 0; a < AGENTS; a++) begin
-        if (BKH_AGENT_W'(a) == pending_agent) begin
+        if (pending_hit[a]) begin
           records[a] <= pending_record;
         end
       end
@@ -253,6 +273,9 @@ module bk_home_dir_flip
   end
 
 `ifndef SYNTHESIS
+  logic pending;
+  assign pending = |pending_hit;
+
   a_one_update :
   assert property (@(posedge clk) disable iff (!rst_n) !(flip_take && release_take));
   a_flip_allowed :
@@ -266,8 +289,10 @@ module bk_home_dir_flip
       flip_take || flip_new || flip_refuse || release_take |-> 32'(agent) < AGENTS);
   a_pending_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) pending |-> !(pending_take && pending_refuse));
-  a_pending_agent_range :
-  assert property (@(posedge clk) disable iff (!rst_n) pending |-> 32'(pending_agent) < AGENTS);
+  a_pending_keep_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pending |-> pending_keep != 2'd3);
+  a_pending_one_agent :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pending_hit));
 
   // a line is granted to at most one flip to device
   for (genvar a = 0; a < AGENTS; a++) begin : g_exclusive
