@@ -487,16 +487,16 @@ has recorded is passed on with ``bad`` set, and a snoop response or acknowledge 
 Data buffer
 -----------
 
-The data buffer holds ``db_slots`` sectors (192 at the default size) in three
-``bk_ram_2p`` arrays. R beats write whole sectors into one array, and data flits write
-two arrays of 256-bit halves, one flit per half a cycle, so two agents can write at once.
-R beats and flits therefore never wait for each other, which costs a second copy of the
-slot storage. A flag per slot, set by an R beat and cleared by a flit, selects the array
+The data buffer holds ``db_slots`` sectors (192 at the default size) in four
+``bk_ram_2p`` arrays of 256-bit halves. R beats write a whole sector into the first pair,
+and data flits write the second pair, one flit per half a cycle, so two agents can write at
+once. R beats and flits therefore never wait for each other, which costs a second copy of
+the slot storage. A flag per slot, set by an R beat and cleared by a flit, selects the pair
 that a read returns. One whole sector is read per cycle, the response unit and the AXI
-write path taking turns when both ask, and the data comes the cycle after the read. The
-read address and enable reach the arrays in copies that synthesis keeps apart, each
-driving a share of the macros, and the flag is looked up from each reader's slot beside
-them.
+write path taking turns when both ask, and the data comes the cycle after the read. Each
+array takes the read address and enable in copies that synthesis keeps apart, so that a
+late net drives only a few macros, and the flag is looked up from each reader's slot
+beside them.
 
 Free slots are kept in a ring of slot numbers that starts full after reset. The ring is
 read eight deep, so a memory read and a write-back or snoop response can both take up to

@@ -299,18 +299,17 @@ module bk_home_db
       .snoop_room     (snoop_room)
   );
 
-  localparam int unsigned MEMORY_COPIES = 4;
-  localparam int unsigned HALF_COPIES = 2;
+  localparam int unsigned READ_COPIES = 2;
 
   logic rsp_from_memory;
   logic wr_from_memory;
 
-  // copies of the read address and enable that synthesis keeps apart, each loading a share of
-  // the array macros
-  (* dont_touch *) logic [MEMORY_COPIES-1:0][SLOT_IDX_W-1:0] memory_read_slot;
-  (* dont_touch *) logic [1:0][HALF_COPIES-1:0][SLOT_IDX_W-1:0] half_read_slot;
-  (* dont_touch *) logic memory_read_enable;
-  (* dont_touch *) logic [1:0] half_read_enable;
+  // Each array takes its read address and enable in copies that synthesis keeps apart, so
+  // that no late net drives more than a few macros.
+  (* dont_touch *) logic [1:0][READ_COPIES-1:0][SLOT_IDX_W-1:0] memory_read_slot;
+  (* dont_touch *) logic [1:0][READ_COPIES-1:0][SLOT_IDX_W-1:0] flit_read_slot;
+  (* dont_touch *) logic [1:0] memory_read_enable;
+  (* dont_touch *) logic [1:0] flit_read_enable;
 
   // one sector read a cycle, the two readers take turns when both ask
   assign rsp_read_ready = rsp_read_valid && !(wr_read_valid && read_wr_turn);
@@ -318,14 +317,12 @@ module bk_home_db
   assign read_fire = rsp_read_ready || wr_read_ready;
 
   always_comb begin
-    memory_read_enable = read_fire;
-    for (int copy = 0; copy < MEMORY_COPIES; copy++) begin
-      memory_read_slot[copy] = SLOT_IDX_W'(rsp_read_ready ? rsp_read_slot : wr_read_slot);
-    end
     for (int half = 0; half < 2; half++) begin
-      half_read_enable[half] = read_fire;
-      for (int copy = 0; copy < HALF_COPIES; copy++) begin
-        half_read_slot[half][copy] = SLOT_IDX_W'(rsp_read_ready ? rsp_read_slot : wr_read_slot);
+      memory_read_enable[half] = read_fire;
+      flit_read_enable[half]   = read_fire;
+      for (int copy = 0; copy < READ_COPIES; copy++) begin
+        memory_read_slot[half][copy] = SLOT_IDX_W'(rsp_read_ready ? rsp_read_slot : wr_read_slot);
+        flit_read_slot[half][copy]   = SLOT_IDX_W'(rsp_read_ready ? rsp_read_slot : wr_read_slot);
       end
     end
   end
@@ -360,30 +357,30 @@ module bk_home_db
     end
   end
 
-  bk_ram_2p #(
-      .DEPTH      (SLOTS),
-      .WIDTH      (BKH_SECTOR_BITS),
-      .READ_COPIES(MEMORY_COPIES)
-  ) u_memory_ram (
-      .clk  (clk),
-      .re   (memory_read_enable),
-      .raddr(memory_read_slot),
-      .rdata(memory_data),
-      .we   (mem_write),
-      .waddr(SLOT_IDX_W'(mem_write_slot)),
-      .wdata(mem_write_data)
-  );
-
-  // sector halves of data flits
+  // sector halves of R beats and of data flits
   for (genvar half = 0; half < 2; half++) begin : g_half
     bk_ram_2p #(
         .DEPTH      (SLOTS),
         .WIDTH      (HALF_BITS),
-        .READ_COPIES(HALF_COPIES)
+        .READ_COPIES(READ_COPIES)
+    ) u_memory_ram (
+        .clk  (clk),
+        .re   (memory_read_enable[half]),
+        .raddr(memory_read_slot[half]),
+        .rdata(memory_data[half*HALF_BITS+:HALF_BITS]),
+        .we   (mem_write),
+        .waddr(SLOT_IDX_W'(mem_write_slot)),
+        .wdata(mem_write_data[half*HALF_BITS+:HALF_BITS])
+    );
+
+    bk_ram_2p #(
+        .DEPTH      (SLOTS),
+        .WIDTH      (HALF_BITS),
+        .READ_COPIES(READ_COPIES)
     ) u_ram (
         .clk  (clk),
-        .re   (half_read_enable[half]),
-        .raddr(half_read_slot[half]),
+        .re   (flit_read_enable[half]),
+        .raddr(flit_read_slot[half]),
         .rdata(flit_data[half*HALF_BITS+:HALF_BITS]),
         .we   (half_fire[half]),
         .waddr(SLOT_IDX_W'(half_write_slot[half])),
