@@ -494,9 +494,9 @@ once. R beats and flits therefore never wait for each other, which costs a secon
 the slot storage. A flag per slot, set by an R beat and cleared by a flit, selects the pair
 that a read returns. One whole sector is read per cycle, the response unit and the AXI
 write path taking turns when both ask, and the data comes the cycle after the read. Each
-array takes the read address and enable in copies that synthesis keeps apart, so that a
-late net drives only a few macros, and the flag is looked up from each reader's slot
-beside them.
+array takes the read address, the enable and the choice of reader in copies that synthesis
+keeps apart, so that a late net drives only a few macros and the ready to the response unit
+drives none. The flag is looked up from each reader's slot beside them.
 
 Free slots are kept in a ring of slot numbers that starts full after reset. The ring is
 read eight deep, so a memory read and a write-back or snoop response can both take up to

@@ -304,10 +304,13 @@ module bk_home_db
   logic rsp_from_memory;
   logic wr_from_memory;
 
-  // Each array takes its read address and enable in copies that synthesis keeps apart, so
-  // that no late net drives more than a few macros.
+  // Each array takes its read address, enable and reader choice in copies that synthesis
+  // keeps apart, so that no late net drives more than a few macros and the ready to the
+  // response unit drives none of them.
   (* dont_touch *) logic [1:0][READ_COPIES-1:0][SLOT_IDX_W-1:0] memory_read_slot;
   (* dont_touch *) logic [1:0][READ_COPIES-1:0][SLOT_IDX_W-1:0] flit_read_slot;
+  (* dont_touch *) logic [1:0][READ_COPIES-1:0] memory_read_rsp;
+  (* dont_touch *) logic [1:0][READ_COPIES-1:0] flit_read_rsp;
   (* dont_touch *) logic [1:0] memory_read_enable;
   (* dont_touch *) logic [1:0] flit_read_enable;
 
@@ -318,11 +321,15 @@ module bk_home_db
 
   always_comb begin
     for (int half = 0; half < 2; half++) begin
-      memory_read_enable[half] = read_fire;
-      flit_read_enable[half]   = read_fire;
+      memory_read_enable[half] = rsp_read_valid || wr_read_valid;
+      flit_read_enable[half]   = rsp_read_valid || wr_read_valid;
       for (int copy = 0; copy < READ_COPIES; copy++) begin
-        memory_read_slot[half][copy] = SLOT_IDX_W'(rsp_read_ready ? rsp_read_slot : wr_read_slot);
-        flit_read_slot[half][copy]   = SLOT_IDX_W'(rsp_read_ready ? rsp_read_slot : wr_read_slot);
+        memory_read_rsp[half][copy] = rsp_read_valid && !(wr_read_valid && read_wr_turn);
+        flit_read_rsp[half][copy] = rsp_read_valid && !(wr_read_valid && read_wr_turn);
+        memory_read_slot[half][copy] = SLOT_IDX_W'(memory_read_rsp[half][copy] ? rsp_read_slot
+                                                                                : wr_read_slot);
+        flit_read_slot[half][copy] = SLOT_IDX_W'(flit_read_rsp[half][copy] ? rsp_read_slot
+                                                                            : wr_read_slot);
       end
     end
   end
@@ -439,6 +446,8 @@ module bk_home_db
           && !(half_fire[1] && half_write_slot[1] == mem_write_slot));
   a_claim_before_write :
   assert property (@(posedge clk) disable iff (!rst_n) mem_write |-> mem_claim);
+  a_read_enable_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire == (rsp_read_valid || wr_read_valid));
   a_read_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n) read_fire |->
       32'(rsp_read_ready ? rsp_read_slot : wr_read_slot) < SLOTS);
