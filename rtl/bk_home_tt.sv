@@ -732,10 +732,11 @@ module bk_home_tt
   // hand-over of ended sectors to their oldest waiter
   logic [WAY_SLOTS-1:0] way_slot_valid;
   logic [WAY_SLOTS-1:0][SET_BITS-1:0] way_slot_set;
+  logic way_pend_valid;
+  logic [SET_BITS-1:0] way_pend_set;
   logic [ENTRIES-1:0] hand_req;
   logic hc_any;
   logic [ENTRY_IDX_W-1:0] hc_index;
-  logic [1:0] hc_sector;
   logic hc_take;
   logic hp_valid;
   logic [BKH_ENTRY_W-1:0] hp_entry;
@@ -747,67 +748,91 @@ module bk_home_tt
     for (int e = 0; e < ENTRIES; e++) hand_req[e] = view[e].hand_req != '0;
   end
 
+  // The search over every entry is registered. The held pick is checked against the entry's
+  // state when the wake unit takes it, and a pick gone stale is replaced.
+  logic hand_valid;
+  logic [ENTRY_IDX_W-1:0] hand_entry;
+  logic [1:0] hand_sector;
+  logic [BKH_REC_W-1:0] hand_head;
+  logic hand_live;
+  logic hand_load;
+
+  assign hand_live = hand_valid && view[hand_entry].hand_req[hand_sector];
+  assign hand_load = !hand_live || hc_take;
+
   bk_home_tt_pick #(
       .N(ENTRIES)
   ) u_hand_pick (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (hand_req),
-      .take (hc_take),
+      .take (hand_load && hc_any),
       .valid(hc_any),
       .index(hc_index)
   );
 
-  assign hc_sector = bkh_tt_first(view[hc_index].hand_req);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_valid <= 1'b0;
+    end else if (hand_load) begin
+      hand_valid <= hc_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hand_load) begin
+      hand_entry  <= hc_index;
+      hand_sector <= bkh_tt_first(view[hc_index].hand_req);
+      hand_head   <= view[hc_index].head[bkh_tt_first(view[hc_index].hand_req)];
+    end
+  end
 
   bk_home_tt_wake #(
       .CFG          (CFG),
       .WAY_SLOTS_OUT(WAY_SLOTS)
   ) u_wake (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .app_valid     (app_valid),
-      .app_link      (app_link),
-      .app_entry     (cmd.wait_on),
-      .app_tail      (app_tail),
-      .app_rec       (cmd_rec),
-      .hc_valid      (hc_any),
-      .hc_entry      (BKH_ENTRY_W'(hc_index)),
-      .hc_sector     (hc_sector),
-      .hc_head       (view[hc_index].head[hc_sector]),
-      .hc_tail       (view[hc_index].tail[hc_sector]),
-      .hc_take       (hc_take),
-      .hp_valid      (hp_valid),
-      .hp_entry      (hp_entry),
-      .hp_sector     (hp_sector),
-      .hp_next       (hp_next),
-      .hp_last       (hp_last),
-      .ent_push      (is_req && cmd.wait_entry),
-      .ent_front     (op.woken),
-      .ent_waiter    ('{rec: cmd_rec, mask: req_mask}),
-      .way_push      (is_req && !cmd.wait_entry && cmd.wait_way),
-      .way_front     (op.woken),
-      .way_set       (cmd.set),
-      .way_waiter    ('{rec: cmd_rec, mask: req_mask}),
-      .direct_push   (immediate != '0),
-      .direct_waiter ('{rec: cmd_rec, mask: immediate}),
-      .end_valid     (fr_valid),
-      .end_set       (BKH_SET_W'(view[fr_index].line[SET_BITS-1:0])),
-      .free_txns     (free_txns),
-      .free_evicts   (free_evicts),
-      .cmd_woken     (is_req && op.woken),
-      .cmd_rec       (cmd_rec),
-      .cmd_set       (cmd.set),
-      .rec_read      (rec_read),
-      .rec_id        (rec_id),
-      .rec_mask      (rec_mask),
-      .rec           (rec),
-      .wake_valid    (wake_valid),
-      .wake_ready    (wake_ready),
-      .wake          (wake),
-      .entry_waiting (entry_waiting),
-      .way_slot_valid(way_slot_valid),
-      .way_slot_set  (way_slot_set)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .app_valid      (app_valid),
+      .app_link       (app_link),
+      .app_entry      (cmd.wait_on),
+      .app_tail       (app_tail),
+      .app_rec        (cmd_rec),
+      .hc_valid       (hand_live),
+      .hc_entry       (BKH_ENTRY_W'(hand_entry)),
+      .hc_sector      (hand_sector),
+      .hc_head        (hand_head),
+      .hc_tail        (view[hand_entry].tail[hand_sector]),
+      .hc_take        (hc_take),
+      .hp_valid       (hp_valid),
+      .hp_entry       (hp_entry),
+      .hp_sector      (hp_sector),
+      .hp_next        (hp_next),
+      .hp_last        (hp_last),
+      .cmd_ent_push   (is_req && cmd.wait_entry),
+      .cmd_way_push   (is_req && !cmd.wait_entry && cmd.wait_way),
+      .cmd_direct_push(immediate != '0),
+      .cmd_woken      (is_req && op.woken),
+      .cmd_rec        (cmd_rec),
+      .cmd_mask       (req_mask),
+      .cmd_direct_mask(immediate),
+      .cmd_set        (cmd.set),
+      .end_valid      (fr_valid),
+      .end_set        (BKH_SET_W'(view[fr_index].line[SET_BITS-1:0])),
+      .free_txns      (free_txns),
+      .free_evicts    (free_evicts),
+      .rec_read       (rec_read),
+      .rec_id         (rec_id),
+      .rec_mask       (rec_mask),
+      .rec            (rec),
+      .wake_valid     (wake_valid),
+      .wake_ready     (wake_ready),
+      .wake           (wake),
+      .entry_waiting  (entry_waiting),
+      .way_slot_valid (way_slot_valid),
+      .way_slot_set   (way_slot_set),
+      .way_pend_valid (way_pend_valid),
+      .way_pend_set   (way_pend_set)
   );
 
   // entries
@@ -907,13 +932,13 @@ module bk_home_tt
   bk_home_tt_match #(
       .CFG      (CFG),
       .ENTRIES  (ENTRIES),
-      .WAY_SLOTS(WAY_SLOTS)
+      .WAY_SLOTS(WAY_SLOTS + 1)
   ) u_match (
       .clk           (clk),
       .rst_n         (rst_n),
       .view          (view),
-      .way_slot_valid(way_slot_valid),
-      .way_slot_set  (way_slot_set),
+      .way_slot_valid({way_pend_valid, way_slot_valid}),
+      .way_slot_set  ({way_pend_set, way_slot_set}),
       .match_line    (match_line),
       .match         (match)
   );
@@ -983,7 +1008,8 @@ module bk_home_tt
 
   always_comb begin
     snoops_sent = '0;
-    for (int a = 0; a < AGENTS; a++) snoops_sent = snoops_sent + 4'(snoop_valid[a] && snoop_ready[a]);
+    for (int a = 0; a < AGENTS; a++)
+    snoops_sent = snoops_sent + 4'(snoop_valid[a] && snoop_ready[a]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -30,25 +30,22 @@ module bk_home_tt_wake
     output logic [  BKH_REC_W-1:0] hp_next,
     output logic                   hp_last,
 
-    // waits for an entry, for a way of a set, and joins of a sector that has ended
-    input logic                           ent_push,
-    input logic                           ent_front,
-    input bkh_tt_waiter_t                 ent_waiter,
-    input logic                           way_push,
-    input logic                           way_front,
-    input logic           [BKH_SET_W-1:0] way_set,
-    input bkh_tt_waiter_t                 way_waiter,
-    input logic                           direct_push,
-    input bkh_tt_waiter_t                 direct_waiter,
+    // the command: waits for an entry or for a way of its set, a join of a sector that has
+    // ended, and a woken request coming back
+    input logic                   cmd_ent_push,
+    input logic                   cmd_way_push,
+    input logic                   cmd_direct_push,
+    input logic                   cmd_woken,
+    input logic [  BKH_REC_W-1:0] cmd_rec,
+    input logic [BKH_SECTORS-1:0] cmd_mask,
+    input logic [BKH_SECTORS-1:0] cmd_direct_mask,
+    input logic [  BKH_SET_W-1:0] cmd_set,
 
-    // an entry ended, free entries, and the woken requests coming back as commands
+    // an entry ended, and the free entries
     input logic                   end_valid,
     input logic [  BKH_SET_W-1:0] end_set,
     input logic [BKH_ENTRY_W-1:0] free_txns,
     input logic [BKH_ENTRY_W-1:0] free_evicts,
-    input logic                   cmd_woken,
-    input logic [  BKH_REC_W-1:0] cmd_rec,
-    input logic [  BKH_SET_W-1:0] cmd_set,
 
     // request table of ingress
     output logic                       rec_read,
@@ -65,8 +62,10 @@ module bk_home_tt_wake
     output logic entry_waiting,
 
     // sets with a request that waits for a way, or was woken for one and is on its way
-    output logic [WAY_SLOTS_OUT-1:0]                          way_slot_valid,
-    output logic [WAY_SLOTS_OUT-1:0][$clog2(CFG.sf_sets)-1:0] way_slot_set
+    output logic [      WAY_SLOTS_OUT-1:0]                          way_slot_valid,
+    output logic [      WAY_SLOTS_OUT-1:0][$clog2(CFG.sf_sets)-1:0] way_slot_set,
+    output logic                                                    way_pend_valid,
+    output logic [$clog2(CFG.sf_sets)-1:0]                          way_pend_set
 );
 
   localparam int unsigned RECS = CFG.agents * BKH_REQ_IDS;
@@ -99,6 +98,59 @@ module bk_home_tt_wake
         REC_IDX_W'(rec_value[BKH_TXN_W-1:0]);
   endfunction
 
+  // The command reaches the lists one cycle after the tables carry it out, to keep the record
+  // lookups off the pipe's command path. entry_waiting and the pending way push cover that
+  // cycle for the pipe.
+  logic ent_push;
+  logic way_push;
+  logic direct_push;
+  logic woken;
+  logic ended;
+  logic [BKH_REC_W-1:0] push_rec;
+  logic [REC_IDX_W-1:0] push_index;
+  logic [BKH_SECTORS-1:0] push_mask;
+  logic [BKH_SECTORS-1:0] direct_mask;
+  logic [BKH_SET_W-1:0] push_set;
+  logic [BKH_SET_W-1:0] ended_set;
+  logic ent_front;
+  logic way_front;
+  logic [BKH_SET_W-1:0] way_set;
+  bkh_tt_waiter_t ent_waiter;
+  bkh_tt_waiter_t way_waiter;
+  bkh_tt_waiter_t direct_waiter;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_push <= 1'b0;
+      way_push <= 1'b0;
+      direct_push <= 1'b0;
+      woken <= 1'b0;
+      ended <= 1'b0;
+    end else begin
+      ent_push <= cmd_ent_push;
+      way_push <= cmd_way_push;
+      direct_push <= cmd_direct_push;
+      woken <= cmd_woken;
+      ended <= end_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    push_rec <= cmd_rec;
+    push_index <= rec_index(cmd_rec);
+    push_mask <= cmd_mask;
+    direct_mask <= cmd_direct_mask;
+    push_set <= cmd_set;
+    ended_set <= end_set;
+  end
+
+  assign ent_front = woken;
+  assign way_front = woken;
+  assign way_set = push_set;
+  assign ent_waiter = '{rec: push_rec, mask: push_mask};
+  assign way_waiter = '{rec: push_rec, mask: push_mask};
+  assign direct_waiter = '{rec: push_rec, mask: direct_mask};
+
   // launch stage
   logic stage_valid;
   src_e stage_src;
@@ -107,13 +159,15 @@ module bk_home_tt_wake
   logic [WAY_IDX_W-1:0] stage_way;
   bkh_tt_waiter_t stage_waiter;
   logic stage_single;
+  logic stage_append;
+  logic [BKH_REC_W-1:0] stage_append_rec;
 
   // lists of whole requests
   logic ent_valid;
   bkh_tt_waiter_t ent_head;
   logic [BKH_REC_W-1:0] ent_tail;
   way_list_t way_q[WAY_SLOTS];
-  logic [RECS-1:0] entry_woken;
+  logic [BKH_REQ_IDS-1:0] entry_woken[CFG.agents];
   logic [BKH_ENTRY_W-1:0] entry_inflight;
 
   // sector link arrays, one per sector
@@ -253,7 +307,7 @@ module bk_home_tt_wake
     push_request = ent_waiter;
     if (direct_spill) push_request = direct_waiter;
     if (way_push) push_request = way_waiter;
-    merge = list_push_any && in_list[rec_index(push_request.rec)];
+    merge = list_push_any && in_list[push_index];
     extra_hit = 1'b0;
     extra_hit_index = '0;
     extra_room = 1'b0;
@@ -286,15 +340,8 @@ module bk_home_tt_wake
   assign avail = (free_txns > entry_inflight) && (free_evicts > entry_inflight);
   assign entry_pushing = ent_push || direct_spill || way_to_entry;
 
-  always_comb begin
-    sector_blocked = stage_valid && (stage_src == SRC_SECTOR) && (stage_entry == hc_entry) &&
-        (stage_sector == hc_sector);
-    for (int s = 0; s < BKH_SECTORS; s++) begin
-      if (app_valid[s] && (app_entry[s] == hc_entry) && (hc_sector == 2'(s))) begin
-        sector_blocked = 1'b1;
-      end
-    end
-  end
+  assign sector_blocked = stage_valid && (stage_src == SRC_SECTOR) && (stage_entry == hc_entry) &&
+      (stage_sector == hc_sector);
 
   assign src_req[SRC_DIRECT] = room && direct_out_valid;
   assign src_req[SRC_SECTOR] = room && hc_valid && !sector_blocked;
@@ -361,9 +408,12 @@ module bk_home_tt_wake
       stage_way <= way_cand_index;
       stage_src <= SRC_DIRECT;
       stage_single <= 1'b1;
+      stage_append <= 1'b0;
+      stage_append_rec <= app_rec;
       if (src_grant[SRC_SECTOR]) begin
         stage_src <= SRC_SECTOR;
         stage_single <= hc_tail == hc_head;
+        stage_append <= app_valid[hc_sector] && (app_entry[hc_sector] == hc_entry);
       end else if (src_grant[SRC_WAY]) begin
         stage_src <= SRC_WAY;
         stage_single <= way_q[way_cand_index].tail == way_q[way_cand_index].head.rec;
@@ -386,7 +436,7 @@ module bk_home_tt_wake
         end
       end
       if (list_push_any && !merge) begin
-        in_list[rec_index(push_request.rec)] <= 1'b1;
+        in_list[push_index] <= 1'b1;
       end
       if (merge) begin
         if (extra_hit) begin
@@ -404,8 +454,10 @@ module bk_home_tt_wake
   assign hp_valid  = stage_valid && (stage_src == SRC_SECTOR);
   assign hp_entry  = stage_entry;
   assign hp_sector = stage_sector;
-  assign hp_next   = sector_next[stage_sector];
-  assign hp_last   = stage_single;
+  // A join in the cycle of the take writes the link of the old tail, which the take read
+  // before the write. A lone waiter's next is then the joining record.
+  assign hp_next   = (stage_single && stage_append) ? stage_append_rec : sector_next[stage_sector];
+  assign hp_last   = stage_single && !stage_append;
 
   // woken request to the pipe
   bkh_op_t wake_in;
@@ -490,8 +542,8 @@ module bk_home_tt_wake
   logic [CREDIT_W-1:0] inflight_next[WAY_SLOTS];
   logic [WAY_SLOTS-1:0] listed_next;
 
-  assign way_back_index = rec_index(cmd_rec);
-  assign way_back = cmd_woken && way_woken[way_back_index];
+  assign way_back_index = push_index;
+  assign way_back = woken && way_woken[way_back_index];
 
   always_comb begin
     for (int w = 0; w < WAY_SLOTS; w++) begin
@@ -499,7 +551,7 @@ module bk_home_tt_wake
       if (src_grant[SRC_WAY] && (way_cand_index == WAY_IDX_W'(w))) begin
         inflight_next[w] = inflight_next[w] + CREDIT_W'(1);
       end
-      if (way_back && way_q[w].valid && (way_q[w].set == cmd_set[SET_BITS-1:0]) &&
+      if (way_back && way_q[w].valid && (way_q[w].set == push_set[SET_BITS-1:0]) &&
           (way_q[w].inflight != '0)) begin
         inflight_next[w] = inflight_next[w] - CREDIT_W'(1);
       end
@@ -528,6 +580,9 @@ module bk_home_tt_wake
     end
   end
 
+  assign way_pend_valid = push_way;
+  assign way_pend_set   = push_set[SET_BITS-1:0];
+
   // ended entries give the waiters of their set one try each
   logic [CREDIT_W-1:0] credit_next[WAY_SLOTS];
 
@@ -537,7 +592,7 @@ module bk_home_tt_wake
       if (src_grant[SRC_WAY] && (way_cand_index == WAY_IDX_W'(w))) begin
         credit_next[w] = credit_next[w] - CREDIT_W'(1);
       end
-      if (end_valid && way_q[w].listed && (way_q[w].set == end_set[SET_BITS-1:0]) &&
+      if (ended && way_q[w].listed && (way_q[w].set == ended_set[SET_BITS-1:0]) &&
           (credit_next[w] != '1)) begin
         credit_next[w] = credit_next[w] + CREDIT_W'(1);
       end
@@ -610,25 +665,34 @@ module bk_home_tt_wake
   end
 
   // entry waiters on their way through the pipe
-  logic [REC_IDX_W-1:0] launch_index;
-  logic [REC_IDX_W-1:0] back_index;
+  //
+  // The return of a woken entry waiter is taken from the command itself, not from the
+  // registered copy, so that entry_waiting falls in the cycle after the command. The flags
+  // are kept per agent to leave the record index arithmetic off this path.
+  logic [BKH_AGENT_W-1:0] launch_agent;
+  logic [BKH_TXN_W-1:0] launch_txn;
+  logic [BKH_AGENT_W-1:0] back_agent;
+  logic [BKH_TXN_W-1:0] back_txn;
   logic woken_back;
 
-  assign launch_index = rec_index(launch_waiter.rec);
-  assign back_index = rec_index(cmd_rec);
-  assign woken_back = cmd_woken && entry_woken[back_index];
-  assign entry_waiting = ent_valid || (entry_inflight != '0);
+  assign launch_agent = launch_waiter.rec[BKH_REC_W-1:BKH_TXN_W];
+  assign launch_txn = launch_waiter.rec[BKH_TXN_W-1:0];
+  assign back_agent = cmd_rec[BKH_REC_W-1:BKH_TXN_W];
+  assign back_txn = cmd_rec[BKH_TXN_W-1:0];
+  assign woken_back = cmd_woken && entry_woken[back_agent][back_txn];
+  // a way push always finds a slot, so only these pushes reach the entry list
+  assign entry_waiting = ent_valid || (entry_inflight != '0) || ent_push || direct_spill;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_woken <= '0;
+      for (int a = 0; a < CFG.agents; a++) entry_woken[a] <= '0;
       entry_inflight <= '0;
     end else begin
       if (woken_back) begin
-        entry_woken[back_index] <= 1'b0;
+        entry_woken[back_agent][back_txn] <= 1'b0;
       end
       if (src_grant[SRC_ENTRY]) begin
-        entry_woken[launch_index] <= 1'b1;
+        entry_woken[launch_agent][launch_txn] <= 1'b1;
       end
       entry_inflight <= entry_inflight + BKH_ENTRY_W'(src_grant[SRC_ENTRY]) - BKH_ENTRY_W'(woken_back);
     end
@@ -639,8 +703,15 @@ module bk_home_tt_wake
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> wake_in_ready);
   a_direct_spill :
   assert property (@(posedge clk) disable iff (!rst_n) direct_spill |-> direct_level == 3'd4);
+  int woken_count;
+
+  always_comb begin
+    woken_count = 0;
+    for (int a = 0; a < CFG.agents; a++) woken_count += $countones(entry_woken[a]);
+  end
+
   a_inflight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_inflight) == $countones(entry_woken));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_inflight) == woken_count);
   a_way_slot :
   assert property (@(posedge clk) disable iff (!rst_n) way_push |-> way_hit || way_room);
   a_extra_room :
@@ -659,7 +730,9 @@ module bk_home_tt_wake
   a_way_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_WAY] |-> way_q[way_cand_index].listed);
   a_sector_pop_head :
-  assert property (@(posedge clk) disable iff (!rst_n) hc_take |=> stage_waiter.rec == $past(hc_head));
+  assert property (@(posedge clk) disable iff (!rst_n) hc_take |=> stage_waiter.rec == $past(
+      hc_head
+  ));
 `endif
 
 endmodule
