@@ -814,6 +814,13 @@ sector. When the woken request is served, the sector opens in place if the handi
 the line's transaction entry, else the rest of the wait list moves to the serving entry. An
 error grant for a handed sector passes the sector to the next waiter.
 
+The round-robin pick over the entries with a sector to hand over is registered, together
+with the sector and the head of its list, so a hand-over starts two cycles after the
+transaction ends. The held pick is dropped and replaced when its sector no longer asks for a
+hand-over in the cycle it would be taken. A join of the same sector in the cycle of the take
+writes the link of the old tail after the take has read it, so a lone waiter's successor is
+then taken from the join itself.
+
 Requests that wait for a transaction entry or for a way are kept on one entry list and on
 per-set way lists, linked through a fifth link array. A record is on these lists at most
 once. When a second woken request of the same record is told to wait, its sectors are kept
@@ -829,6 +836,14 @@ way back through the pipe, and ``entry_waiting`` is set while the list is not em
 a waiter is on its way, so the pipe makes new requests join the list behind it. The record
 and sectors of every woken request are read from the request table with ``rec_id`` and
 ``rec_mask``.
+
+The entry list, the way lists and the direct wakes take a command one cycle after the
+tables carry it out, and the ends of entries reach the way lists' wake-ups one cycle late
+as well. ``entry_waiting`` counts a push to the entry list from that cycle, and the line match
+reports the set of a way push from that cycle in ``way_waiting``, so the pipe sees a new
+waiter in the same cycle as before. The return of a woken entry waiter is taken from the
+command itself, so ``entry_waiting`` falls in the cycle after its command. A woken way waiter
+keeps its set's list one cycle longer than the command alone would need.
 
 Each transaction and write-back entry keeps the filter way of its line from the command
 (``way``). The line match reports in ``way_open`` the ways of the looked-up set that have
@@ -874,7 +889,10 @@ Timing
 The line match compares the 20 window line bits of every entry with ``match_line`` and
 registers the result, so the match is one compare and an OR tree deep. A memory read, write,
 snoop or grant leaves its entry one cycle after the entry state allows it, through a
-round-robin pick and an output register.
+round-robin pick and an output register. The wake unit starts from registers only: the
+hand-over pick and the command's list pushes are registered (see `Wait lists`_), so the
+request table read address and the wait-list registers follow neither the search over the
+entries nor the pipe's command.
 
 Synthesis
 ---------
