@@ -354,7 +354,8 @@ module bk_home_tt
   logic [BKH_SECTORS-1:0] wb_existing;
   logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] wb_holder;
 
-  function automatic logic holds_sector(input logic [BKH_ENTRY_W-1:0] entry, input logic [1:0] sector,
+  function automatic logic holds_sector(input logic [BKH_ENTRY_W-1:0] entry,
+                                        input logic [1:0] sector,
                                         input logic [BKH_WLINE_W-1:0] line);
     return (32'(entry) < ENTRIES) && view[ENTRY_IDX_W'(entry)].held[sector] &&
         (view[ENTRY_IDX_W'(entry)].line[BKH_WLINE_W-1:0] == line);
@@ -737,6 +738,9 @@ module bk_home_tt
   logic [ENTRIES-1:0] hand_req;
   logic hc_any;
   logic [ENTRY_IDX_W-1:0] hc_index;
+  logic [ENTRIES-1:0] hc_grant;
+  logic [1:0] hc_sector;
+  logic [BKH_REC_W-1:0] hc_head;
   logic hc_take;
   logic hp_valid;
   logic [BKH_ENTRY_W-1:0] hp_entry;
@@ -760,16 +764,31 @@ module bk_home_tt
   assign hand_live = hand_valid && view[hand_entry].hand_req[hand_sector];
   assign hand_load = !hand_live || hc_take;
 
-  bk_home_tt_pick #(
+  bk_rr_arb #(
       .N(ENTRIES)
   ) u_hand_pick (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (hand_req),
-      .take (hand_load && hc_any),
-      .valid(hc_any),
-      .index(hc_index)
+      .grant(hc_grant),
+      .take (hand_load && hc_any)
   );
+
+  assign hc_any = hand_req != '0;
+
+  // entry, sector and list head of the pick, selected by the one-hot grant
+  always_comb begin
+    hc_index  = '0;
+    hc_sector = '0;
+    hc_head   = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (hc_grant[e]) begin
+        hc_index  = hc_index | ENTRY_IDX_W'(e);
+        hc_sector = hc_sector | bkh_tt_first(view[e].hand_req);
+        hc_head   = hc_head | view[e].head[bkh_tt_first(view[e].hand_req)];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -782,8 +801,8 @@ module bk_home_tt
   always_ff @(posedge clk) begin
     if (hand_load) begin
       hand_entry  <= hc_index;
-      hand_sector <= bkh_tt_first(view[hc_index].hand_req);
-      hand_head   <= view[hc_index].head[bkh_tt_first(view[hc_index].hand_req)];
+      hand_sector <= hc_sector;
+      hand_head   <= hc_head;
     end
   end
 
