@@ -1112,6 +1112,15 @@ module bk_home_tt
     a_wb_one_holder :
     assert property (@(posedge clk) disable iff (!rst_n) wb_taken[s] |-> !wb_other_holder[s]);
   end
+  // a held hand-over pick keeps its list head, and a pop is the last one exactly when the list
+  // holds one waiter
+  a_hand_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_live |-> view[hand_entry].head[hand_sector] == hand_head);
+  a_hand_last :
+  assert property (@(posedge clk) disable iff (!rst_n) hp_valid |-> hp_last == (view[ENTRY_IDX_W'(
+      hp_entry
+  )].head[hp_sector] == view[ENTRY_IDX_W'(hp_entry)].tail[hp_sector]));
   // an entry is freed once: it is allocated again only after it was freed
   a_free_once :
   assert property (@(posedge clk) disable iff (!rst_n)
