@@ -758,6 +758,7 @@ module bk_home_tt
   logic [ENTRY_IDX_W-1:0] hand_entry;
   logic [1:0] hand_sector;
   logic [BKH_REC_W-1:0] hand_head;
+  logic [BKH_SECTORS-1:0][REC_IDX_W-1:0] hand_head_addr;
   logic hand_live;
   logic hand_load;
 
@@ -803,6 +804,10 @@ module bk_home_tt
       hand_entry  <= hc_index;
       hand_sector <= hc_sector;
       hand_head   <= hc_head;
+      // one copy of the link read address per sector array, each driving only its own macros
+      for (int l = 0; l < BKH_SECTORS; l++) begin
+        hand_head_addr[l] <= rec_index(hc_head[BKH_REC_W-1:BKH_TXN_W], hc_head[BKH_TXN_W-1:0]);
+      end
     end
   end
 
@@ -821,6 +826,7 @@ module bk_home_tt
       .hc_entry       (BKH_ENTRY_W'(hand_entry)),
       .hc_sector      (hand_sector),
       .hc_head        (hand_head),
+      .hc_head_addr   (hand_head_addr),
       .hc_tail        (view[hand_entry].tail[hand_sector]),
       .hc_take        (hc_take),
       .hp_valid       (hp_valid),
@@ -995,6 +1001,22 @@ module bk_home_tt
   assign gp_in = gp_valid && !(wdone_in && (wdone_index == gp_index)) &&
       !(gdone_in && (gdone_index == gp_index));
 
+  // the slots of dropped write-back sectors are given back one cycle after the command
+  logic [BKH_SECTORS-1:0] drop_valid;
+  logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] drop_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid <= '0;
+    end else begin
+      drop_valid <= wb_dropped;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    drop_slot <= op.wb.slot;
+  end
+
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
       slot_rel_valid[s] = wdone_in && rel_valid[wdone_index][s];
@@ -1005,8 +1027,8 @@ module bk_home_tt
       slot_rel_slot[2*BKH_SECTORS+s] = rel_slot[gp_index][s];
       slot_rel_valid[3*BKH_SECTORS+s] = srsp_drop_valid[s];
       slot_rel_slot[3*BKH_SECTORS+s] = srsp_drop_slot[s];
-      slot_rel_valid[4*BKH_SECTORS+s] = wb_dropped[s];
-      slot_rel_slot[4*BKH_SECTORS+s] = op.wb.slot[s];
+      slot_rel_valid[4*BKH_SECTORS+s] = drop_valid[s];
+      slot_rel_slot[4*BKH_SECTORS+s] = drop_slot[s];
     end
   end
 

@@ -16,12 +16,14 @@ module bk_home_tt_wake
     input logic [  BKH_REC_W-1:0]                  app_rec,
 
     // a sector whose transaction ended with waiters
-    input  logic                   hc_valid,
-    input  logic [BKH_ENTRY_W-1:0] hc_entry,
-    input  logic [            1:0] hc_sector,
-    input  logic [  BKH_REC_W-1:0] hc_head,
-    input  logic [  BKH_REC_W-1:0] hc_tail,
-    output logic                   hc_take,
+    input  logic                                                       hc_valid,
+    input  logic [BKH_ENTRY_W-1:0]                                     hc_entry,
+    input  logic [            1:0]                                     hc_sector,
+    input  logic [  BKH_REC_W-1:0]                                     hc_head,
+    input  logic [  BKH_REC_W-1:0]                                     hc_tail,
+    // registered copies of the head's record index, one per link array
+    input  logic [BKH_SECTORS-1:0][$clog2(CFG.agents*BKH_REQ_IDS)-1:0] hc_head_addr,
+    output logic                                                       hc_take,
 
     // its oldest waiter takes it, one cycle later
     output logic                   hp_valid,
@@ -183,7 +185,7 @@ module bk_home_tt_wake
     ) u_links (
         .clk  (clk),
         .re   (read),
-        .raddr(rec_index(hc_head)),
+        .raddr(hc_head_addr[s]),
         .rdata(sector_next[s]),
         .we   (app_valid[s] && app_link[s]),
         .waddr(rec_index(app_tail[s])),
@@ -729,6 +731,10 @@ module bk_home_tt_wake
   assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_ENTRY] |-> ent_valid);
   a_way_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_WAY] |-> way_q[way_cand_index].listed);
+  a_head_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) hc_take |-> hc_head_addr[hc_sector] == rec_index(
+      hc_head
+  ));
   a_sector_pop_head :
   assert property (@(posedge clk) disable iff (!rst_n) hc_take |=> stage_waiter.rec == $past(
       hc_head
