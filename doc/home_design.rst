@@ -880,8 +880,9 @@ holds no entry. Every write-back record (agent, id below 128) has a count of its
 sectors still waiting for their B, which decides the part that acknowledges. A data slot
 is given back once its readers are done:
 the response unit (``grant_done``) for granted data and the memory write (``wdone``) for
-dirty data. Slots of write-backs that are dropped and of snoop data that matches no snoop are
-given back at once.
+dirty data. Slots of snoop data that matches no snoop are given back at once, and slots of
+dropped write-back sectors one cycle after the command, which keeps the pipe's command off the
+path into the slot gathering.
 
 Timing
 ~~~~~~
