@@ -107,8 +107,14 @@ module bk_home_in
   logic                                          ack_locked;
 
   logic      [       AGENTS-1:0]                 rec_agent_read;
-  bkh_req_t                                      agent_rec           [ AGENTS];
+  logic      [       AGENTS-1:0]                 agent_rec_bad;
+  logic      [              2:0]                 agent_rec_op        [ AGENTS];
+  logic      [   BKH_LINE_W-1:0]                 agent_rec_line      [ AGENTS];
+  logic      [       AGENTS-1:0]                 agent_rec_nodata;
   logic      [  AGENT_IDX_W-1:0]                 rec_agent;
+  logic      [    BKH_TXN_W-1:0]                 rec_txn;
+  logic      [  BKH_SECTORS-1:0]                 rec_sectors;
+  logic      [              1:0]                 rec_sector;
   bkh_evt_t                                      agent_evt           [ AGENTS];
 
   for (genvar a = 0; a < AGENTS; a++) begin : g_agent
@@ -132,8 +138,11 @@ module bk_home_in
         .ack_seen_mask(ack_seen_mask[a]),
         .rec_read     (rec_agent_read[a]),
         .rec_txn      (rec_id[BKH_TXN_W-1:0]),
-        .rec_mask     (rec_mask),
-        .rec          (agent_rec[a]),
+        .rec_sector   (rec_sector),
+        .rec_bad      (agent_rec_bad[a]),
+        .rec_op       (agent_rec_op[a]),
+        .rec_line     (agent_rec_line[a]),
+        .rec_nodata   (agent_rec_nodata[a]),
         .alloc_valid  (writer_alloc_valid[a]),
         .alloc_mask   (writer_alloc_mask[a]),
         .alloc_ready  (writer_alloc_ready[a]),
@@ -211,15 +220,37 @@ module bk_home_in
     assign rec_agent_read[a] = rec_read && (32'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]) == a);
   end
 
+  // The id and mask of a woken record read are registered once for every agent, because
+  // rec_id arrives late from the wake pick and every further load on it lengthens that path.
   always_ff @(posedge clk) begin
-    if (rec_read) rec_agent <= AGENT_IDX_W'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]);
+    if (rec_read) begin
+      rec_agent   <= AGENT_IDX_W'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]);
+      rec_txn     <= rec_id[BKH_TXN_W-1:0];
+      rec_sectors <= rec_mask;
+    end
+  end
+
+  // the request of the lowest woken sector
+  always_comb begin
+    rec_sector = 2'd0;
+    for (int index = BKH_SECTORS - 1; index >= 0; index--) begin
+      if (rec_sectors[index]) rec_sector = 2'(index);
+    end
   end
 
   always_comb begin
     rec = '0;
     for (int a = 0; a < AGENTS; a++) begin
-      if (rec_agent == AGENT_IDX_W'(a)) rec = agent_rec[a];
+      if (rec_agent == AGENT_IDX_W'(a)) begin
+        rec.bad = agent_rec_bad[a];
+        rec.op = bkh_req_op_e'(agent_rec_op[a]);
+        rec.line = agent_rec_line[a];
+        rec.nodata = agent_rec_nodata[a];
+      end
     end
+    rec.agent = BKH_AGENT_W'(rec_agent);
+    rec.txn   = rec_txn;
+    rec.mask  = rec_sectors;
   end
 
   // Slot allocation, one writer a cycle. Snoop responses draw on reserved room and go first,

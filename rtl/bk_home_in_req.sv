@@ -25,11 +25,14 @@ module bk_home_in_req
     input logic [  BKH_TXN_W-1:0] ack_seen_txn,
     input logic [BKH_SECTORS-1:0] ack_seen_mask,
 
-    // record read for a woken request, data the cycle after
-    input  logic                       rec_read,
-    input  logic     [  BKH_TXN_W-1:0] rec_txn,
-    input  logic     [BKH_SECTORS-1:0] rec_mask,
-    output bkh_req_t                   rec,
+    // record read for a woken request, data the cycle after; rec_sector selects the request
+    input  logic                  rec_read,
+    input  logic [ BKH_TXN_W-1:0] rec_txn,
+    input  logic [           1:0] rec_sector,
+    output logic                  rec_bad,
+    output logic [           2:0] rec_op,
+    output logic [BKH_LINE_W-1:0] rec_line,
+    output logic                  rec_nodata,
 
     // write-back data
     output logic                                     alloc_valid,
@@ -159,9 +162,6 @@ module bk_home_in_req
   record_t                               record_next;
 
   record_t                               rec_data;
-  logic              [    BKH_TXN_W-1:0] rec_txn_q;
-  logic              [  BKH_SECTORS-1:0] rec_mask_q;
-  logic              [              1:0] rec_sector;
 
   header_t                               first;
   header_t                               flit_header;
@@ -436,27 +436,10 @@ module bk_home_in_req
       .wdata(record_next)
   );
 
-  always_ff @(posedge clk) begin
-    if (rec_read) begin
-      rec_txn_q  <= rec_txn;
-      rec_mask_q <= rec_mask;
-    end
-  end
-
-  // a woken request is the one that asked for the lowest woken sector
-  always_comb begin
-    rec_sector = 2'd0;
-    for (int index = BKH_SECTORS - 1; index >= 0; index--) begin
-      if (rec_mask_q[index]) rec_sector = 2'(index);
-    end
-    rec.bad = rec_data.bad[rec_sector];
-    rec.agent = BKH_AGENT_W'(AGENT);
-    rec.txn = rec_txn_q;
-    rec.op = bkh_req_op_e'(rec_data.op[rec_sector]);
-    rec.line = rec_data.line;
-    rec.mask = rec_mask_q;
-    rec.nodata = rec_data.nodata;
-  end
+  assign rec_bad = rec_data.bad[rec_sector];
+  assign rec_op = rec_data.op[rec_sector];
+  assign rec_line = rec_data.line;
+  assign rec_nodata = rec_data.nodata;
 
   // write-back flits, two per sector in ascending order
   always_comb begin
