@@ -215,9 +215,10 @@ These items are open in release 1.0. Figures name the make target that measured 
        made, and its synthesized netlist has not been proved or simulated. ``make coverage``
        holds bk_home's files to the 90 % goal as well, so it fails until the bk_home
        benches run in the coverage build. The response credits per agent, the data-buffer
-       minimums per agent, the R beat array and the ingress queues for held requests,
-       write-backs and snoop responses have not been reviewed by engineers outside the work
-       that built them.
+       minimums per agent, the data-buffer charge of snoop and write-back data per requesting
+       agent, the R beat array, the ingress queues for held requests, write-backs and snoop
+       responses, and the registered hand-over pick of the wait lists have not been reviewed
+       by engineers outside the work that built them.
    * - bk_home mutants
      - Of the home agent's planted test bugs (m31 to m59 and m61; m60's line is gone), 27 are
        killed, two are waived and m61 is proved equivalent (``make mutants``). m46 frees a slot
@@ -270,6 +271,12 @@ These items are open in release 1.0. Figures name the make target that measured 
        all four as held when it forwards the eviction to younger operations, so a request
        for a free sector of the victim in those cycles is woken at once and goes through
        the pipe again.
+   * - bk_home snoop responses with ``error`` set
+     - A snoop response with ``error`` set keeps its ``kept_s``, ``datamask`` and ``wbpend`` inside
+       the snoop's ``mask``, which reach the filter and the entry, where the error table takes it
+       as I without data. A response with ``error`` set to a snoop of an eviction entry, which
+       does not pass through the pipe, is not recorded as error 11. Error 4 records address 0
+       where the ``txn`` names a line. No test sends these cases yet.
    * - bk_home answer queues
      - The answers that need no entry (error grants of bad requests, acknowledges of refused
        write-backs and releases) wait in a queue of 288 places per agent. An agent that keeps
