@@ -899,11 +899,11 @@ Synthesis
 ---------
 
 bk_home is synthesized at the default configuration with the same script and constraints
-as bk_cache (``make synth-home``). The netlist has 1,609,286 cells and 205,029 registers,
-with 40 SRAM and 217 register-file macros, and it misses the 1876 ps clock by far before
-any repair. The tables hold 157,582 of the registers, because every entry keeps its four
+as bk_cache (``make synth-home``). The netlist has 1,679,055 cells and 208,353 registers,
+with 40 SRAM and 217 register-file macros, and it misses the 1876 ps clock before any
+repair. The tables hold 160,376 of the registers, because every entry keeps its four
 sectors' state in flops and most of its per-sector fields are read through wide indexed
-selects.
+selects. Figures of identical RTL move by up to about 250 ps from one run to the next.
 
 .. list-table:: Worst setup slack per unit, slow corner, before repair
    :header-rows: 1
@@ -911,36 +911,37 @@ selects.
 
    * - Unit
      - Slack (ps)
-     - Worst endpoint
+     - Worst path
    * - ``u_tt``
-     - -4,493
-     - a wait-list register of the wake unit (``in_list``), fed by the search over the
-       entries' sector state
-   * - ``u_in``
-     - -3,770
-     - the read address of the request table macro of agent 8, from an entry's sector
-       state through the acknowledge hand-over
-   * - ``u_db``
-     - -2,118
-     - the choice of the memory array for a read, from a response channel's data queue
+     - -3,126
+     - from a registered push of the wake unit (``push_set``) into a wait-list register
+       (``in_list``)
    * - ``pick_to_match``
-     - -1,990
-     - from the pipe's D3 command through the tables into the wake list
+     - -1,812
+     - from the pipe's D3 command into the tables' pending slots (``u_slots.pending``)
+   * - ``u_in``
+     - -1,621
+     - from the same registered push through the wake launch into the woken record's
+       registered id (``rec_txn``)
+   * - ``u_db``
+     - -1,157
+     - from a registered write-back claim through the slot owner table into an agent's room
+       flag (``u_room.own_ok``)
    * - ``u_dir``
-     - -1,260
-     - a flip record register
+     - -1,035
+     - from the D2 operation into the registered filter row of D3 (``d3_row``)
    * - ``u_regs``
-     - -877
-     - a counter increment register
+     - -1,005
+     - from an ingress flit register into a counter increment register
    * - ``u_mem``
-     - -864
-     - the write data of the burst table macro of the read path
+     - -867
+     - from an ingress flit register into the write data of the read path's burst table macro
    * - ``u_rsp``
-     - +239
+     - +96
      - none negative
 
-Every unit except the response unit has paths to pipeline. The tables are the first
-target: the wake search and the line compare must each be cut by a register, and the
+Every unit except the response unit has paths to pipeline. In the tables the push into the
+wait lists and the pipe's command into the pending slots are the next cuts, and the
 per-entry state must move to arrays where it is read by one index at a time.
 
 Interfaces between units

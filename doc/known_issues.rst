@@ -56,9 +56,8 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - figures of the earlier RTL
      - The synthesis figures of bk_cache, the sign-off layouts of ``bk_regs``, ``bk_maint``,
        ``bk_rst_sync``, ``bk_host``, ``bk_evict`` and ``bk_mshr`` and the test figures are of
-       this RTL (the bk_cache logic that synthesis reads did not change after them). The
-       synthesis of bk_home was taken before the last change to the tables' entry record,
-       three lines of the tables. The layout of the reduced build, ``make eqcheck``, ``make
+       this RTL (the bk_cache logic that synthesis reads did not change after them), and so
+       are the synthesis and test figures of bk_home. The layout of the reduced build, ``make eqcheck``, ``make
        gls``, ``make coverage`` and the full-size Murphi runs were not repeated, so their
        figures are of earlier RTL. The tag pipeline model does not yet cover the hold-back of
        merges behind a device fill in flight.
@@ -234,13 +233,14 @@ These items are open in release 1.0. Figures name the make target that measured 
        record, and whether it can then miss an open transaction entry of its line has not been
        shown either way (``a_wb_one_holder`` would fire).
    * - bk_home timing
-     - The last synthesis of bk_home (``make synth-home``, default configuration) misses the
-       1876 ps clock before repair in every unit but the response unit, worst in the tables
-       (-4,493 ps), ingress (-3,770 ps) and the data buffer (-2,118 ps). The repairs of the
-       write-back, acknowledge, response, flow-control and data-buffer faults made these
-       paths deeper (the tables were at -2,729 ps before them). The design notes list the
-       worst path of each unit. The netlist has 1,609,286 cells, 157,582 of its registers in
-       the tables.
+     - ``make synth-home`` (default configuration) misses the 1876 ps clock before repair in
+       every unit but the response unit. Four groups are also worse than the slacks that the
+       logic of the write-back, acknowledge, response, flow-control and data-buffer repairs
+       must keep: the tables at -3,126 ps against -2,729 ps, pick to match at -1,812 ps against
+       -1,582 ps, the data buffer at -1,157 ps against -932 ps and the directory pipe at
+       -1,035 ps against -972 ps. Ingress is at -1,621 ps against -2,189 ps. One round of
+       pipelining has been made. The design notes list the worst path of each unit. The
+       netlist has 1,679,055 cells, 160,376 of its registers in the tables.
    * - bk_home out-of-range read
      - The synthesis lint (``make elab``) warns that the tables read their 1,296-entry record flags
        with an index that can pass the end, for an acknowledge whose transaction id is above 143,
