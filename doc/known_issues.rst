@@ -242,11 +242,14 @@ These items are open in release 1.0. Figures name the make target that measured 
        pipelining has been made. The design notes list the worst path of each unit. The
        netlist has 1,679,055 cells, 160,376 of its registers in the tables.
    * - bk_home out-of-range read
-     - The synthesis lint (``make elab``) warns that the tables read their 1,296-entry record flags
-       with an index that can pass the end, for an acknowledge whose transaction id is above 143,
-       and that the data buffer reads its 192 array flags (``from_memory``) with an 8-bit slot
-       index. Both reads are masked by a match or valid check, so no answer changes, but the
-       arrays should be sized to a power of two or the indexes bounded.
+     - The synthesis lint (``make elab``) warns of reads whose index can pass the end of an
+       array that is not a power of two long: the tables' 1,296-entry record flags and 1,152
+       write-back part counts, the wake unit's lists (``in_list``, ``way_woken``,
+       ``entry_woken``, ``way_q``), the snoop sender's 224 entry lines and candidates, the
+       request table's open flags in ingress, and the data buffer's 192 array flags
+       (``from_memory``). The reads that were checked are masked by a match or valid check, so
+       no answer changes, but not every one has been checked, and the arrays should be sized to
+       a power of two or the indexes bounded.
    * - bk_home channel flow control
    * - bk_home memory error agent
      - Errors 7 and 8 are recorded with agent 0, not with the agent whose request or
