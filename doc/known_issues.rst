@@ -219,7 +219,8 @@ These items are open in release 1.0. Figures name the make target that measured 
        responses, and the registered hand-over pick of the wait lists have not been reviewed
        by engineers outside the work that built them.
    * - bk_home mutants
-     - Of the home agent's planted test bugs (m31 to m59 and m61; m60's line is gone), 27 are
+     - Of the home agent's planted test bugs (m31 to m59 and m61 to m63; the lines of m39, m56
+       and m60 are gone), 27 are
        killed, two are waived and m61 is proved equivalent (``make mutants``). m46 frees a slot
        of the way waiters one cycle late when another slot is pushed in the same cycle, and no
        test tells it apart yet. m59 changes which of two sources of the tables wins the first
