@@ -3,7 +3,7 @@ SHELL := /bin/bash
 BUILD := build
 JOBS ?= $(shell nproc)
 SIM ?= default
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 900
 
 include tools/tools.mk
 

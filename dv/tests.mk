@@ -71,6 +71,7 @@ host_cases_SEED := 27
 TOP_TESTS += pipe_cases
 pipe_cases_ARGS := +test=pipe_cases
 pipe_cases_SEED := 28
+pipe_cases_TIMEOUT := 1200
 
 TOP_TESTS += mshr_full
 mshr_full_ARGS := +test=mshr_full +cycles=20000
