@@ -251,7 +251,6 @@ These items are open in release 1.0. Figures name the make target that measured 
        (``from_memory``). The reads that were checked are masked by a match or valid check, so
        no answer changes, but not every one has been checked, and the arrays should be sized to
        a power of two or the indexes bounded.
-   * - bk_home channel flow control
    * - bk_home memory error agent
      - Errors 7 and 8 are recorded with agent 0, not with the agent whose request or
        write-back the access served, because the memory requests from the tables
