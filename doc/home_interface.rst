@@ -244,8 +244,9 @@ of any agent, so it keeps the host's flow-control obligation of the cache specif
   (36 in the default configuration), while a flit waits for the data-buffer slot
   allocation, for a data-buffer write port or for room toward the directory and the
   tables, which the agents share in turn. These waits depend on no message of any agent.
-  The first flit of a write-back or of a snoop response with data always waits one cycle
-  while its slots are taken.
+  The first flit of a write-back or of a snoop response with data is taken into a register,
+  and the wait for its slots shows under the second flit, which waits one cycle more than
+  the bound while the slots are taken (4 · ``AGENTS`` + 1 cycles in all).
 * ``axi_r_ready`` and ``axi_b_ready`` are low only during reset and initialization and,
   for a few cycles, while earlier errors are being recorded. Room for every requested R
   beat is reserved before its AR.
