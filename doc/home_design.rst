@@ -553,12 +553,17 @@ Snoops of sharers and of evictions have no payer, because their responses carry 
 for a grant and their slots are freed by the memory write. Their reservations are counted
 per snooped agent instead. A snoop is reserved when every payer stays within its minimum
 and the snooped agent's unpaid reservations stay within four sectors, or when the free
-slots not reserved, less the snoop, cover what all agents are owed plus 21. The flags that
-decide this are registered, and a reservation, the slots of a read and a freed slot reach
-the counts a cycle late. A snoop that shares a payer or the snooped agent's unpaid room with
-the snoop reserved in the cycle before therefore takes only the shared room, whose margin of
-21 covers two reads (8), the reservation of the cycle before (4) and the slots that come
-back to their agents meanwhile (9). A snoop that gets no
+slots not reserved, less the snoop, cover what all agents are owed plus 26. The flags that
+decide this are registered, and a reservation, a settled snoop and the slots of a read reach
+the counts a cycle late. The owner of a freed or claimed slot is read from the slot owner
+table in a cycle of its own, so the slot reaches its owner's count two cycles late. A snoop
+that shares a payer or the snooped agent's unpaid room with the snoop reserved in the cycle
+before therefore takes only the shared room, whose margin of 26 covers two reads (8), the
+reservation of the cycle before (4) and the slots that come back to their agents meanwhile
+(14, which are the four sectors of a settled snoop and two cycles of four claimed sectors
+and a freed slot). Each agent's shortfall below its minimum is registered with its count, so that
+the flags take only the pending read and the read charged in the cycle before off it. A
+snoop that gets no
 reservation is given back to its entry: its id is freed, the entry offers its sectors again,
 and the channel register is free for the next snoop of another payer. The entries offer a
 paid sector only while its payer has room for four more sectors, so given-back snoops are

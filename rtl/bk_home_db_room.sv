@@ -57,19 +57,20 @@ module bk_home_db_room
 );
 
   localparam int unsigned SLOTS = CFG.db_slots;
-  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
-  localparam int unsigned TABLE = 2 ** SLOT_IDX_W;
   localparam int unsigned SHARES = SLOTS / (4 * AGENTS * BKH_SECTORS);
   localparam int unsigned AGENT_MIN = 2 * BKH_SECTORS * ((SHARES > 1) ? SHARES : 1);
   // The flags are registered, so the read picked in the cycle before they apply is not yet
   // counted. Room is therefore kept for it as well as for the read they admit.
   localparam int unsigned MARGIN = 2 * BKH_SECTORS;
   // The snoop flags also leave room for the reservation of the cycle they are made in and for
-  // the slots that come back to their agents in that cycle, which the count of what is owed
-  // has not yet seen.
-  localparam int unsigned RETURNS = 2 * BKH_SECTORS + 1;
+  // the slots that come back to their agents meanwhile, which the count of what is owed has
+  // not yet seen: a settled snoop's sectors, and two cycles of claimed and freed slots.
+  localparam int unsigned RETURNS = BKH_SECTORS + 2 * (BKH_SECTORS + 1);
   localparam int unsigned SNOOP_MARGIN = MARGIN + BKH_SECTORS + RETURNS;
   localparam int unsigned STEP_W = $clog2(CFG.snoops * BKH_SECTORS + 1);
+  localparam int unsigned SHORT_W = $clog2(AGENT_MIN + 1);
+  localparam int unsigned TAKEN_W = $clog2(2 * BKH_SECTORS + 1);
+  localparam int unsigned OWED_W = $clog2(AGENTS * AGENT_MIN + 1);
   // flags indexed by a count of sectors, the counts past four never set
   localparam int unsigned STEPS = 8;
 
@@ -103,24 +104,28 @@ module bk_home_db_room
   logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] claim_slot_q;
   logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_agent_q;
 
-  logic [      TABLE-1:0]                  owned;
-  logic [      TABLE-1:0][BKH_AGENT_W-1:0] owner;
+  logic [      SLOTS-1:0]                  owned;
+  logic [      SLOTS-1:0][BKH_AGENT_W-1:0] owner;
+  logic [      SLOTS-1:0]                  owner_write;
+  logic [      SLOTS-1:0][BKH_AGENT_W-1:0] owner_value;
   logic                                    free_owned;
   logic [BKH_AGENT_W-1:0]                  free_owner;
   logic [BKH_SECTORS-1:0]                  claim_owned;
   logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_owner;
+  logic [     AGENTS-1:0][            2:0] returned;
+  logic [     AGENTS-1:0][            2:0] returned_q;
 
   logic [     AGENTS-1:0][    COUNT_W-1:0] used;
   logic [     AGENTS-1:0][    COUNT_W-1:0] used_next;
-  logic [     AGENTS-1:0][    COUNT_W-1:0] used_ahead;
   logic [     AGENTS-1:0][     STEP_W-1:0] channel;
   logic [     AGENTS-1:0][     STEP_W-1:0] channel_next;
   logic [    COUNT_W-1:0]                  pending_count;
-  logic [    COUNT_W-1:0]                  spare_ahead;
   logic [     AGENTS-1:0][            4:0] gained;
   logic [     AGENTS-1:0][            3:0] lost;
-  logic [     AGENTS-1:0][    COUNT_W-1:0] deficit;
-  logic [    COUNT_W-1:0]                  owed;
+  logic [     AGENTS-1:0][    TAKEN_W-1:0] taken;
+  logic [     AGENTS-1:0][    SHORT_W-1:0] deficit_q;
+  logic [     OWED_W-1:0]                  owed;
+  logic [    COUNT_W-1:0]                  owed_ahead;
   logic [     AGENTS-1:0]                  room_next;
 
   // registered snoop admission: own room per agent and count, channel room, shared room
@@ -129,13 +134,58 @@ module bk_home_db_room
   logic [      STEPS-1:0]                  shared_ok;
 
   // owners of the freed slot and of the claimed slots
-  assign free_owned = free_q && owned[SLOT_IDX_W'(free_slot_q)];
-  assign free_owner = owner[SLOT_IDX_W'(free_slot_q)];
-
   always_comb begin
-    for (int s = 0; s < BKH_SECTORS; s++) begin
-      claim_owned[s] = claim_q[s] && owned[SLOT_IDX_W'(claim_slot_q[s])];
-      claim_owner[s] = owner[SLOT_IDX_W'(claim_slot_q[s])];
+    free_owned  = 1'b0;
+    free_owner  = '0;
+    claim_owned = '0;
+    claim_owner = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (32'(free_slot_q) == i) begin
+        free_owned = free_owned | (free_q && owned[i]);
+        free_owner = free_owner | owner[i];
+      end
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        if (32'(claim_slot_q[s]) == i) begin
+          claim_owned[s] = claim_owned[s] | (claim_q[s] && owned[i]);
+          claim_owner[s] = claim_owner[s] | owner[i];
+        end
+      end
+    end
+  end
+
+  // Every slot is written by at most one port in a cycle, so the ports are merged without
+  // priority.
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      owner_write[i] = 1'b0;
+      owner_value[i] = '0;
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        if (charge_q && charge_mask_q[s] && (32'(charge_slot_q[s]) == i)) begin
+          owner_write[i] = 1'b1;
+          owner_value[i] = owner_value[i] | charge_agent_q[s];
+        end
+        if (settle_q && settle_mask_q[s] && settle_paid_q[s] && settle_data_q[s] &&
+            (32'(settle_slot_q[s]) == i)) begin
+          owner_write[i] = 1'b1;
+          owner_value[i] = owner_value[i] | settle_payer_q[s];
+        end
+        if (claim_q[s] && (32'(claim_slot_q[s]) == i)) begin
+          owner_write[i] = 1'b1;
+          owner_value[i] = owner_value[i] | claim_agent_q[s];
+        end
+      end
+    end
+  end
+
+  // The owner table is read a cycle before the count, so that its wide selects stay off the
+  // path into the room flags. The slots therefore return to their owners a cycle late.
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      returned[a] = '0;
+      if (free_owned && (32'(free_owner) == a)) returned[a] = returned[a] + 3'd1;
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        if (claim_owned[s] && (32'(claim_owner[s]) == a)) returned[a] = returned[a] + 3'd1;
+      end
     end
   end
 
@@ -143,19 +193,17 @@ module bk_home_db_room
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
       gained[a] = '0;
-      lost[a]   = '0;
+      lost[a]   = 4'(returned_q[a]);
       for (int s = 0; s < BKH_SECTORS; s++) begin
         if (charge_q && charge_mask_q[s] && (32'(charge_agent_q[s]) == a))
           gained[a] = gained[a] + 5'd1;
         if (reserve_q && reserve_mask_q[s] && reserve_paid_q[s] && (32'(reserve_payer_q[s]) == a))
           gained[a] = gained[a] + 5'd1;
         if (claim_q[s] && (32'(claim_agent_q[s]) == a)) gained[a] = gained[a] + 5'd1;
-        if (claim_owned[s] && (32'(claim_owner[s]) == a)) lost[a] = lost[a] + 4'd1;
         if (settle_q && settle_mask_q[s] && settle_paid_q[s] && !settle_data_q[s] &&
             (32'(settle_payer_q[s]) == a))
           lost[a] = lost[a] + 4'd1;
       end
-      if (free_owned && (32'(free_owner) == a)) lost[a] = lost[a] + 4'd1;
       used_next[a] = used[a] + COUNT_W'(gained[a]) - COUNT_W'(lost[a]);
     end
   end
@@ -173,32 +221,30 @@ module bk_home_db_room
     end
   end
 
-  // pending read counted as taken
+  // The pending read and the one charged in the cycle before count as taken. What every
+  // agent is owed comes from the registered shortfalls alone, which leaves these two reads
+  // counted against the free slots but not yet against their agents' shortfalls. The flags
+  // therefore err on the safe side by up to their eight sectors.
   always_comb begin
     pending_count = pending ? COUNT_W'(bkh_popcount4(charge_mask)) : '0;
-    spare_ahead   = (spare > pending_count) ? spare - pending_count : '0;
+    owed = '0;
     for (int a = 0; a < AGENTS; a++) begin
-      used_ahead[a] = used[a];
+      taken[a] = '0;
       for (int s = 0; s < BKH_SECTORS; s++) begin
-        if (pending && charge_mask[s] && (32'(charge_agent[s]) == a))
-          used_ahead[a] = used_ahead[a] + 1'b1;
+        if (pending && charge_mask[s] && (32'(charge_agent[s]) == a)) taken[a] = taken[a] + 1'b1;
         if (charge_q && charge_mask_q[s] && (32'(charge_agent_q[s]) == a))
-          used_ahead[a] = used_ahead[a] + 1'b1;
+          taken[a] = taken[a] + 1'b1;
       end
+      owed = owed + OWED_W'(deficit_q[a]);
     end
+    owed_ahead = pending_count + COUNT_W'(owed);
   end
 
   // An agent reads within its own minimum, or beyond it only while the spare slots still
   // cover what every agent is owed, so that held grants never take another agent's minimum.
   always_comb begin
-    owed = '0;
     for (int a = 0; a < AGENTS; a++) begin
-      deficit[a] = (used_ahead[a] < COUNT_W'(AGENT_MIN)) ? COUNT_W'(AGENT_MIN) - used_ahead[a] : '0;
-      owed = owed + deficit[a];
-    end
-    for (int a = 0; a < AGENTS; a++) begin
-      room_next[a] = (used_ahead[a] + COUNT_W'(MARGIN) <= COUNT_W'(AGENT_MIN))
-          || (spare_ahead >= owed + COUNT_W'(MARGIN));
+      room_next[a] = (32'(taken[a]) + MARGIN <= 32'(deficit_q[a])) || (spare >= owed_ahead + COUNT_W'(MARGIN));
     end
   end
 
@@ -269,6 +315,8 @@ module bk_home_db_room
       claim_agent_q <= '0;
       owned <= '0;
       owner <= '0;
+      returned_q <= '0;
+      for (int a = 0; a < AGENTS; a++) deficit_q[a] <= SHORT_W'(AGENT_MIN);
       used <= '0;
       channel <= '0;
       read_room <= '0;
@@ -298,26 +346,24 @@ module bk_home_db_room
       claim_agent_q <= claim_agent;
       free_q <= slot_free_valid;
       free_slot_q <= slot_free;
-      if (free_q) owned[SLOT_IDX_W'(free_slot_q)] <= 1'b0;
-      for (int s = 0; s < BKH_SECTORS; s++) begin
-        if (charge_q && charge_mask_q[s]) begin
-          owned[SLOT_IDX_W'(charge_slot_q[s])] <= 1'b1;
-          owner[SLOT_IDX_W'(charge_slot_q[s])] <= charge_agent_q[s];
-        end
-        if (settle_q && settle_mask_q[s] && settle_paid_q[s] && settle_data_q[s]) begin
-          owned[SLOT_IDX_W'(settle_slot_q[s])] <= 1'b1;
-          owner[SLOT_IDX_W'(settle_slot_q[s])] <= settle_payer_q[s];
-        end
-        if (claim_q[s]) begin
-          owned[SLOT_IDX_W'(claim_slot_q[s])] <= 1'b1;
-          owner[SLOT_IDX_W'(claim_slot_q[s])] <= claim_agent_q[s];
+      for (int i = 0; i < SLOTS; i++) begin
+        if (owner_write[i]) begin
+          owned[i] <= 1'b1;
+          owner[i] <= owner_value[i];
+        end else if (free_q && (32'(free_slot_q) == i)) begin
+          owned[i] <= 1'b0;
         end
       end
+      returned_q <= returned;
       used <= used_next;
-      channel <= channel_next;
+      for (int a = 0; a < AGENTS; a++) begin
+        deficit_q[a] <= (used_next[a] < COUNT_W'(AGENT_MIN)) ?
+            SHORT_W'(COUNT_W'(AGENT_MIN) - used_next[a]) : '0;
+      end
+      channel   <= channel_next;
       read_room <= room_next;
       for (int n = 0; n < STEPS; n++) begin
-        shared_ok[n] <= (n <= BKH_SECTORS) && (spare_ahead >= owed + COUNT_W'(SNOOP_MARGIN + n));
+        shared_ok[n] <= (n <= BKH_SECTORS) && (spare >= owed_ahead + COUNT_W'(SNOOP_MARGIN + n));
         for (int a = 0; a < AGENTS; a++) begin
           own_ok[a][n] <= (n == 0) ||
               ((n <= BKH_SECTORS) && (used_next[a] + COUNT_W'(n) <= COUNT_W'(AGENT_MIN)));
@@ -326,7 +372,7 @@ module bk_home_db_room
       end
       for (int a = 0; a < AGENTS; a++) begin
         snoop_room[a] <= (used_next[a] + COUNT_W'(BKH_SECTORS) <= COUNT_W'(AGENT_MIN)) ||
-            (spare_ahead >= owed + COUNT_W'(SNOOP_MARGIN + BKH_SECTORS));
+            (spare >= owed_ahead + COUNT_W'(SNOOP_MARGIN + BKH_SECTORS));
       end
     end
   end
@@ -363,7 +409,41 @@ module bk_home_db_room
     )) : 0));
     a_channel_within :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(channel[a]) <= CFG.snoops * BKH_SECTORS);
+    a_deficit_follows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(deficit_q[a]) == ((32'(used[a]) < AGENT_MIN) ? AGENT_MIN - 32'(used[a]) : 0));
   end
+
+  // the room that the counts hold in reservations never exceeds the buffer
+  int unsigned reserved_total;
+
+  always_comb begin
+    reserved_total = 0;
+    for (int a = 0; a < AGENTS; a++) reserved_total = reserved_total + 32'(channel[a]);
+  end
+
+  // at most one port writes a slot's owner in a cycle
+  logic [SLOTS-1:0] owner_clash;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      int unsigned writers;
+      writers = 0;
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        if (charge_q && charge_mask_q[s] && (32'(charge_slot_q[s]) == i)) writers++;
+        if (settle_q && settle_mask_q[s] && settle_paid_q[s] && settle_data_q[s] &&
+            (32'(settle_slot_q[s]) == i))
+          writers++;
+        if (claim_q[s] && (32'(claim_slot_q[s]) == i)) writers++;
+      end
+      owner_clash[i] = writers > 1;
+    end
+  end
+
+  a_owner_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_clash == '0);
+  a_reserved_within :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_total <= SLOTS);
   a_reserve_agent :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_take |-> 32'(reserve_agent) < AGENTS);
 `endif
