@@ -85,12 +85,22 @@ module bk_home_db
   localparam int unsigned PUSHES = BKH_SECTORS + 1;
   localparam int unsigned HALF_BITS = BKH_SECTOR_BITS / 2;
   localparam int unsigned PAYER_W = BKH_SECTORS * BKH_AGENT_W;
+  // sizes that the room checks compare, enough for a reservation and both allocations
+  localparam int unsigned LOOK = 2 ** $clog2(3 * BKH_SECTORS + 1);
 
   logic [     BKH_SLOT_W-1:0] ring            [  RING];
   logic [     SLOT_IDX_W-1:0] head;
   logic [     SLOT_IDX_W-1:0] tail;
   logic [        COUNT_W-1:0] free_count;
   logic [        COUNT_W-1:0] reserved;
+  logic [                2:0] outcome;
+  logic [     SLOT_IDX_W-1:0] head_by         [     4];
+  logic [        COUNT_W-1:0] free_by         [     4];
+  logic [        COUNT_W-1:0] reserved_by     [     8];
+  logic [        COUNT_W-1:0] spare_by        [     8];
+  logic [           LOOK-1:0] spare_covers;
+  logic [           LOOK-1:0] released_covers;
+  logic [                2:0] reserve_taken;
   logic [        COUNT_W-1:0] spare;
   logic                       in_first;
 
@@ -98,7 +108,6 @@ module bk_home_db
   logic [        COUNT_W-1:0] mem_need;
   logic [        COUNT_W-1:0] in_need;
   logic [        COUNT_W-1:0] in_release;
-  logic [        COUNT_W-1:0] after_reserve;
   logic                       mem_grant;
   logic                       in_grant;
   logic [                3:0] mem_base;
@@ -137,7 +146,6 @@ module bk_home_db
     for (int k = 0; k < POPS; k++) pop_list[k] = ring[SLOT_IDX_W'(head+SLOT_IDX_W'(k))];
   end
 
-  assign spare = free_count - reserved;
   assign mem_need = mem_alloc_valid ? COUNT_W'(bkh_popcount4(mem_alloc_mask)) : '0;
   assign in_need = in_alloc_valid ? COUNT_W'(bkh_popcount4(in_alloc_mask)) : '0;
   assign in_release = (COUNT_W'(in_alloc_release) < reserved) ? COUNT_W'(in_alloc_release) : reserved;
@@ -173,13 +181,43 @@ module bk_home_db
     reserve_need = COUNT_W'(bkh_popcount4(reserve_mask));
   end
 
+  // The spare count is a register, and the room checks compare it with every size at once,
+  // so that the late sizes of the picked snoop and of the allocations only select a result.
+  always_comb begin
+    for (int k = 0; k < LOOK; k++) begin
+      spare_covers[k] = spare >= COUNT_W'(k);
+      released_covers[k] = spare + in_release >= COUNT_W'(k);
+    end
+  end
+
   // the allocations leave room for the picked snoop before its room is known, which keeps the
   // room check off their path and only holds them back in a cycle of refusal
-  assign reserve_fit = reserve_any && (reserve_need <= spare);
+  assign reserve_fit = reserve_any && spare_covers[4'(reserve_need)];
+  assign reserve_taken = reserve_fit ? 3'(reserve_need) : 3'd0;
   assign reserve_room = (reserve_pick & offer_room) != '0;
   assign reserve_grant = reserve_fit && reserve_room;
-  assign after_reserve = reserve_fit ? spare - reserve_need : spare;
   assign snoop_open = held | (reserve_grant ? reserve_pick : '0);
+
+  // The counts are worked out for each outcome of the two allocations and of the
+  // reservation, and the late grants only choose among them.
+  always_comb begin
+    for (int choice = 0; choice < 8; choice++) begin
+      logic [COUNT_W-1:0] taken;
+      logic [COUNT_W-1:0] given;
+      logic [COUNT_W-1:0] booked;
+      taken  = (choice[0] ? mem_need : '0) + (choice[1] ? in_need : '0);
+      given  = choice[1] ? in_release : '0;
+      booked = choice[2] ? reserve_need : '0;
+      if (choice < 4) begin
+        head_by[choice] = head + SLOT_IDX_W'(taken);
+        free_by[choice] = free_count + COUNT_W'(pushed) - taken;
+      end
+      reserved_by[choice] = reserved - given + booked;
+      spare_by[choice] = spare + COUNT_W'(pushed) - taken + given - booked;
+    end
+  end
+
+  assign outcome = {reserve_grant, in_grant, mem_grant};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) snoop_cancel <= '0;
@@ -191,13 +229,15 @@ module bk_home_db
     mem_grant = 1'b0;
     in_grant  = 1'b0;
     if (in_first) begin
-      in_grant = in_alloc_valid && (in_need <= after_reserve + in_release);
-      mem_grant = mem_alloc_valid
-          && (mem_need <= (in_grant ? after_reserve + in_release - in_need : after_reserve));
+      in_grant = in_alloc_valid && released_covers[4'(in_need)+4'(reserve_taken)];
+      mem_grant = mem_alloc_valid && (in_grant ?
+          released_covers[4'(mem_need)+4'(in_need)+4'(reserve_taken)] :
+          spare_covers[4'(mem_need)+4'(reserve_taken)]);
     end else begin
-      mem_grant = mem_alloc_valid && (mem_need <= after_reserve);
-      in_grant  = in_alloc_valid
-          && (in_need <= (mem_grant ? after_reserve - mem_need : after_reserve) + in_release);
+      mem_grant = mem_alloc_valid && spare_covers[4'(mem_need)+4'(reserve_taken)];
+      in_grant  = in_alloc_valid && (mem_grant ?
+          released_covers[4'(in_need)+4'(mem_need)+4'(reserve_taken)] :
+          released_covers[4'(in_need)+4'(reserve_taken)]);
     end
   end
 
@@ -246,16 +286,18 @@ module bk_home_db
       tail <= SLOT_IDX_W'(SLOTS);
       free_count <= COUNT_W'(SLOTS);
       reserved <= '0;
+      spare <= COUNT_W'(SLOTS);
       held <= '0;
       in_first <= 1'b0;
     end else begin
       for (int k = 0; k < PUSHES; k++) begin
         if (4'(k) < pushed) ring[SLOT_IDX_W'(tail+SLOT_IDX_W'(k))] <= push_list[k];
       end
-      head <= head + SLOT_IDX_W'(popped);
+      head <= head_by[outcome[1:0]];
       tail <= tail + SLOT_IDX_W'(pushed);
-      free_count <= free_count - COUNT_W'(popped) + COUNT_W'(pushed);
-      reserved <= reserved + (reserve_grant ? reserve_need : '0) - (in_grant ? in_release : '0);
+      free_count <= free_by[outcome[1:0]];
+      reserved <= reserved_by[outcome];
+      spare <= spare_by[outcome];
       held <= snoop_open & ~snoop_sent;
       if (in_alloc_valid && !in_grant) in_first <= 1'b1;
       else if (in_grant) in_first <= 1'b0;
@@ -428,6 +470,8 @@ module bk_home_db
   assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_taken) == 32'(popped));
   a_free_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_given) == 32'(pushed));
+  a_spare_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) spare == free_count - reserved);
   a_reserve_covered :
   assert property (@(posedge clk) disable iff (!rst_n) reserved <= free_count);
   a_snoop_sent_reserved :

@@ -82,15 +82,17 @@ module bk_home_db_room
   logic [BKH_SECTORS-1:0]                  charge_mask_q;
   logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] charge_slot_q;
   logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] charge_agent_q;
+  logic [     AGENTS-1:0][            2:0] charge_count_q;
+  logic [     AGENTS-1:0][            2:0] charge_count;
 
   logic                                    free_q;
   logic [ BKH_SLOT_W-1:0]                  free_slot_q;
 
   logic                                    reserve_q;
-  logic [BKH_SECTORS-1:0]                  reserve_mask_q;
-  logic [BKH_SECTORS-1:0]                  reserve_paid_q;
-  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] reserve_payer_q;
+  logic [     AGENTS-1:0][            2:0] reserve_paid_q;
+  logic [            2:0]                  reserve_unpaid_q;
   logic [BKH_AGENT_W-1:0]                  reserve_agent_q;
+  logic [     AGENTS-1:0][            2:0] reserve_paid_count;
 
   logic                                    settle_q;
   logic [BKH_SECTORS-1:0]                  settle_mask_q;
@@ -189,16 +191,28 @@ module bk_home_db_room
     end
   end
 
+  // sectors per agent of the read offered and of the snoop reserved, counted before their
+  // registers
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      charge_count[a] = '0;
+      reserve_paid_count[a] = '0;
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        if (charge_mask[s] && (32'(charge_agent[s]) == a)) charge_count[a] = charge_count[a] + 3'd1;
+        if (reserve_mask[s] && reserve_paid[s] && (32'(reserve_payer[s]) == a))
+          reserve_paid_count[a] = reserve_paid_count[a] + 3'd1;
+      end
+    end
+  end
+
   // slots and promises held for each agent's grants
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
       gained[a] = '0;
       lost[a]   = 4'(returned_q[a]);
+      if (charge_q) gained[a] = gained[a] + 5'(charge_count_q[a]);
+      if (reserve_q) gained[a] = gained[a] + 5'(reserve_paid_q[a]);
       for (int s = 0; s < BKH_SECTORS; s++) begin
-        if (charge_q && charge_mask_q[s] && (32'(charge_agent_q[s]) == a))
-          gained[a] = gained[a] + 5'd1;
-        if (reserve_q && reserve_mask_q[s] && reserve_paid_q[s] && (32'(reserve_payer_q[s]) == a))
-          gained[a] = gained[a] + 5'd1;
         if (claim_q[s] && (32'(claim_agent_q[s]) == a)) gained[a] = gained[a] + 5'd1;
         if (settle_q && settle_mask_q[s] && settle_paid_q[s] && !settle_data_q[s] &&
             (32'(settle_payer_q[s]) == a))
@@ -213,9 +227,7 @@ module bk_home_db_room
     for (int a = 0; a < AGENTS; a++) begin
       channel_next[a] = channel[a];
       if (reserve_q && (32'(reserve_agent_q) == a))
-        channel_next[a] = channel_next[a] + STEP_W'(bkh_popcount4(
-          reserve_mask_q & ~reserve_paid_q
-        ));
+        channel_next[a] = channel_next[a] + STEP_W'(reserve_unpaid_q);
       if (settle_q && (32'(settle_agent_q) == a))
         channel_next[a] = channel_next[a] - STEP_W'(bkh_popcount4(settle_mask_q & ~settle_paid_q));
     end
@@ -230,11 +242,8 @@ module bk_home_db_room
     owed = '0;
     for (int a = 0; a < AGENTS; a++) begin
       taken[a] = '0;
-      for (int s = 0; s < BKH_SECTORS; s++) begin
-        if (pending && charge_mask[s] && (32'(charge_agent[s]) == a)) taken[a] = taken[a] + 1'b1;
-        if (charge_q && charge_mask_q[s] && (32'(charge_agent_q[s]) == a))
-          taken[a] = taken[a] + 1'b1;
-      end
+      if (pending) taken[a] = TAKEN_W'(charge_count[a]);
+      if (charge_q) taken[a] = taken[a] + TAKEN_W'(charge_count_q[a]);
       owed = owed + OWED_W'(deficit_q[a]);
     end
     owed_ahead = pending_count + COUNT_W'(owed);
@@ -277,14 +286,10 @@ module bk_home_db_room
       for (int a = 0; a < AGENTS; a++) begin
         if (!own_ok[a][paid_count[a]]) paid_fits = 1'b0;
       end
-      clash = reserve_q && (unpaid_count != '0) && ((reserve_mask_q & ~reserve_paid_q) != '0) &&
+      clash = reserve_q && (unpaid_count != '0) && (reserve_unpaid_q != '0) &&
           (32'(reserve_agent_q) == c);
-      for (int s = 0; s < BKH_SECTORS; s++) begin
-        for (int t = 0; t < BKH_SECTORS; t++) begin
-          if (reserve_q && offer_mask[c][s] && offer_paid[c][s] && reserve_mask_q[t] &&
-              reserve_paid_q[t] && (offer_payer[c][s] == reserve_payer_q[t]))
-            clash = 1'b1;
-        end
+      for (int a = 0; a < AGENTS; a++) begin
+        if (reserve_q && (paid_count[a] != '0) && (reserve_paid_q[a] != '0)) clash = 1'b1;
       end
       offer_room[c] = (paid_fits && channel_ok[c][unpaid_count] && !clash) || shared_ok[need];
     end
@@ -296,12 +301,12 @@ module bk_home_db_room
       charge_mask_q <= '0;
       charge_slot_q <= '0;
       charge_agent_q <= '0;
+      charge_count_q <= '0;
       free_q <= 1'b0;
       free_slot_q <= '0;
       reserve_q <= 1'b0;
-      reserve_mask_q <= '0;
       reserve_paid_q <= '0;
-      reserve_payer_q <= '0;
+      reserve_unpaid_q <= '0;
       reserve_agent_q <= '0;
       settle_q <= 1'b0;
       settle_mask_q <= '0;
@@ -329,10 +334,10 @@ module bk_home_db_room
       charge_mask_q <= charge_mask;
       charge_slot_q <= charge_slot;
       charge_agent_q <= charge_agent;
+      charge_count_q <= charge_count;
       reserve_q <= reserve_take;
-      reserve_mask_q <= reserve_mask;
-      reserve_paid_q <= reserve_paid;
-      reserve_payer_q <= reserve_payer;
+      reserve_paid_q <= reserve_paid_count;
+      reserve_unpaid_q <= 3'(bkh_popcount4(reserve_mask & ~reserve_paid));
       reserve_agent_q <= reserve_agent;
       settle_q <= settle_valid;
       settle_mask_q <= settle_mask;
@@ -404,9 +409,8 @@ module bk_home_db_room
         settle_q && (32'(settle_agent_q) == a) |->
         32'(bkh_popcount4(
         settle_mask_q & ~settle_paid_q
-    )) <= 32'(channel[a]) + ((reserve_q && (32'(reserve_agent_q) == a)) ? 32'(bkh_popcount4(
-        reserve_mask_q & ~reserve_paid_q
-    )) : 0));
+    )) <=
+        32'(channel[a]) + ((reserve_q && (32'(reserve_agent_q) == a)) ? 32'(reserve_unpaid_q) : 0));
     a_channel_within :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(channel[a]) <= CFG.snoops * BKH_SECTORS);
     a_deficit_follows :
