@@ -71,6 +71,9 @@ module bk_home_db_room
   localparam int unsigned SHORT_W = $clog2(AGENT_MIN + 1);
   localparam int unsigned TAKEN_W = $clog2(2 * BKH_SECTORS + 1);
   localparam int unsigned OWED_W = $clog2(AGENTS * AGENT_MIN + 1);
+  // headroom is kept down to this far past the minimum, more than an agent gives back in a cycle
+  localparam int unsigned FLOOR = 16;
+  localparam int unsigned ROOM_W = $clog2(AGENT_MIN + FLOOR + 1) + 1;
   // flags indexed by a count of sectors, the counts past four never set
   localparam int unsigned STEPS = 8;
 
@@ -119,6 +122,8 @@ module bk_home_db_room
 
   logic [     AGENTS-1:0][    COUNT_W-1:0] used;
   logic [     AGENTS-1:0][    COUNT_W-1:0] used_next;
+  logic [     AGENTS-1:0][     ROOM_W-1:0] room_left;
+  logic [     AGENTS-1:0][     ROOM_W-1:0] room_needed;
   logic [     AGENTS-1:0][     STEP_W-1:0] channel;
   logic [     AGENTS-1:0][     STEP_W-1:0] channel_next;
   logic [    COUNT_W-1:0]                  pending_count;
@@ -219,6 +224,17 @@ module bk_home_db_room
           lost[a] = lost[a] + 4'd1;
       end
       used_next[a] = used[a] + COUNT_W'(gained[a]) - COUNT_W'(lost[a]);
+    end
+  end
+
+  // The flags compare the small changes of the cycle with the headroom that the registered
+  // count leaves, instead of waiting for the new count.
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      room_left[a] = ROOM_W'(lost[a]);
+      if (32'(used[a]) < AGENT_MIN + FLOOR)
+        room_left[a] = room_left[a] + ROOM_W'(AGENT_MIN + FLOOR) - ROOM_W'(used[a]);
+      room_needed[a] = ROOM_W'(gained[a]) + ROOM_W'(FLOOR);
     end
   end
 
@@ -362,8 +378,8 @@ module bk_home_db_room
       returned_q <= returned;
       used <= used_next;
       for (int a = 0; a < AGENTS; a++) begin
-        deficit_q[a] <= (used_next[a] < COUNT_W'(AGENT_MIN)) ?
-            SHORT_W'(COUNT_W'(AGENT_MIN) - used_next[a]) : '0;
+        deficit_q[a] <= (room_left[a] > room_needed[a]) ?
+            SHORT_W'(room_left[a] - room_needed[a]) : '0;
       end
       channel   <= channel_next;
       read_room <= room_next;
@@ -371,12 +387,12 @@ module bk_home_db_room
         shared_ok[n] <= (n <= BKH_SECTORS) && (spare >= owed_ahead + COUNT_W'(SNOOP_MARGIN + n));
         for (int a = 0; a < AGENTS; a++) begin
           own_ok[a][n] <= (n == 0) ||
-              ((n <= BKH_SECTORS) && (used_next[a] + COUNT_W'(n) <= COUNT_W'(AGENT_MIN)));
+              ((n <= BKH_SECTORS) && (room_needed[a] + ROOM_W'(n) <= room_left[a]));
           channel_ok[a][n] <= (n == 0) || (32'(channel_next[a]) + n <= BKH_SECTORS);
         end
       end
       for (int a = 0; a < AGENTS; a++) begin
-        snoop_room[a] <= (used_next[a] + COUNT_W'(BKH_SECTORS) <= COUNT_W'(AGENT_MIN)) ||
+        snoop_room[a] <= (room_needed[a] + ROOM_W'(BKH_SECTORS) <= room_left[a]) ||
             (spare >= owed_ahead + COUNT_W'(SNOOP_MARGIN + BKH_SECTORS));
       end
     end
@@ -402,6 +418,8 @@ module bk_home_db_room
     assert property (@(posedge clk) disable iff (!rst_n) claim_valid[s] |-> 32'(claim_agent[s]) < AGENTS);
   end
   for (genvar a = 0; a < AGENTS; a++) begin : g_used
+    a_lost_above_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(lost[a]) < FLOOR);
     a_used_returned :
     assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(lost[a]) <= used[a] + COUNT_W'(gained[a]));
     a_channel_returned :
