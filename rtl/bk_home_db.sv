@@ -87,59 +87,64 @@ module bk_home_db
   localparam int unsigned PAYER_W = BKH_SECTORS * BKH_AGENT_W;
   // sizes that the room checks compare, enough for a reservation and both allocations
   localparam int unsigned LOOK = 2 ** $clog2(3 * BKH_SECTORS + 1);
+  localparam int unsigned SIZES = 2 ** $clog2(BKH_SECTORS + 1);
 
-  logic [     BKH_SLOT_W-1:0] ring            [  RING];
-  logic [     SLOT_IDX_W-1:0] head;
-  logic [     SLOT_IDX_W-1:0] tail;
-  logic [        COUNT_W-1:0] free_count;
-  logic [        COUNT_W-1:0] reserved;
-  logic [                2:0] outcome;
-  logic [     SLOT_IDX_W-1:0] head_by         [     4];
-  logic [        COUNT_W-1:0] free_by         [     4];
-  logic [        COUNT_W-1:0] reserved_by     [     8];
-  logic [        COUNT_W-1:0] spare_by        [     8];
-  logic [           LOOK-1:0] spare_covers;
-  logic [           LOOK-1:0] released_covers;
-  logic [                2:0] reserve_taken;
-  logic [        COUNT_W-1:0] spare;
-  logic                       in_first;
+  logic [     BKH_SLOT_W-1:0]      ring            [  RING];
+  logic [     SLOT_IDX_W-1:0]      head;
+  logic [     SLOT_IDX_W-1:0]      tail;
+  logic [        COUNT_W-1:0]      free_count;
+  logic [        COUNT_W-1:0]      reserved;
+  logic [                2:0]      outcome;
+  logic [     SLOT_IDX_W-1:0]      head_by         [     4];
+  logic [        COUNT_W-1:0]      free_by         [     4];
+  logic [        COUNT_W-1:0]      reserved_by     [     8];
+  logic [        COUNT_W-1:0]      spare_by        [     8];
+  logic [           LOOK-1:0]      spare_covers;
+  logic [           LOOK-1:0]      released_covers;
+  logic [                2:0]      reserve_taken;
+  logic [         AGENTS-1:0][2:0] offer_need;
+  logic [         AGENTS-1:0]      offer_fit;
+  logic [          SIZES-1:0]      mem_grant_by;
+  logic [          SIZES-1:0]      in_grant_by;
+  logic [        COUNT_W-1:0]      spare;
+  logic                            in_first;
 
-  logic [     BKH_SLOT_W-1:0] pop_list        [  POPS];
-  logic [        COUNT_W-1:0] mem_need;
-  logic [        COUNT_W-1:0] in_need;
-  logic [        COUNT_W-1:0] in_release;
-  logic                       mem_grant;
-  logic                       in_grant;
-  logic [                3:0] mem_base;
-  logic [                3:0] in_base;
-  logic [                3:0] popped;
+  logic [     BKH_SLOT_W-1:0]      pop_list        [  POPS];
+  logic [        COUNT_W-1:0]      mem_need;
+  logic [        COUNT_W-1:0]      in_need;
+  logic [        COUNT_W-1:0]      in_release;
+  logic                            mem_grant;
+  logic                            in_grant;
+  logic [                3:0]      mem_base;
+  logic [                3:0]      in_base;
+  logic [                3:0]      popped;
 
-  logic [         AGENTS-1:0] held;
-  logic [         AGENTS-1:0] reserve_request;
-  logic [         AGENTS-1:0] reserve_pick;
-  logic                       reserve_any;
-  logic [        COUNT_W-1:0] reserve_need;
-  logic [    BKH_SECTORS-1:0] reserve_mask;
-  logic [    BKH_SECTORS-1:0] reserve_paid;
-  logic [        PAYER_W-1:0] reserve_payer;
-  logic [    BKH_AGENT_W-1:0] reserve_agent;
-  logic                       reserve_room;
-  logic [         AGENTS-1:0] offer_room;
-  logic                       reserve_fit;
-  logic                       reserve_grant;
+  logic [         AGENTS-1:0]      held;
+  logic [         AGENTS-1:0]      reserve_request;
+  logic [         AGENTS-1:0]      reserve_pick;
+  logic                            reserve_any;
+  logic [        COUNT_W-1:0]      reserve_need;
+  logic [    BKH_SECTORS-1:0]      reserve_mask;
+  logic [    BKH_SECTORS-1:0]      reserve_paid;
+  logic [        PAYER_W-1:0]      reserve_payer;
+  logic [    BKH_AGENT_W-1:0]      reserve_agent;
+  logic                            reserve_room;
+  logic [         AGENTS-1:0]      offer_room;
+  logic                            reserve_fit;
+  logic                            reserve_grant;
 
-  logic [                3:0] pushed;
-  logic [     BKH_SLOT_W-1:0] push_list       [PUSHES];
-  logic [         PUSHES-1:0] push_valid;
-  logic [     BKH_SLOT_W-1:0] push_slot       [PUSHES];
+  logic [                3:0]      pushed;
+  logic [     BKH_SLOT_W-1:0]      push_list       [PUSHES];
+  logic [         PUSHES-1:0]      push_valid;
+  logic [     BKH_SLOT_W-1:0]      push_slot       [PUSHES];
 
-  logic                       read_wr_turn;
-  logic                       read_fire;
-  logic [                1:0] half_fire;
-  logic [          SLOTS-1:0] from_memory;
-  logic                       read_memory;
-  logic [BKH_SECTOR_BITS-1:0] memory_data;
-  logic [BKH_SECTOR_BITS-1:0] flit_data;
+  logic                            read_wr_turn;
+  logic                            read_fire;
+  logic [                1:0]      half_fire;
+  logic [          SLOTS-1:0]      from_memory;
+  logic                            read_memory;
+  logic [BKH_SECTOR_BITS-1:0]      memory_data;
+  logic [BKH_SECTOR_BITS-1:0]      flit_data;
 
   // free list, read ahead eight deep
   always_comb begin
@@ -165,20 +170,31 @@ module bk_home_db
       .take (reserve_any)
   );
 
+  // size and fit of every channel's snoop, ahead of the pick
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      offer_need[a] = 3'(bkh_popcount4(snoop_mask[a]));
+      offer_fit[a]  = spare_covers[4'(offer_need[a])];
+    end
+  end
+
   always_comb begin
     reserve_mask  = '0;
     reserve_paid  = '0;
     reserve_payer = '0;
     reserve_agent = '0;
+    reserve_need  = '0;
+    reserve_taken = '0;
     for (int a = 0; a < AGENTS; a++) begin
       if (reserve_pick[a]) begin
-        reserve_mask  = snoop_mask[a];
-        reserve_paid  = snoop_paid[a];
-        reserve_payer = snoop_payer[a];
-        reserve_agent = BKH_AGENT_W'(a);
+        reserve_mask  = reserve_mask | snoop_mask[a];
+        reserve_paid  = reserve_paid | snoop_paid[a];
+        reserve_payer = reserve_payer | snoop_payer[a];
+        reserve_agent = reserve_agent | BKH_AGENT_W'(a);
+        reserve_need  = reserve_need | COUNT_W'(offer_need[a]);
+        if (offer_fit[a]) reserve_taken = reserve_taken | offer_need[a];
       end
     end
-    reserve_need = COUNT_W'(bkh_popcount4(reserve_mask));
   end
 
   // The spare count is a register, and the room checks compare it with every size at once,
@@ -192,8 +208,7 @@ module bk_home_db
 
   // the allocations leave room for the picked snoop before its room is known, which keeps the
   // room check off their path and only holds them back in a cycle of refusal
-  assign reserve_fit = reserve_any && spare_covers[4'(reserve_need)];
-  assign reserve_taken = reserve_fit ? 3'(reserve_need) : 3'd0;
+  assign reserve_fit = (reserve_pick & offer_fit) != '0;
   assign reserve_room = (reserve_pick & offer_room) != '0;
   assign reserve_grant = reserve_fit && reserve_room;
   assign snoop_open = held | (reserve_grant ? reserve_pick : '0);
@@ -224,22 +239,26 @@ module bk_home_db
     else snoop_cancel <= (reserve_any && !reserve_grant) ? reserve_pick : '0;
   end
 
-  // both allocations may be served in one cycle; the one refused last time goes first
+  // Both allocations may be served in one cycle, and the one refused last time goes first.
+  // They are decided for every size that the picked snoop may take, and its size chooses.
   always_comb begin
-    mem_grant = 1'b0;
-    in_grant  = 1'b0;
-    if (in_first) begin
-      in_grant = in_alloc_valid && released_covers[4'(in_need)+4'(reserve_taken)];
-      mem_grant = mem_alloc_valid && (in_grant ?
-          released_covers[4'(mem_need)+4'(in_need)+4'(reserve_taken)] :
-          spare_covers[4'(mem_need)+4'(reserve_taken)]);
-    end else begin
-      mem_grant = mem_alloc_valid && spare_covers[4'(mem_need)+4'(reserve_taken)];
-      in_grant  = in_alloc_valid && (mem_grant ?
-          released_covers[4'(in_need)+4'(mem_need)+4'(reserve_taken)] :
-          released_covers[4'(in_need)+4'(reserve_taken)]);
+    for (int size = 0; size < SIZES; size++) begin
+      if (in_first) begin
+        in_grant_by[size] = in_alloc_valid && released_covers[4'(in_need)+4'(size)];
+        mem_grant_by[size] = mem_alloc_valid && (in_grant_by[size] ?
+            released_covers[4'(mem_need)+4'(in_need)+4'(size)] :
+            spare_covers[4'(mem_need)+4'(size)]);
+      end else begin
+        mem_grant_by[size] = mem_alloc_valid && spare_covers[4'(mem_need)+4'(size)];
+        in_grant_by[size] = in_alloc_valid && (mem_grant_by[size] ?
+            released_covers[4'(in_need)+4'(mem_need)+4'(size)] :
+            released_covers[4'(in_need)+4'(size)]);
+      end
     end
   end
+
+  assign mem_grant = mem_grant_by[reserve_taken];
+  assign in_grant = in_grant_by[reserve_taken];
 
   assign mem_base = in_first && in_grant ? 4'(in_need) : 4'd0;
   assign in_base = !in_first && mem_grant ? 4'(mem_need) : 4'd0;
