@@ -546,8 +546,12 @@ is more), less what it holds. An agent may start a read while it holds no more t
 minimum less 8, or while the free slots not reserved for snoops cover what all agents are
 owed plus 8. The read that waits in the memory unit counts as taken. The 8 leave room for
 the read being admitted and for the one picked in the cycle before, which the registered
-flags have not yet seen. With ``BKH_CFG_SMALL`` the minimums take all 24 slots, so each
-agent has at most one memory read in flight.
+flags have not yet seen. What all agents are owed is summed from each agent's shortfall
+below its minimum, which is registered with its count. The waiting read and the read
+charged in the cycle before are therefore taken off the free slots but not yet off their
+agents' shortfalls, which errs on the safe side by at most eight slots. With
+``BKH_CFG_SMALL`` the minimums take all 24 slots, so each agent has at most one memory read
+in flight.
 
 Snoops of sharers and of evictions have no payer, because their responses carry no data
 for a grant and their slots are freed by the memory write. Their reservations are counted
@@ -556,18 +560,15 @@ and the snooped agent's unpaid reservations stay within four sectors, or when th
 slots not reserved, less the snoop, cover what all agents are owed plus 26. The flags that
 decide this are registered, and a reservation, a settled snoop and the slots of a read reach
 the counts a cycle late. The owner of a freed or claimed slot is read from the slot owner
-table in a cycle of its own, so the slot reaches its owner's count two cycles late. A snoop
-that shares a payer or the snooped agent's unpaid room with the snoop reserved in the cycle
-before therefore takes only the shared room, whose margin of 26 covers two reads (8), the
-reservation of the cycle before (4) and the slots that come back to their agents meanwhile
-(14, which are the four sectors of a settled snoop and two cycles of four claimed sectors
-and a freed slot). Each agent's shortfall below its minimum is registered with its count, so that
-the flags take only the pending read and the read charged in the cycle before off it. A
-snoop that gets no
-reservation is given back to its entry: its id is freed, the entry offers its sectors again,
-and the channel register is free for the next snoop of another payer. The entries offer a
-paid sector only while its payer has room for four more sectors, so given-back snoops are
-rare.
+table in a cycle of its own, so such a slot reaches its owner's count two cycles late. A
+snoop that shares a payer or the snooped agent's unpaid room with the snoop reserved in the
+cycle before therefore takes only the shared room, whose margin of 26 covers two reads (8),
+the reservation of the cycle before (4) and the slots that come back to their agents
+meanwhile (14, which are the four sectors of a settled snoop and two cycles of four claimed
+sectors and a freed slot). A snoop that gets no reservation is given back to its entry: its
+id is freed, the entry offers its sectors again, and the channel register is free for the
+next snoop of another payer. The entries offer a paid sector only while its payer has room
+for four more sectors, so given-back snoops are rare.
 
 The tables offer a sector for a memory read only when its agent has room, so a read of an
 agent without room never waits in front of the others. Agents that hold their response

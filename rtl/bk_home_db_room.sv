@@ -107,6 +107,18 @@ module bk_home_db_room
 
   logic [BKH_SECTORS-1:0]                  claim_q;
   logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] claim_slot_q;
+
+  // The owner table takes its writes from copies of its own, so that the valids and slots
+  // that the counts read drive none of its entries.
+  (* dont_touch *)logic [BKH_SECTORS-1:0]                  charge_store_q;
+  (* dont_touch *)logic [BKH_SECTORS-1:0]                  settle_store_q;
+  (* dont_touch *)logic [BKH_SECTORS-1:0]                  claim_store_q;
+  (* dont_touch *)logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] claim_store_slot_q;
+  (* dont_touch *)logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] charge_store_agent_q;
+  (* dont_touch *)logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] settle_store_payer_q;
+  (* dont_touch *)logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_store_agent_q;
+  (* dont_touch *)logic                                    free_store_q;
+  (* dont_touch *)logic [ BKH_SLOT_W-1:0]                  free_store_slot_q;
   logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_agent_q;
 
   logic [      SLOTS-1:0]                  owned;
@@ -167,18 +179,17 @@ module bk_home_db_room
       owner_write[i] = 1'b0;
       owner_value[i] = '0;
       for (int s = 0; s < BKH_SECTORS; s++) begin
-        if (charge_q && charge_mask_q[s] && (32'(charge_slot_q[s]) == i)) begin
+        if (charge_store_q[s] && (32'(charge_slot_q[s]) == i)) begin
           owner_write[i] = 1'b1;
-          owner_value[i] = owner_value[i] | charge_agent_q[s];
+          owner_value[i] = owner_value[i] | charge_store_agent_q[s];
         end
-        if (settle_q && settle_mask_q[s] && settle_paid_q[s] && settle_data_q[s] &&
-            (32'(settle_slot_q[s]) == i)) begin
+        if (settle_store_q[s] && (32'(settle_slot_q[s]) == i)) begin
           owner_write[i] = 1'b1;
-          owner_value[i] = owner_value[i] | settle_payer_q[s];
+          owner_value[i] = owner_value[i] | settle_store_payer_q[s];
         end
-        if (claim_q[s] && (32'(claim_slot_q[s]) == i)) begin
+        if (claim_store_q[s] && (32'(claim_store_slot_q[s]) == i)) begin
           owner_write[i] = 1'b1;
-          owner_value[i] = owner_value[i] | claim_agent_q[s];
+          owner_value[i] = owner_value[i] | claim_store_agent_q[s];
         end
       end
     end
@@ -320,6 +331,15 @@ module bk_home_db_room
       charge_count_q <= '0;
       free_q <= 1'b0;
       free_slot_q <= '0;
+      charge_store_q <= '0;
+      settle_store_q <= '0;
+      claim_store_q <= '0;
+      claim_store_slot_q <= '0;
+      charge_store_agent_q <= '0;
+      settle_store_payer_q <= '0;
+      claim_store_agent_q <= '0;
+      free_store_q <= 1'b0;
+      free_store_slot_q <= '0;
       reserve_q <= 1'b0;
       reserve_paid_q <= '0;
       reserve_unpaid_q <= '0;
@@ -367,11 +387,20 @@ module bk_home_db_room
       claim_agent_q <= claim_agent;
       free_q <= slot_free_valid;
       free_slot_q <= slot_free;
+      charge_store_q <= charge_valid ? charge_mask : '0;
+      settle_store_q <= settle_valid ? settle_mask & settle_paid & settle_data : '0;
+      claim_store_q <= claim_valid;
+      claim_store_slot_q <= claim_slot;
+      charge_store_agent_q <= charge_agent;
+      settle_store_payer_q <= settle_payer;
+      claim_store_agent_q <= claim_agent;
+      free_store_q <= slot_free_valid;
+      free_store_slot_q <= slot_free;
       for (int i = 0; i < SLOTS; i++) begin
         if (owner_write[i]) begin
           owned[i] <= 1'b1;
           owner[i] <= owner_value[i];
-        end else if (free_q && (32'(free_slot_q) == i)) begin
+        end else if (free_store_q && (32'(free_store_slot_q) == i)) begin
           owned[i] <= 1'b0;
         end
       end
@@ -464,6 +493,14 @@ module bk_home_db_room
 
   a_owner_one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) owner_clash == '0);
+  a_store_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      charge_store_q == (charge_q ? charge_mask_q : '0) &&
+      settle_store_q == (settle_q ? settle_mask_q & settle_paid_q & settle_data_q : '0) &&
+      claim_store_q == claim_q && claim_store_slot_q == claim_slot_q &&
+      charge_store_agent_q == charge_agent_q && settle_store_payer_q == settle_payer_q &&
+      claim_store_agent_q == claim_agent_q &&
+      free_store_q == free_q && free_store_slot_q == free_slot_q);
   a_reserved_within :
   assert property (@(posedge clk) disable iff (!rst_n) reserved_total <= SLOTS);
   a_reserve_agent :
