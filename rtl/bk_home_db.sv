@@ -153,7 +153,8 @@ module bk_home_db
 
   assign mem_need = mem_alloc_valid ? COUNT_W'(bkh_popcount4(mem_alloc_mask)) : '0;
   assign in_need = in_alloc_valid ? COUNT_W'(bkh_popcount4(in_alloc_mask)) : '0;
-  assign in_release = (COUNT_W'(in_alloc_release) < reserved) ? COUNT_W'(in_alloc_release) : reserved;
+  assign in_release = ((reserved >= COUNT_W'(8)) || (in_alloc_release <= 3'(reserved))) ?
+      COUNT_W'(in_alloc_release) : reserved;
 
   // Snoop reservations, one agent a cycle, ahead of the allocations. A snoop refused for room
   // goes back to its entry, so that it never holds up its channel's snoops of other payers.
@@ -200,11 +201,12 @@ module bk_home_db
   // The spare count is a register, and the room checks compare it with every size at once,
   // so that the late sizes of the picked snoop and of the allocations only select a result.
   always_comb begin
-    for (int k = 0; k < LOOK; k++) begin
-      spare_covers[k] = spare >= COUNT_W'(k);
-      released_covers[k] = spare + in_release >= COUNT_W'(k);
-    end
+    for (int k = 0; k < LOOK; k++) spare_covers[k] = spare >= COUNT_W'(k);
   end
+
+  // the slots a snoop response gives back shift the sizes that the spare slots cover
+  assign released_covers = (spare_covers << in_release[2:0]) |
+      LOOK'((LOOK'(2) << in_release[2:0]) - LOOK'(1));
 
   // the allocations leave room for the picked snoop before its room is known, which keeps the
   // room check off their path and only holds them back in a cycle of refusal
