@@ -95,10 +95,11 @@ module bk_home_db
   logic [        COUNT_W-1:0]      free_count;
   logic [        COUNT_W-1:0]      reserved;
   logic [                2:0]      outcome;
-  logic [     SLOT_IDX_W-1:0]      head_by         [     4];
-  logic [        COUNT_W-1:0]      free_by         [     4];
-  logic [        COUNT_W-1:0]      reserved_by     [     8];
-  logic [        COUNT_W-1:0]      spare_by        [     8];
+  // counts for each outcome of the grants, kept apart so that no adder follows a grant
+  (* dont_touch *)logic [     SLOT_IDX_W-1:0]      head_by         [     4];
+  (* dont_touch *)logic [        COUNT_W-1:0]      free_by         [     4];
+  (* dont_touch *)logic [        COUNT_W-1:0]      reserved_by     [     8];
+  (* dont_touch *)logic [        COUNT_W-1:0]      spare_by        [     8];
   logic [           LOOK-1:0]      spare_covers;
   logic [           LOOK-1:0]      released_covers;
   logic [                2:0]      reserve_taken;
