@@ -89,63 +89,65 @@ module bk_home_db
   localparam int unsigned LOOK = 2 ** $clog2(3 * BKH_SECTORS + 1);
   localparam int unsigned SIZES = 2 ** $clog2(BKH_SECTORS + 1);
 
-  logic [     BKH_SLOT_W-1:0]      ring            [  RING];
-  logic [     SLOT_IDX_W-1:0]      head;
-  logic [     SLOT_IDX_W-1:0]      tail;
-  logic [        COUNT_W-1:0]      free_count;
-  logic [        COUNT_W-1:0]      reserved;
-  logic [                2:0]      outcome;
+  logic [     BKH_SLOT_W-1:0] ring            [  RING];
+  logic [     SLOT_IDX_W-1:0] head;
+  logic [     SLOT_IDX_W-1:0] tail;
+  logic [        COUNT_W-1:0] free_count;
+  logic [        COUNT_W-1:0] reserved;
+  logic [        COUNT_W-1:0] spare;
+  logic                       in_first;
+
+  logic [     BKH_SLOT_W-1:0] pop_list        [  POPS];
+  logic [        COUNT_W-1:0] mem_need;
+  logic [        COUNT_W-1:0] in_need;
+  logic [        COUNT_W-1:0] in_release;
+  logic                       mem_grant;
+  logic                       in_grant;
+  logic [                3:0] mem_base;
+  logic [                3:0] in_base;
+  logic [                3:0] popped;
+
+  logic [         AGENTS-1:0] held;
+  logic [         AGENTS-1:0] reserve_request;
+  logic [         AGENTS-1:0] reserve_pick;
+  logic                       reserve_any;
+  logic [        COUNT_W-1:0] reserve_need;
+  logic [    BKH_SECTORS-1:0] reserve_mask;
+  logic [    BKH_SECTORS-1:0] reserve_paid;
+  logic [        PAYER_W-1:0] reserve_payer;
+  logic [    BKH_AGENT_W-1:0] reserve_agent;
+  logic                       reserve_room;
+  logic [         AGENTS-1:0] offer_room;
+  logic                       reserve_fit;
+  logic                       reserve_grant;
+
+  logic [                2:0] offer_need      [AGENTS];
+  logic [         AGENTS-1:0] offer_fit;
+  logic [                2:0] reserve_taken;
+  logic [           LOOK-1:0] spare_covers;
+  logic [           LOOK-1:0] released_covers;
+  logic [          SIZES-1:0] mem_grant_by;
+  logic [          SIZES-1:0] in_grant_by;
+  logic [                2:0] outcome;
+
   // counts for each outcome of the grants, kept apart so that no adder follows a grant
-  (* dont_touch *)logic [     SLOT_IDX_W-1:0]      head_by         [     4];
-  (* dont_touch *)logic [        COUNT_W-1:0]      free_by         [     4];
-  (* dont_touch *)logic [        COUNT_W-1:0]      reserved_by     [     8];
-  (* dont_touch *)logic [        COUNT_W-1:0]      spare_by        [     8];
-  logic [           LOOK-1:0]      spare_covers;
-  logic [           LOOK-1:0]      released_covers;
-  logic [                2:0]      reserve_taken;
-  logic [         AGENTS-1:0][2:0] offer_need;
-  logic [         AGENTS-1:0]      offer_fit;
-  logic [          SIZES-1:0]      mem_grant_by;
-  logic [          SIZES-1:0]      in_grant_by;
-  logic [        COUNT_W-1:0]      spare;
-  logic                            in_first;
+  (* dont_touch *)logic [     SLOT_IDX_W-1:0] head_by         [     4];
+  (* dont_touch *)logic [        COUNT_W-1:0] free_by         [     4];
+  (* dont_touch *)logic [        COUNT_W-1:0] reserved_by     [     8];
+  (* dont_touch *)logic [        COUNT_W-1:0] spare_by        [     8];
 
-  logic [     BKH_SLOT_W-1:0]      pop_list        [  POPS];
-  logic [        COUNT_W-1:0]      mem_need;
-  logic [        COUNT_W-1:0]      in_need;
-  logic [        COUNT_W-1:0]      in_release;
-  logic                            mem_grant;
-  logic                            in_grant;
-  logic [                3:0]      mem_base;
-  logic [                3:0]      in_base;
-  logic [                3:0]      popped;
+  logic [                3:0] pushed;
+  logic [     BKH_SLOT_W-1:0] push_list       [PUSHES];
+  logic [         PUSHES-1:0] push_valid;
+  logic [     BKH_SLOT_W-1:0] push_slot       [PUSHES];
 
-  logic [         AGENTS-1:0]      held;
-  logic [         AGENTS-1:0]      reserve_request;
-  logic [         AGENTS-1:0]      reserve_pick;
-  logic                            reserve_any;
-  logic [        COUNT_W-1:0]      reserve_need;
-  logic [    BKH_SECTORS-1:0]      reserve_mask;
-  logic [    BKH_SECTORS-1:0]      reserve_paid;
-  logic [        PAYER_W-1:0]      reserve_payer;
-  logic [    BKH_AGENT_W-1:0]      reserve_agent;
-  logic                            reserve_room;
-  logic [         AGENTS-1:0]      offer_room;
-  logic                            reserve_fit;
-  logic                            reserve_grant;
-
-  logic [                3:0]      pushed;
-  logic [     BKH_SLOT_W-1:0]      push_list       [PUSHES];
-  logic [         PUSHES-1:0]      push_valid;
-  logic [     BKH_SLOT_W-1:0]      push_slot       [PUSHES];
-
-  logic                            read_wr_turn;
-  logic                            read_fire;
-  logic [                1:0]      half_fire;
-  logic [          SLOTS-1:0]      from_memory;
-  logic                            read_memory;
-  logic [BKH_SECTOR_BITS-1:0]      memory_data;
-  logic [BKH_SECTOR_BITS-1:0]      flit_data;
+  logic                       read_wr_turn;
+  logic                       read_fire;
+  logic [                1:0] half_fire;
+  logic [          SLOTS-1:0] from_memory;
+  logic                       read_memory;
+  logic [BKH_SECTOR_BITS-1:0] memory_data;
+  logic [BKH_SECTOR_BITS-1:0] flit_data;
 
   // free list, read ahead eight deep
   always_comb begin
