@@ -107,6 +107,7 @@ module bk_home_db_room
 
   logic [BKH_SECTORS-1:0]                  claim_q;
   logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] claim_slot_q;
+  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_agent_q;
 
   // The owner table takes its writes from copies of its own, so that the valids and slots
   // that the counts read drive none of its entries.
@@ -119,7 +120,6 @@ module bk_home_db_room
   (* dont_touch *)logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_store_agent_q;
   (* dont_touch *)logic                                    free_store_q;
   (* dont_touch *)logic [ BKH_SLOT_W-1:0]                  free_store_slot_q;
-  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] claim_agent_q;
 
   logic [      SLOTS-1:0]                  owned;
   logic [      SLOTS-1:0][BKH_AGENT_W-1:0] owner;
