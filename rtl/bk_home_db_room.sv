@@ -280,7 +280,8 @@ module bk_home_db_room
   // cover what every agent is owed, so that held grants never take another agent's minimum.
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
-      room_next[a] = (32'(taken[a]) + MARGIN <= 32'(deficit_q[a])) || (spare >= owed_ahead + COUNT_W'(MARGIN));
+      room_next[a] = (32'(taken[a]) + MARGIN <= 32'(deficit_q[a]))
+          || (spare >= owed_ahead + COUNT_W'(MARGIN));
     end
   end
 
