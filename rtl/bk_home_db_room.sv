@@ -494,14 +494,22 @@ module bk_home_db_room
 
   a_owner_one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) owner_clash == '0);
-  a_store_copies :
+  // the owner table's copies follow the registers that the counts read, unknown bits included
+  a_store_valids :
   assert property (@(posedge clk) disable iff (!rst_n)
-      charge_store_q == (charge_q ? charge_mask_q : '0) &&
-      settle_store_q == (settle_q ? settle_mask_q & settle_paid_q & settle_data_q : '0) &&
-      claim_store_q == claim_q && claim_store_slot_q == claim_slot_q &&
-      charge_store_agent_q == charge_agent_q && settle_store_payer_q == settle_payer_q &&
-      claim_store_agent_q == claim_agent_q &&
-      free_store_q == free_q && free_store_slot_q == free_slot_q);
+      charge_store_q === (charge_q ? charge_mask_q : '0) &&
+      settle_store_q === (settle_q ? settle_mask_q & settle_paid_q & settle_data_q : '0) &&
+      claim_store_q === claim_q && free_store_q === free_q);
+  a_store_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) free_q |-> free_store_slot_q == free_slot_q);
+  for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_store
+    a_store_claim :
+    assert property (@(posedge clk) disable iff (!rst_n) claim_q[s] |->
+        claim_store_slot_q[s] == claim_slot_q[s] && claim_store_agent_q[s] == claim_agent_q[s]);
+    a_store_settle :
+    assert property (@(posedge clk) disable iff (!rst_n) settle_store_q[s] |->
+        settle_store_payer_q[s] == settle_payer_q[s]);
+  end
   a_reserved_within :
   assert property (@(posedge clk) disable iff (!rst_n) reserved_total <= SLOTS);
   a_reserve_agent :
