@@ -84,7 +84,6 @@ module bk_home_db_room
   logic                                    charge_q;
   logic [BKH_SECTORS-1:0]                  charge_mask_q;
   logic [BKH_SECTORS-1:0][ BKH_SLOT_W-1:0] charge_slot_q;
-  logic [BKH_SECTORS-1:0][BKH_AGENT_W-1:0] charge_agent_q;
   logic [     AGENTS-1:0][            2:0] charge_count_q;
   logic [     AGENTS-1:0][            2:0] charge_count;
 
@@ -328,7 +327,6 @@ module bk_home_db_room
       charge_q <= 1'b0;
       charge_mask_q <= '0;
       charge_slot_q <= '0;
-      charge_agent_q <= '0;
       charge_count_q <= '0;
       free_q <= 1'b0;
       free_slot_q <= '0;
@@ -370,7 +368,6 @@ module bk_home_db_room
       charge_q <= charge_valid;
       charge_mask_q <= charge_mask;
       charge_slot_q <= charge_slot;
-      charge_agent_q <= charge_agent;
       charge_count_q <= charge_count;
       reserve_q <= reserve_take;
       reserve_paid_q <= reserve_paid_count;
