@@ -84,7 +84,8 @@ Directory pipe
        requests, round-robin over agents within a class. Present the filter set, the page
        word and the line to the tables' line match.
    * - D1
-     - Filter and page RAM read, line match registered by the tables.
+     - Filter and page RAM read, line match registered by the tables. Compare of the line,
+       set and page word with the two operations ahead, flip record read.
    * - D2
      - Tag compare, forwarding of the filter set and the line match from D3 and D4, flip
        record check, decision.
@@ -261,7 +262,9 @@ Page table and flip records
 
 The page table has a 5-bit entry per page (device flag, owner agent), 32 entries to a
 160-bit word, in ``pages / 32`` words. The word is read in D0 with the filter row,
-forwarded like the row, and written back in D3 when a flip completes. D0 picks nothing in
+forwarded like the row, and written back in D3 when a flip completes. The operation's own
+entry is taken from the read word in D1 and from the words of D3 and D4 in D2, by a slot
+decoded in D1. D0 picks nothing in
 the cycle of a page write. While ``pt_init`` is set, one word is cleared per cycle and the
 flip records are reset, so ``init_cycles`` must be at least ``pages / 32``. In the small
 configuration the page index is the low 8 bits of the page, and pages 256 apart share an
@@ -270,7 +273,10 @@ entry.
 Each agent has one flip record (busy, direction, page, 16-line mask and 16-line refused
 mask). D2 prepares the record that each outcome of its decision would leave, registers them
 with the outcome, and D3 writes the chosen one. The operation then in D2 reads the records
-with that write already applied.
+with that write already applied. It read its agent's record and every record's claim on its
+line in D1, from the records as the write then in D3 left them. The records prepared in D2
+are compared with the line of the operation in D1 as well, so the younger operation takes
+the claims of the record that D3 writes without a compare of its own.
 
 .. list-table::
    :header-rows: 1
@@ -313,8 +319,10 @@ Forwarding
 
 The operation in D2 read its row, page word and line match before the two commands ahead
 of it took effect. ``bk_home_dir_fwd`` takes the newer of the rows that D3 and D4 wrote to
-the same set, and the newer of their page words at the same address. It replays the D4 and
-then the D3 command on the line match. The sectors that a request serves or refuses become
+the same set, and the newer of their page words at the same address. The line, set and page
+word address are compared with those of the two operations ahead in D1, and the row's choice
+is registered. The tag compare runs on the three rows at once, and the choice selects the
+hit. It replays the D4 and then the D3 command on the line match. The sectors that a request serves or refuses become
 busy under its transaction entry, with its snooped agents in ``wb_from``. The sectors of an
 evicted line become busy under the eviction entry, with its holders in ``wb_from``. Sectors
 served by a write-back become busy under the write-back entry, and the sectors it sends to an

@@ -74,91 +74,120 @@ module bk_home_dir
       default: return op.req.line;
     endcase
   endfunction
+
+  function automatic logic [AGENTS-1:0] op_agent(input bkh_op_t op);
+    unique case (op.kind)
+      BKH_OP_WB: return AGENTS'(1) << op.wb.agent;
+      BKH_OP_SNPRES: return AGENTS'(1) << op.snp.agent;
+      default: return AGENTS'(1) << op.req.agent;
+    endcase
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [PAGE_INDEX_W-1:0] page_index(input logic [BKH_LINE_W-1:0] line);
     return PAGE_INDEX_W'(bkh_page(line));
   endfunction
 
+  function automatic pt_entry_t slot_entry(input logic [WORD_W-1:0] word,
+                                           input logic [PAGES_PER_WORD-1:0] slot_select);
+    pt_entry_t entry;
+    entry = '0;
+    for (int k = 0; k < PAGES_PER_WORD; k++) begin
+      if (slot_select[k]) begin
+        entry = entry | pt_entry_t'(word[k*PT_ENTRY_W+:PT_ENTRY_W]);
+      end
+    end
+    return entry;
+  endfunction
+
   // D0
-  logic                            pick_valid;
-  bkh_op_t                         pick_op;
-  logic         [  BKH_LINE_W-1:0] pick_line;
-  logic         [ WORD_ADDR_W-1:0] pick_word_addr;
-  logic                            pick_enable;
-  logic                            filter_ready;
-  logic                            new_enable;
-  logic                            wb_enable;
-  logic         [             1:0] reqs_ahead;
-  logic         [             1:0] wbs_ahead;
+  logic                              pick_valid;
+  bkh_op_t                           pick_op;
+  logic         [    BKH_LINE_W-1:0] pick_line;
+  logic         [   WORD_ADDR_W-1:0] pick_word_addr;
+  logic                              pick_enable;
+  logic                              filter_ready;
+  logic                              new_enable;
+  logic                              wb_enable;
+  logic         [               1:0] reqs_ahead;
+  logic         [               1:0] wbs_ahead;
 
   // D1
-  logic                            d1_valid;
-  bkh_op_t                         d1_op;
-  logic         [       ROW_W-1:0] ram_row;
-  logic         [      WORD_W-1:0] ram_word;
+  logic                              d1_valid;
+  bkh_op_t                           d1_op;
+  logic         [    BKH_LINE_W-1:0] d1_line;
+  logic         [   WORD_ADDR_W-1:0] d1_word_addr;
+  logic         [        SLOT_W-1:0] d1_slot;
+  logic         [         ROW_W-1:0] ram_row;
+  logic         [        WORD_W-1:0] ram_word;
 
   // D2
-  logic                            d2_valid;
-  bkh_op_t                         d2_op;
-  logic         [  BKH_LINE_W-1:0] d2_line;
-  logic         [       ROW_W-1:0] d2_row_read;
-  logic         [      WORD_W-1:0] d2_word_read;
-  bkh_match_t                      d2_match_read;
-  logic         [       ROW_W-1:0] d2_row;
-  logic         [      WORD_W-1:0] d2_word;
-  bkh_match_t                      d2_match;
-  logic         [             1:0] d2_row_forwarded;
-  logic         [PAGE_INDEX_W-1:0] d2_page_index;
-  logic         [ WORD_ADDR_W-1:0] d2_word_addr;
-  logic         [      SLOT_W-1:0] d2_slot;
-  pt_entry_t                       d2_page;
-  logic                            owned;
-  logic                            self_owned;
-  logic                            flip_free;
-  logic                            release_owner;
-  logic                            refused_before;
-  logic                            flip_take;
-  logic                            flip_new;
-  logic                            flip_refuse;
-  logic                            release_take;
-  logic                            page_set;
-  logic                            page_set_device;
-  logic         [ BKH_AGENT_W-1:0] page_set_owner;
-  logic         [      WORD_W-1:0] word_next;
-  logic                            txn_free;
-  logic                            evict_free;
-  logic                            wb_free;
-  bkh_dir_cmd_t                    decided;
-  logic                            row_write_next;
-  logic         [       ROW_W-1:0] row_next;
-  logic                            err_valid_next;
-  bkh_err_t                        err_next;
-  bkh_evt_t                        evt_next;
+  logic                              d2_valid;
+  bkh_op_t                           d2_op;
+  logic         [    BKH_LINE_W-1:0] d2_line;
+  logic         [        AGENTS-1:0] d2_me;
+  logic         [PAGES_PER_WORD-1:0] d2_slot_select;
+  pt_entry_t                         d2_page_read;
+  logic         [         ROW_W-1:0] d2_row_read;
+  logic         [        WORD_W-1:0] d2_word_read;
+  bkh_match_t                        d2_match_read;
+  logic         [         ROW_W-1:0] d2_row;
+  logic         [        WORD_W-1:0] d2_word;
+  bkh_match_t                        d2_match;
+  logic         [               1:0] d2_row_forwarded;
+  logic         [               1:0] d2_row_select;
+  logic         [               1:0] d2_same_line;
+  logic         [               1:0] d2_same_set;
+  logic         [               1:0] d2_same_word;
+  logic         [  PAGE_INDEX_W-1:0] d2_page_index;
+  logic         [   WORD_ADDR_W-1:0] d2_word_addr;
+  logic         [        SLOT_W-1:0] d2_slot;
+  pt_entry_t                         d2_page;
+  logic                              owned;
+  logic                              self_owned;
+  logic                              flip_free;
+  logic                              release_owner;
+  logic                              refused_before;
+  logic                              flip_take;
+  logic                              flip_new;
+  logic                              flip_refuse;
+  logic                              release_take;
+  logic                              page_set;
+  logic                              page_set_device;
+  logic         [   BKH_AGENT_W-1:0] page_set_owner;
+  logic         [        WORD_W-1:0] word_next;
+  logic                              txn_free;
+  logic                              evict_free;
+  logic                              wb_free;
+  bkh_dir_cmd_t                      decided;
+  logic                              row_write_next;
+  logic         [         ROW_W-1:0] row_next;
+  logic                              err_valid_next;
+  bkh_err_t                          err_next;
+  bkh_evt_t                          evt_next;
 
   // D3
-  logic                            d3_valid;
-  bkh_dir_cmd_t                    d3_cmd;
-  logic                            d3_row_write;
-  logic         [       ROW_W-1:0] d3_row;
-  logic                            d3_word_write;
-  logic         [ WORD_ADDR_W-1:0] d3_word_addr;
-  logic         [      WORD_W-1:0] d3_word;
-  logic                            d3_new_txn;
-  logic                            d3_new_wb;
-  logic         [ BKH_ENTRY_W-1:0] d3_txn_entry;
+  logic                              d3_valid;
+  bkh_dir_cmd_t                      d3_cmd;
+  logic         [   BKH_WLINE_W-1:0] d3_line;
+  logic                              d3_row_write;
+  logic         [         ROW_W-1:0] d3_row;
+  logic                              d3_word_write;
+  logic         [   WORD_ADDR_W-1:0] d3_word_addr;
+  logic         [        WORD_W-1:0] d3_word;
+  logic                              d3_new_txn;
+  logic                              d3_new_wb;
+  logic         [   BKH_ENTRY_W-1:0] d3_txn_entry;
 
   // D4, kept for forwarding only
-  logic                            d4_valid;
-  bkh_dir_cmd_t                    d4_cmd;
-  logic                            d4_row_write;
-  logic         [       ROW_W-1:0] d4_row;
-  logic                            d4_word_write;
-  logic         [ WORD_ADDR_W-1:0] d4_word_addr;
-  logic         [      WORD_W-1:0] d4_word;
-  logic         [ BKH_ENTRY_W-1:0] d4_txn_entry;
-  logic         [ BKH_ENTRY_W-1:0] d4_evict_entry;
-  logic         [ BKH_ENTRY_W-1:0] d4_wb_entry;
+  logic                              d4_valid;
+  bkh_dir_cmd_t                      d4_cmd;
+  logic         [         ROW_W-1:0] d4_row;
+  logic                              d4_word_write;
+  logic         [        WORD_W-1:0] d4_word;
+  logic         [   BKH_ENTRY_W-1:0] d4_txn_entry;
+  logic         [   BKH_ENTRY_W-1:0] d4_evict_entry;
+  logic         [   BKH_ENTRY_W-1:0] d4_wb_entry;
 
   // requests and write-backs already in the pipe, against the free entries
   always_comb begin
@@ -256,6 +285,10 @@ module bk_home_dir
     end
   end
 
+  assign d1_line = op_line(d1_op);
+  assign d1_word_addr = WORD_ADDR_W'(page_index(d1_line) >> SLOT_W);
+  assign d1_slot = SLOT_W'(page_index(d1_line));
+
   // D2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,31 +304,45 @@ module bk_home_dir
       d2_row_read <= ram_row;
       d2_word_read <= ram_word;
       d2_match_read <= match;
+      d2_line <= d1_line;
+      d2_me <= op_agent(d1_op);
+      d2_slot_select <= PAGES_PER_WORD'(1) << d1_slot;
+      d2_page_read <= pt_entry_t'(ram_word[d1_slot*PT_ENTRY_W+:PT_ENTRY_W]);
+      // the operations now in D2 and D3 are in D3 and D4 when this one is decided
+      d2_same_line <= {
+        d3_line == d1_line[BKH_WLINE_W-1:0], d2_line[BKH_WLINE_W-1:0] == d1_line[BKH_WLINE_W-1:0]
+      };
+      d2_same_set <= {
+        d3_cmd.set[SET_W-1:0] == d1_line[SET_W-1:0], d2_line[SET_W-1:0] == d1_line[SET_W-1:0]
+      };
+      d2_same_word <= {d3_word_addr == d1_word_addr, d2_word_addr == d1_word_addr};
+      d2_row_select <= {
+        d3_valid && d3_row_write && d3_cmd.set[SET_W-1:0] == d1_line[SET_W-1:0],
+        d2_valid && row_write_next && d2_line[SET_W-1:0] == d1_line[SET_W-1:0]
+      };
     end
   end
 
-  assign d2_line = op_line(d2_op);
   assign d2_page_index = page_index(d2_line);
   assign d2_word_addr = d2_page_index[PAGE_INDEX_W-1:SLOT_W];
   assign d2_slot = d2_page_index[SLOT_W-1:0];
 
   bk_home_dir_fwd #(
-      .CFG        (CFG),
-      .ROW_W      (ROW_W),
-      .WORD_W     (WORD_W),
-      .WORD_ADDR_W(WORD_ADDR_W)
+      .ROW_W (ROW_W),
+      .WORD_W(WORD_W)
   ) u_fwd (
       .line             (d2_line[BKH_WLINE_W-1:0]),
       .row_read         (d2_row_read),
-      .word_addr        (d2_word_addr),
       .word_read        (d2_word_read),
       .match_read       (d2_match_read),
       .older_valid      ({d4_valid, d3_valid}),
+      .older_same_line  (d2_same_line),
+      .older_same_set   (d2_same_set),
+      .older_same_word  (d2_same_word),
       .older_cmd        ('{d3_cmd, d4_cmd}),
-      .older_row_write  ({d4_row_write, d3_row_write}),
+      .older_row_select (d2_row_select),
       .older_row        ({d4_row, d3_row}),
       .older_word_write ({d4_word_write, d3_word_write}),
-      .older_word_addr  ({d4_word_addr, d3_word_addr}),
       .older_word       ({d4_word, d3_word}),
       .older_txn_entry  ({d4_txn_entry, d3_txn_entry}),
       .older_evict_entry({d4_evict_entry, free_evict_entry}),
@@ -306,7 +353,16 @@ module bk_home_dir
       .row_hit          (d2_row_forwarded)
   );
 
-  assign d2_page = pt_entry_t'(d2_word[d2_slot*PT_ENTRY_W+:PT_ENTRY_W]);
+  // page entry taken from each word by the slot decoded in D1, then forwarded like the word
+  always_comb begin
+    if (d3_word_write && d2_same_word[0]) begin
+      d2_page = slot_entry(d3_word, d2_slot_select);
+    end else if (d4_word_write && d2_same_word[1]) begin
+      d2_page = slot_entry(d4_word, d2_slot_select);
+    end else begin
+      d2_page = d2_page_read;
+    end
+  end
 
   // flip records
   bk_home_dir_flip #(
@@ -315,6 +371,10 @@ module bk_home_dir
       .clk            (clk),
       .rst_n          (rst_n),
       .pt_init        (pt_init),
+      .next_load      (d1_valid),
+      .next_agent     (d1_op.req.agent),
+      .next_page      (bkh_page(d1_line)),
+      .next_page_line (d1_line[3:0]),
       .agent          (d2_op.req.agent),
       .page           (bkh_page(d2_line)),
       .page_line      (d2_line[3:0]),
@@ -353,7 +413,11 @@ module bk_home_dir
       .rst_n         (rst_n),
       .valid         (d2_valid),
       .op            (d2_op),
+      .line          (d2_line),
+      .me            (d2_me),
       .row           (d2_row),
+      .row_choices   ({d2_row_read, d4_row, d3_row}),
+      .row_select    (d2_row_select),
       .match         (d2_match),
       .window_base   (window_base),
       .txn_free      (txn_free),
@@ -404,6 +468,8 @@ module bk_home_dir
     end
   end
 
+  assign d3_line = BKH_WLINE_W'(op_line(d3_cmd.op));
+
   assign cmd_valid = d3_valid;
   assign cmd = d3_cmd;
 
@@ -417,11 +483,9 @@ module bk_home_dir
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d4_valid <= 1'b0;
-      d4_row_write <= 1'b0;
       d4_word_write <= 1'b0;
     end else begin
       d4_valid <= d3_valid;
-      d4_row_write <= d3_valid && d3_row_write;
       d4_word_write <= d3_valid && d3_word_write && !pt_init;
     end
   end
@@ -430,7 +494,6 @@ module bk_home_dir
     if (d3_valid) begin
       d4_cmd <= d3_cmd;
       d4_row <= d3_row;
-      d4_word_addr <= d3_word_addr;
       d4_word <= d3_word;
       d4_txn_entry <= d3_txn_entry;
       d4_evict_entry <= free_evict_entry;
@@ -465,6 +528,15 @@ module bk_home_dir
   assert property (@(posedge clk) disable iff (!rst_n)
       d3_valid && d3_row_write && pick_valid |-> d3_cmd.set[1:0] != pick_line[1:0]);
   // one operation per stage
+  a_line_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) d2_valid |-> d2_line == op_line(
+      d2_op
+  ) && d2_me == op_agent(
+      d2_op
+  ));
+  a_page_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d2_valid |-> d2_page == pt_entry_t'(d2_word[d2_slot*PT_ENTRY_W+:PT_ENTRY_W]));
   a_stage_order :
   assert property (@(posedge clk) disable iff (!rst_n) d2_valid |-> $past(d1_valid));
   a_stage_order_d3 :

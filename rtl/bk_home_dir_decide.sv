@@ -8,11 +8,16 @@ module bk_home_dir_decide
     input logic rst_n,
 
     // operation in D2 with its forwarded filter row and line match
-    input logic                        valid,
-    input bkh_op_t                     op,
-    input logic       [     ROW_W-1:0] row,
-    input bkh_match_t                  match,
-    input logic       [BKH_BASE_W-1:0] window_base,
+    input logic                                   valid,
+    input bkh_op_t                                op,
+    input logic       [BKH_LINE_W-1:0]            line,
+    input logic       [CFG.agents-1:0]            me,
+    input logic       [     ROW_W-1:0]            row,
+    // the rows it was chosen from (D3, D4, read), compared apart to keep the choice off the hit
+    input logic       [           2:0][ROW_W-1:0] row_choices,
+    input logic       [           1:0]            row_select,
+    input bkh_match_t                             match,
+    input logic       [BKH_BASE_W-1:0]            window_base,
 
     // entries left for this operation
     input logic txn_free,
@@ -61,64 +66,70 @@ module bk_home_dir_decide
     logic [WAYS-2:0]    plru;
   } sf_row_t;
 
-  sf_row_t                              row_in;
-  sf_row_t                              row_out;
-  logic     [BKH_LINE_W-1:0]            line;
-  logic     [    AGENTS-1:0]            me;
-  logic     [ BKH_REC_W-1:0]            rec;
-  logic     [     SET_W-1:0]            set;
-  logic     [     TAG_W-1:0]            tag;
-  logic     [      WAYS-1:0]            way_valid;
-  logic     [      WAYS-1:0][TAG_W-1:0] way_tags;
-  logic     [      WAYS-1:0]            way_empty;
-  logic                                 hit;
-  logic     [      WAYS-1:0]            hit_ways;
-  logic     [     WAY_W-1:0]            hit_way;
-  sharers_t                             current;
-  logic     [   SECTORS-1:0]            current_excl;
-  logic                                 victim_found;
-  logic                                 victim_replace;
-  logic     [     WAY_W-1:0]            victim_way;
-  logic     [     TAG_W-1:0]            victim_tag;
-  sharers_t                             victim_sharers;
-  logic     [   SECTORS-1:0]            victim_excl;
-  logic     [     WAY_W-1:0]            used_way;
-  logic     [      WAYS-2:0]            plru_touched;
+  sf_row_t                             row_in;
+  sf_row_t                             choice          [3];
+  logic     [          2:0][ WAYS-1:0] choice_hit_ways;
+  logic     [          2:0]            choice_hit;
+  logic     [          2:0][WAY_W-1:0] choice_hit_way;
+  sharers_t                            choice_current  [3];
+  logic     [          2:0][ WAYS-1:0] choice_valid;
+  logic     [          2:0][ WAYS-1:0] choice_empty;
+  logic     [  SECTORS-1:0]            choice_excl     [3];
+  logic     [          1:0]            chosen;
+  sf_row_t                             row_out;
+  logic     [BKH_REC_W-1:0]            rec;
+  logic     [    SET_W-1:0]            set;
+  logic     [    TAG_W-1:0]            tag;
+  logic     [     WAYS-1:0]            way_valid;
+  logic     [     WAYS-1:0]            way_empty;
+  logic                                hit;
+  logic     [     WAYS-1:0]            hit_ways;
+  logic     [    WAY_W-1:0]            hit_way;
+  sharers_t                            current;
+  logic     [  SECTORS-1:0]            current_excl;
+  logic                                victim_found;
+  logic                                victim_replace;
+  logic     [    WAY_W-1:0]            victim_way;
+  logic     [    TAG_W-1:0]            victim_tag;
+  sharers_t                            victim_sharers;
+  logic     [  SECTORS-1:0]            victim_excl;
+  logic     [    WAY_W-1:0]            used_way;
+  logic     [     WAYS-2:0]            plru_touched;
 
   // operation kinds
-  logic                                 is_req;
-  logic                                 is_wb;
-  logic                                 is_snpres;
-  logic                                 is_bad;
-  logic                                 is_release;
-  logic                                 is_flip;
-  logic                                 is_shared;
-  logic                                 is_own;
+  logic                                is_req;
+  logic                                is_wb;
+  logic                                is_snpres;
+  logic                                is_bad;
+  logic                                is_release;
+  logic                                is_flip;
+  logic                                is_shared;
+  logic                                is_own;
 
   // per-sector outcome of a request
-  logic     [   SECTORS-1:0]            considered;
-  logic     [   SECTORS-1:0]            blocked;
-  logic     [   SECTORS-1:0]            waiting;
-  logic     [   SECTORS-1:0]            open_sectors;
-  logic     [   SECTORS-1:0]            refused;
-  logic     [   SECTORS-1:0]            served;
-  sharers_t                             others;
-  logic     [   SECTORS-1:0]            listed;
-  logic     [   SECTORS-1:0]            excl_other;
-  logic                                 need_way;
-  logic                                 way_found;
-  logic                                 evict;
-  logic                                 new_entry;
-  logic                                 hold_way;
-  logic                                 hold_entry;
-  logic                                 hold;
+  logic     [  SECTORS-1:0]            considered;
+  logic     [  SECTORS-1:0]            blocked;
+  logic     [  SECTORS-1:0]            waiting;
+  logic     [  SECTORS-1:0]            open_sectors;
+  logic     [  SECTORS-1:0]            refused;
+  logic     [  SECTORS-1:0]            served;
+  sharers_t                            others;
+  logic     [  SECTORS-1:0]            listed;
+  logic     [  SECTORS-1:0]            excl_other;
+  logic                                need_way;
+  logic                                way_found;
+  logic                                evict;
+  logic                                new_entry;
+  logic                                hold_way;
+  logic                                hold_entry;
+  logic                                hold;
 
   // per-sector outcome of a write-back
-  logic     [   SECTORS-1:0]            wb_to_entry;
-  logic     [   SECTORS-1:0]            wb_owner;
-  logic     [   SECTORS-1:0]            wb_new;
-  logic     [   SECTORS-1:0]            wb_refused;
-  logic                                 wb_taken;
+  logic     [  SECTORS-1:0]            wb_to_entry;
+  logic     [  SECTORS-1:0]            wb_owner;
+  logic     [  SECTORS-1:0]            wb_new;
+  logic     [  SECTORS-1:0]            wb_refused;
+  logic                                wb_taken;
 
   assign row_in = sf_row_t'(row);
 
@@ -131,51 +142,57 @@ module bk_home_dir_decide
   assign is_shared = op.req.op == BKH_REQ_RD_SHARED;
   assign is_own = op.req.op == BKH_REQ_RD_OWN;
 
-  // line and agent of the operation
-  always_comb begin
-    unique case (op.kind)
-      BKH_OP_WB: begin
-        line = op.wb.line;
-        me   = AGENTS'(1) << op.wb.agent;
-      end
-      BKH_OP_SNPRES: begin
-        line = op.snp.line;
-        me   = AGENTS'(1) << op.snp.agent;
-      end
-      default: begin
-        line = op.req.line;
-        me   = AGENTS'(1) << op.req.agent;
-      end
-    endcase
-  end
-
   assign rec = {op.req.agent, op.req.txn};
   assign set = line[SET_W-1:0];
   assign tag = line[BKH_WLINE_W-1:SET_W];
 
-  // tag compare
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      way_valid[w] = row_in.way[w].valid;
-      way_tags[w]  = row_in.way[w].tag;
-      way_empty[w] = row_in.way[w].sharers == '0;
+  // tag compare and way state on each candidate row, then the choice
+  for (genvar c = 0; c < 3; c++) begin : g_choices
+    logic [WAYS-1:0][TAG_W-1:0] choice_tags;
+
+    assign choice[c] = sf_row_t'(row_choices[c]);
+
+    always_comb begin
+      for (int w = 0; w < WAYS; w++) begin
+        choice_valid[c][w] = choice[c].way[w].valid;
+        choice_empty[c][w] = choice[c].way[w].sharers == '0;
+        choice_tags[w] = choice[c].way[w].tag;
+      end
+    end
+
+    bk_home_sf_tags #(
+        .WAYS (WAYS),
+        .TAG_W(TAG_W)
+    ) u_tags (
+        .valid   (choice_valid[c]),
+        .tags    (choice_tags),
+        .tag     (tag),
+        .hit     (choice_hit[c]),
+        .hit_ways(choice_hit_ways[c]),
+        .hit_way (choice_hit_way[c])
+    );
+
+    // sharers of the hit way, selected by the one-hot hit
+    always_comb begin
+      choice_current[c] = '0;
+      choice_excl[c] = '0;
+      for (int w = 0; w < WAYS; w++) begin
+        if (choice_hit_ways[c][w]) begin
+          choice_current[c] = choice_current[c] | choice[c].way[w].sharers;
+          choice_excl[c] = choice_excl[c] | choice[c].way[w].excl;
+        end
+      end
     end
   end
 
-  bk_home_sf_tags #(
-      .WAYS (WAYS),
-      .TAG_W(TAG_W)
-  ) u_tags (
-      .valid   (way_valid),
-      .tags    (way_tags),
-      .tag     (tag),
-      .hit     (hit),
-      .hit_ways(hit_ways),
-      .hit_way (hit_way)
-  );
-
-  assign current = hit ? row_in.way[hit_way].sharers : '0;
-  assign current_excl = hit ? row_in.way[hit_way].excl : '0;
+  assign chosen = row_select[0] ? 2'd0 : (row_select[1] ? 2'd1 : 2'd2);
+  assign hit = choice_hit[chosen];
+  assign hit_ways = choice_hit_ways[chosen];
+  assign hit_way = choice_hit_way[chosen];
+  assign current = choice_current[chosen];
+  assign current_excl = choice_excl[chosen];
+  assign way_valid = choice_valid[chosen];
+  assign way_empty = choice_empty[chosen];
 
   // victim among ways with no open entry
   bk_home_sf_victim #(
@@ -224,7 +241,7 @@ module bk_home_dir_decide
   // way and entries
   assign need_way = !hit && (|served) && !is_flip;
   assign way_found = !need_way || victim_found;
-  assign evict = need_way && victim_replace && (|victim_sharers);
+  assign evict = need_way && victim_replace && !way_empty[victim_way];
   assign new_entry = (|(served | refused)) && !match.txn_hit;
   // a new request waits behind the set's way waiters
   assign hold_way = !way_found || (!op.woken && match.way_waiting);
@@ -406,6 +423,8 @@ module bk_home_dir_decide
   assert property (@(posedge clk) disable iff (!rst_n) ROW_W == $bits(sf_row_t));
   a_one_hit :
   assert property (@(posedge clk) disable iff (!rst_n) valid |-> $onehot0(hit_ways));
+  a_row_chosen :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> row == row_choices[chosen]);
   a_sectors_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       is_req && !hold |-> (cmd.serve & cmd.wait_sector) == '0 && (cmd.serve & cmd.error_grant) == '0);

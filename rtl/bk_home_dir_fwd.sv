@@ -1,25 +1,24 @@
 module bk_home_dir_fwd
   import bk_home_pkg::*;
 #(
-    parameter bk_home_cfg_t CFG = BKH_CFG_DEFAULT,
-    parameter int unsigned ROW_W = 399,
-    parameter int unsigned WORD_W = 160,
-    parameter int unsigned WORD_ADDR_W = 11
+    parameter int unsigned ROW_W  = 399,
+    parameter int unsigned WORD_W = 160
 ) (
     // operation in D2 and what it read
     input logic       [BKH_WLINE_W-1:0] line,
     input logic       [      ROW_W-1:0] row_read,
-    input logic       [WORD_ADDR_W-1:0] word_addr,
     input logic       [     WORD_W-1:0] word_read,
     input bkh_match_t                   match_read,
 
-    // the two older operations, D3 first
+    // the two older operations, D3 first, with their line, set and page word compared in D1
     input logic         [1:0]                  older_valid,
+    input logic         [1:0]                  older_same_line,
+    input logic         [1:0]                  older_same_set,
+    input logic         [1:0]                  older_same_word,
     input bkh_dir_cmd_t                        older_cmd        [2],
-    input logic         [1:0]                  older_row_write,
+    input logic         [1:0]                  older_row_select,
     input logic         [1:0][      ROW_W-1:0] older_row,
     input logic         [1:0]                  older_word_write,
-    input logic         [1:0][WORD_ADDR_W-1:0] older_word_addr,
     input logic         [1:0][     WORD_W-1:0] older_word,
     input logic         [1:0][BKH_ENTRY_W-1:0] older_txn_entry,
     input logic         [1:0][BKH_ENTRY_W-1:0] older_evict_entry,
@@ -31,31 +30,17 @@ module bk_home_dir_fwd
     output logic       [       1:0] row_hit
 );
 
-  localparam int unsigned SET_W = $clog2(CFG.sf_sets);
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [BKH_WLINE_W-1:0] cmd_line(input bkh_dir_cmd_t command);
-    unique case (command.op.kind)
-      BKH_OP_WB: return command.op.wb.line[BKH_WLINE_W-1:0];
-      BKH_OP_SNPRES: return command.op.snp.line[BKH_WLINE_W-1:0];
-      default: return command.op.req.line[BKH_WLINE_W-1:0];
-    endcase
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // sectors an older command made busy, as the tables will report them
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bkh_match_t apply(
       input bkh_match_t earlier, input logic [BKH_WLINE_W-1:0] own_line, input logic valid,
-      input bkh_dir_cmd_t command, input logic [BKH_ENTRY_W-1:0] txn_entry,
-      input logic [BKH_ENTRY_W-1:0] evict_entry, input logic [BKH_ENTRY_W-1:0] wb_entry);
+      input logic same_line, input logic same_set, input bkh_dir_cmd_t command,
+      input logic [BKH_ENTRY_W-1:0] txn_entry, input logic [BKH_ENTRY_W-1:0] evict_entry,
+      input logic [BKH_ENTRY_W-1:0] wb_entry);
     bkh_match_t later;
-    logic same_line;
-    logic same_set;
     logic [BKH_SECTORS-1:0] used;
     later = earlier;
-    same_line = cmd_line(command) == own_line;
-    same_set = command.set[SET_W-1:0] == own_line[SET_W-1:0];
-    used = command.serve | command.error_grant;
+    used  = command.serve | command.error_grant;
     if (valid && command.action == BKH_DO_REQ && command.wait_way && same_set) begin
       later.way_waiting = 1'b1;
     end
@@ -106,18 +91,16 @@ module bk_home_dir_fwd
     end
     return later;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic       [BKH_WLINE_W-1:0] own_line;
   bkh_match_t                   later_older;
 
   assign own_line = line;
 
-  // filter row: the newest write of the set
+  // filter row: the newest write of the set, chosen in D1
   always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      row_hit[i] = older_valid[i] && older_row_write[i] &&
-          older_cmd[i].set[SET_W-1:0] == own_line[SET_W-1:0];
-    end
+    row_hit = older_row_select;
     if (row_hit[0]) begin
       row = older_row[0];
     end else if (row_hit[1]) begin
@@ -129,9 +112,9 @@ module bk_home_dir_fwd
 
   // page word
   always_comb begin
-    if (older_word_write[0] && older_word_addr[0] == word_addr) begin
+    if (older_word_write[0] && older_same_word[0]) begin
       word = older_word[0];
-    end else if (older_word_write[1] && older_word_addr[1] == word_addr) begin
+    end else if (older_word_write[1] && older_same_word[1]) begin
       word = older_word[1];
     end else begin
       word = word_read;
@@ -144,6 +127,8 @@ module bk_home_dir_fwd
       match_read,
       own_line,
       older_valid[1],
+      older_same_line[1],
+      older_same_set[1],
       older_cmd[1],
       older_txn_entry[1],
       older_evict_entry[1],
@@ -153,6 +138,8 @@ module bk_home_dir_fwd
       later_older,
       own_line,
       older_valid[0],
+      older_same_line[0],
+      older_same_set[0],
       older_cmd[0],
       older_txn_entry[0],
       older_evict_entry[0],
