@@ -84,8 +84,7 @@ Directory pipe
        requests, round-robin over agents within a class. Present the filter set, the page
        word and the line to the tables' line match.
    * - D1
-     - Filter and page RAM read, line match registered by the tables. Compare of the line,
-       set and page word with the two operations ahead, flip record read.
+     - Filter and page RAM read, line match registered by the tables.
    * - D2
      - Tag compare, forwarding of the filter set and the line match from D3 and D4, flip
        record check, decision.
@@ -94,8 +93,10 @@ Directory pipe
        written.
 
 ``bk_home_dir`` holds the stage registers and a copy of the D3 state kept one more cycle
-as D4 for forwarding. Its parts are listed below. The pick, the flip records and the RAM
-wrappers hold state, and the rest is combinational.
+as D4 for forwarding. D1 also compares its operation's line, set and page word with the two
+operations ahead and reads the flip records, so that D2 starts from registered selects. Its
+parts are listed below. The pick, the flip records and the RAM wrappers hold state, and the
+rest is combinational.
 
 .. list-table::
    :header-rows: 1
