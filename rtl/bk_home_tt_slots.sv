@@ -16,6 +16,24 @@ module bk_home_tt_slots
 
   localparam int unsigned SLOTS = CFG.db_slots;
 
+  // The releases are registered before they are decoded, because an entry's release follows
+  // the pipe's command in the same cycle. A slot therefore reaches the data buffer a cycle
+  // later, which only keeps it out of the free count for that cycle.
+  logic [PORTS-1:0] taken_valid;
+  logic [PORTS-1:0][BKH_SLOT_W-1:0] taken_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid <= '0;
+    end else begin
+      taken_valid <= rel_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    taken_slot <= rel_slot;
+  end
+
   // slots waiting to go back, one a cycle
   logic [SLOTS-1:0] pending;
   logic [SLOTS-1:0] arrive;
@@ -27,7 +45,7 @@ module bk_home_tt_slots
     arrive = '0;
     for (int p = 0; p < PORTS; p++) begin
       for (int i = 0; i < SLOTS; i++) begin
-        if (rel_valid[p] && (32'(rel_slot[p]) == i)) arrive[i] = 1'b1;
+        if (taken_valid[p] && (32'(taken_slot[p]) == i)) arrive[i] = 1'b1;
       end
     end
     pick_valid = pending != '0;
@@ -58,8 +76,8 @@ module bk_home_tt_slots
     twice = '0;
     for (int p = 0; p < PORTS; p++) begin
       for (int q = p + 1; q < PORTS; q++) begin
-        if (rel_valid[p] && rel_valid[q] && (rel_slot[p] == rel_slot[q])) begin
-          twice[rel_slot[p]] = 1'b1;
+        if (taken_valid[p] && taken_valid[q] && (taken_slot[p] == taken_slot[q])) begin
+          twice[taken_slot[p]] = 1'b1;
         end
       end
     end
