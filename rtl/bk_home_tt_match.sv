@@ -23,6 +23,17 @@ module bk_home_tt_match
 );
 
   localparam int unsigned SET_BITS = $clog2(CFG.sf_sets);
+  localparam int unsigned COPIES = 16;
+  localparam int unsigned GROUP = (ENTRIES + COPIES - 1) / COPIES;
+
+  // The line is registered as the pipe presents it and compared in the next cycle, against the
+  // entries as they are then. Each group of entries has its own copy of the line, and the way
+  // waiters one more, so that no copy drives more than a few compares.
+  (* dont_touch *) logic [COPIES:0][BKH_WLINE_W-1:0] line_q;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c <= COPIES; c++) line_q[c] <= match_line[BKH_WLINE_W-1:0];
+  end
 
   logic [ENTRIES-1:0] hit;
   logic [ENTRIES-1:0] same_set;
@@ -30,10 +41,10 @@ module bk_home_tt_match
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      hit[e] = view[e].valid && (view[e].line[BKH_WLINE_W-1:0] == match_line[BKH_WLINE_W-1:0]);
+      hit[e] = view[e].valid && (view[e].line[BKH_WLINE_W-1:0] == line_q[e/GROUP]);
       // eviction entries hold lines that have left the filter
       same_set[e] = view[e].valid && ((e < CFG.txns) || (e >= CFG.txns + CFG.evicts)) &&
-          (view[e].line[SET_BITS-1:0] == match_line[SET_BITS-1:0]);
+          (view[e].line[SET_BITS-1:0] == line_q[e/GROUP][SET_BITS-1:0]);
     end
   end
 
@@ -41,7 +52,7 @@ module bk_home_tt_match
     found = '0;
     for (int w = 0; w < WAY_SLOTS; w++) begin
       found.way_waiting = found.way_waiting |
-          (way_slot_valid[w] && (way_slot_set[w] == match_line[SET_BITS-1:0]));
+          (way_slot_valid[w] && (way_slot_set[w] == line_q[COPIES][SET_BITS-1:0]));
     end
     for (int e = 0; e < ENTRIES; e++) begin
       if (e < CFG.txns) begin
@@ -61,9 +72,7 @@ module bk_home_tt_match
     end
   end
 
-  always_ff @(posedge clk) begin
-    match <= found;
-  end
+  assign match = found;
 
 `ifndef SYNTHESIS
   logic [ENTRIES-1:0] txn_hits;
