@@ -328,14 +328,42 @@ module bk_home_tt_entry
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Slot given back once its last reader is done, found from the state and the readers'
+  // reports. A command only adds slots that still have a reader to come, except that a serve
+  // hands the last owner's write-back data to its grant, so only that part of it is looked at.
+  logic [BKH_SECTORS-1:0] rel_grant;
+  logic [BKH_SECTORS-1:0] rel_write;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      rel_grant[s] = sec_q[s].slot_grant;
+      if (req_valid && (req_entry == ME) && (req_serve[s] || req_error[s]) && sec_q[s].wback_owed &&
+          sec_q[s].slot_valid && !sec_q[s].wb2_valid) begin
+        rel_grant[s] = cmd.need_data[s] && !cmd.flip;
+      end
+      if (gdone_valid && (gdone.entry == ME) && gdone.datamask[s]) begin
+        rel_grant[s] = 1'b0;
+      end
+      if (gp_valid && (gp_entry == ME) && gp_mask[s] && !gp_wback && !gp_datamask[s]) begin
+        rel_grant[s] = 1'b0;
+      end
+      rel_write[s] = sec_q[s].slot_write && !(wdone_valid && (wdone.entry == ME) && wdone.mask[s]);
+      rel_valid[s] = sec_q[s].slot_valid && !rel_grant[s] && !rel_write[s];
+      rel_slot[s] = sec_q[s].slot;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [BKH_SECTORS-1:0] chain_release;
+  logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] chain_slot;
+`endif
+
   // next state
   always_comb begin
     valid_d = valid_q;
     line_d = line_q;
     way_d = way_q;
     sec_d = sec_q;
-    rel_valid = '0;
-    rel_slot = '0;
     claim_d = '0;
     serves = '0;
 
@@ -560,10 +588,11 @@ module bk_home_tt_entry
         sec_d[s].rd_need = 1'b1;
       end
 
-      // slot given back once its last reader is done
-      if (sec_d[s].slot_valid && !sec_d[s].slot_grant && !sec_d[s].slot_write) begin
-        rel_valid[s] = 1'b1;
-        rel_slot[s] = sec_d[s].slot;
+`ifndef SYNTHESIS
+      chain_release[s] = sec_d[s].slot_valid && !sec_d[s].slot_grant && !sec_d[s].slot_write;
+      chain_slot[s] = sec_d[s].slot;
+`endif
+      if (rel_valid[s]) begin
         sec_d[s].slot_valid = 1'b0;
       end
 
@@ -666,6 +695,12 @@ module bk_home_tt_entry
     a_handed_not_open :
     assert property (@(posedge clk) disable iff (!rst_n)
         sec_q[s].handed |-> !open[s] || (sec_q[s].wback_owed && !sec_q[s].grant_need && !sec_q[s].ack_pend));
+  end
+  // the early release agrees with the state that every update of the cycle leaves
+  for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_release_checks
+    a_release_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (rel_valid[s] == chain_release[s]) && (!rel_valid[s] || (rel_slot[s] == chain_slot[s])));
   end
   a_candidate_room :
   assert property (@(posedge clk) disable iff (!rst_n) gc_valid |-> grant_room[gc.agent]);
