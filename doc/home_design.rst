@@ -84,7 +84,7 @@ Directory pipe
        requests, round-robin over agents within a class. Present the filter set, the page
        word and the line to the tables' line match.
    * - D1
-     - Filter and page RAM read, line match registered by the tables.
+     - Filter and page RAM read, line match by the tables on the line they registered in D0.
    * - D2
      - Tag compare, forwarding of the filter set and the line match from D3 and D4, flip
        record check, decision.
@@ -344,9 +344,8 @@ The longest path inside the pipe is in D2: the row forwarding mux, tag compare, 
 select, sharer logic, the hold decision and the write of the new way into the row, about
 30 logic levels. The flip record compare (nine 16-bit compares) and the page entry select
 run beside it. The D0 path from the inputs through the bank check, round-robin pick and
-line mux to ``match_line`` is about 12 levels, and it continues into the tables'
-line compare, which must end in their register. That path crosses two units and is the
-first to check after synthesis.
+line mux to ``match_line`` is about 12 levels, and it ends in the tables' registers of the
+line. That path crosses two units and is the first to check after synthesis.
 
 Unit bench
 ~~~~~~~~~~
@@ -384,6 +383,11 @@ open transaction or write-back entry, found from the set and the ``way`` of the 
 command that opened or extended the entry. ``way_waiting`` is set while a request waits
 for a way of the looked-up set, or has been woken for one and is not yet back through the
 pipe, so that new requests for the set wait behind it.
+
+The tables register ``match_line`` as the pipe presents it in D0 and compare it in D1 with
+the entries and wait lists as they are then. The match therefore shows every command up to
+that of the operation three ahead, which is of another filter bank, and leaves out the
+commands of the two operations ahead, which the pipe forwards in D2.
 
 A command that needs a new entry takes the one named by ``free_txn_entry``,
 ``free_evict_entry`` or ``free_wb_entry`` in the cycle of the command. The pipe does not
@@ -510,8 +514,8 @@ drives none. The flag is looked up from each reader's slot beside them.
 Free slots are kept in a ring of slot numbers that starts full after reset. The ring is
 read eight deep, so a memory read and a write-back or snoop response can both take up to
 four slots in one cycle. When both ask and only one fits, the one refused in the previous
-cycle goes first. Slots come back one a cycle from the tables and up to four a cycle from
-ingress.
+cycle goes first. Slots come back from the tables one a cycle, registered in the tables
+first, and from ingress up to four a cycle.
 
 Before a snoop is offered to its agent, the top asks the data buffer to reserve a slot
 for each snooped sector, one agent per cycle in round-robin order. The snoop's valid to
@@ -690,7 +694,7 @@ indexed by record (the wait list links and the acknowledge map), which sit behin
      - One entry: line, per-sector phase, wait list head and tail, candidates for grants,
        memory reads and writes and snoops
    * - ``bk_home_tt_match``
-     - Line match over every entry, registered
+     - Line match over every entry, on the registered line
    * - ``bk_home_tt_wake``
      - Wait list links, entry and way waiters, hand-over, woken requests, ``entry_waiting``
    * - ``bk_home_tt_resp``, ``bk_home_tt_respq``
@@ -699,7 +703,7 @@ indexed by record (the wait list links and the acknowledge map), which sit behin
    * - ``bk_home_tt_mem``
      - Memory read and write picks, reads only for agents with data-buffer room
    * - ``bk_home_tt_slots``
-     - Data buffer slots given back, one a cycle
+     - Data buffer slots given back, registered and then one a cycle
    * - ``bk_home_tt_pick``
      - Round-robin pick over entries
    * - ``bk_home_snp``, ``bk_home_snp_agent``
@@ -896,14 +900,21 @@ sectors still waiting for their B, which decides the part that acknowledges. A d
 is given back once its readers are done:
 the response unit (``grant_done``) for granted data and the memory write (``wdone``) for
 dirty data. Slots of snoop data that matches no snoop are given back at once, and slots of
-dropped write-back sectors one cycle after the command, which keeps the pipe's command off the
-path into the slot gathering.
+dropped write-back sectors one cycle after the command. An entry finds the release of a slot
+from its state and the readers' reports, and of the command it looks only at a serve that
+hands the last owner's write-back data to its grant, which keeps that slot. The tables
+register every release before the one-a-cycle return, so a slot reaches the data buffer at
+the earliest three cycles after the report of its last reader.
 
 Timing
 ~~~~~~
 
-The line match compares the 20 window line bits of every entry with ``match_line`` and
-registers the result, so the match is one compare and an OR tree deep. A memory read, write,
+The line match registers ``match_line`` in a copy for each of 16 groups of entries and one for
+the way waiters, and compares the 20 window line bits of every entry with it in the next
+cycle. The pipe's pick
+therefore ends in those copies, and the match is one compare and an OR tree deep into the
+pipe's D2 register. The slot releases are registered before the slots' decode for the same
+reason (see `Acknowledges and slots`_). A memory read, write,
 snoop or grant leaves its entry one cycle after the entry state allows it, through a
 round-robin pick and an output register. The wake unit starts from registers only: the
 hand-over pick and the command's list pushes are registered (see `Wait lists`_), so the
@@ -998,8 +1009,9 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - ``bkh_op_t`` of a snoop outcome of a transaction entry
    * - ``match_line``, ``match``
      - pipe, tables
-     - line presented in D0, ``bkh_match_t`` registered in D1; ``holder`` is the entry
-       that holds the sector, has waiters on it or has handed it
+     - line presented in D0 and registered by the tables, ``bkh_match_t`` compared in D1
+       and taken by the pipe at its end; ``holder`` is the entry that holds the sector, has
+       waiters on it or has handed it
    * - ``free_txns``, ``free_evicts``, ``free_wbs``
      - tables, pipe
      - free entry counts (``BKH_ENTRY_W`` bits), registered, with every command before the
