@@ -196,6 +196,20 @@ module bk_home_tt
   assign free_evict_entry = new_evict;
   assign free_wb_entry = new_wb;
 
+  // The command's line is compared with every entry at once, so that the command's entry
+  // numbers select single flags, and the entries take the request's transaction entry as a
+  // one-hot select.
+  logic [BKH_WLINE_W-1:0] cmd_line;
+  logic [ENTRIES-1:0] line_eq;
+
+  assign cmd_line = (op.kind == BKH_OP_WB) ? op.wb.line[BKH_WLINE_W-1:0] : op.req.line[BKH_WLINE_W-1:0];
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      line_eq[e] = view[e].line[BKH_WLINE_W-1:0] == cmd_line;
+    end
+  end
+
   // transaction entry of the line: the pipe's hint, else one allocated in the last cycles,
   // which the pipe's line match could not see yet, else a new one
   //
@@ -212,27 +226,40 @@ module bk_home_tt
   logic txn_alloc;
   logic txn_alloc_valid;
   logic hist_push;
+  logic [ENTRIES-1:0] hint_hot;
+  logic [ENTRIES-1:0] hist_hot;
+  logic [ENTRIES-1:0] new_hot;
+  logic [ENTRIES-1:0] txn_hot;
 
-  function automatic logic entry_on_line(input logic [BKH_ENTRY_W-1:0] entry,
-                                         input logic [BKH_WLINE_W-1:0] line);
-    return (32'(entry) < TXNS) && view[ENTRY_IDX_W'(entry)].valid &&
-        (view[ENTRY_IDX_W'(entry)].line[BKH_WLINE_W-1:0] == line);
+  function automatic logic entry_on_line(input logic [BKH_ENTRY_W-1:0] entry);
+    return (32'(entry) < TXNS) && view[ENTRY_IDX_W'(entry)].valid && line_eq[ENTRY_IDX_W'(entry)];
   endfunction
 
   always_comb begin
-    hint_ok   = cmd.use_existing && entry_on_line(cmd.entry, op.req.line[BKH_WLINE_W-1:0]);
+    for (int e = 0; e < ENTRIES; e++) begin
+      hint_hot[e] = cmd.use_existing && (32'(cmd.entry) == e) && (e < TXNS) && view[e].valid &&
+          line_eq[e];
+    end
+    hint_ok   = hint_hot != '0;
     hist_ok   = 1'b0;
     hist_pick = '0;
     for (int h = HISTORY - 1; h >= 0; h--) begin
-      if (hist_valid[h] && (hist_line[h] == op.req.line[BKH_WLINE_W-1:0]) && entry_on_line(
-              hist_entry[h], op.req.line[BKH_WLINE_W-1:0]
-          )) begin
+      if (hist_valid[h] && (hist_line[h] == cmd_line) && entry_on_line(hist_entry[h])) begin
         hist_ok   = 1'b1;
         hist_pick = hist_entry[h];
       end
     end
     txn_alloc = !hint_ok && !hist_ok;
     txn_entry = hint_ok ? cmd.entry : (hist_ok ? hist_pick : new_txn);
+  end
+
+  // the same choice one-hot, for the entries
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      hist_hot[e] = 32'(hist_pick) == e;
+      new_hot[e]  = 32'(new_txn) == e;
+      txn_hot[e]  = hint_hot[e] || (!hint_ok && (hist_ok ? hist_hot[e] : new_hot[e]));
+    end
   end
 
   assign txn_alloc_valid = ((serve | errg) != '0) && txn_alloc;
@@ -309,8 +336,7 @@ module bk_home_tt
       logic holder_ok;
       holder = ENTRY_IDX_W'(cmd.wait_on[s]);
       // a request never waits behind a sector handed to itself
-      holder_ok = (32'(cmd.wait_on[s]) < ENTRIES) && view[holder].held[s] &&
-          (view[holder].line[BKH_WLINE_W-1:0] == op.req.line[BKH_WLINE_W-1:0]) &&
+      holder_ok = (32'(cmd.wait_on[s]) < ENTRIES) && view[holder].held[s] && line_eq[holder] &&
           !(view[holder].handed[s] && (view[holder].rec[s] == cmd_rec));
       app_valid[s] = waits[s] && holder_ok;
       app_link[s] = view[holder].waiters[s];
@@ -355,29 +381,25 @@ module bk_home_tt
   logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] wb_holder;
 
   function automatic logic holds_sector(input logic [BKH_ENTRY_W-1:0] entry,
-                                        input logic [1:0] sector,
-                                        input logic [BKH_WLINE_W-1:0] line);
+                                        input logic [1:0] sector);
     return (32'(entry) < ENTRIES) && view[ENTRY_IDX_W'(entry)].held[sector] &&
-        (view[ENTRY_IDX_W'(entry)].line[BKH_WLINE_W-1:0] == line);
+        line_eq[ENTRY_IDX_W'(entry)];
   endfunction
 
-  function automatic logic entry_live(input logic [BKH_ENTRY_W-1:0] entry,
-                                      input logic [BKH_WLINE_W-1:0] line);
+  function automatic logic entry_live(input logic [BKH_ENTRY_W-1:0] entry);
     return (32'(entry) < ENTRIES) && view[ENTRY_IDX_W'(entry)].valid &&
-        (view[ENTRY_IDX_W'(entry)].line[BKH_WLINE_W-1:0] == line) && !(fr_valid && (fr_entry == entry));
+        line_eq[ENTRY_IDX_W'(entry)] && !(fr_valid && (fr_entry == entry));
   endfunction
 
   always_comb begin
-    logic [BKH_WLINE_W-1:0] line;
     logic hist_live;
     logic [BKH_ENTRY_W-1:0] hist_live_entry;
     logic [BKH_SECTORS-1:0] hist_holds;
     logic [BKH_SECTORS-1:0][BKH_ENTRY_W-1:0] hist_holder;
-    line = op.wb.line[BKH_WLINE_W-1:0];
     hist_live = 1'b0;
     hist_live_entry = '0;
     for (int h = HISTORY - 1; h >= 0; h--) begin
-      if (hist_valid[h] && entry_live(hist_entry[h], line)) begin
+      if (hist_valid[h] && entry_live(hist_entry[h])) begin
         hist_live = 1'b1;
         hist_live_entry = hist_entry[h];
       end
@@ -387,7 +409,7 @@ module bk_home_tt
       hist_holds[s] = 1'b0;
       hist_holder[s] = '0;
       for (int h = HISTORY - 1; h >= 0; h--) begin
-        if (hist_valid[h] && holds_sector(hist_entry[h], 2'(s), line)) begin
+        if (hist_valid[h] && holds_sector(hist_entry[h], 2'(s))) begin
           hist_holds[s]  = 1'b1;
           hist_holder[s] = hist_entry[h];
         end
@@ -396,11 +418,11 @@ module bk_home_tt
       // an awaited sector that is no longer held goes to a live entry of the line, which
       // reopens it, so that a request behind the write-back in the pipe finds the data there
       wb_existing[s] = 1'b1;
-      if (holds_sector(cmd.wait_on[s], 2'(s), line)) begin
+      if (holds_sector(cmd.wait_on[s], 2'(s))) begin
         wb_holder[s] = cmd.wait_on[s];
       end else if (hist_holds[s]) begin
         wb_holder[s] = hist_holder[s];
-      end else if (cmd.wait_sector[s] && entry_live(cmd.wait_on[s], line)) begin
+      end else if (cmd.wait_sector[s] && entry_live(cmd.wait_on[s])) begin
         wb_holder[s] = cmd.wait_on[s];
       end else if (cmd.wait_sector[s] && hist_live) begin
         wb_holder[s] = hist_live_entry;
@@ -872,9 +894,8 @@ module bk_home_tt
     ) u_entry (
         .clk         (clk),
         .rst_n       (rst_n),
-        .req_valid   ((serve | errg) != '0),
+        .req_here    (((serve | errg) != '0) && txn_hot[e]),
         .req_alloc   (txn_alloc),
-        .req_entry   (txn_entry),
         .req_serve   (serve),
         .req_error   (errg),
         .req_rec     (cmd_rec),
@@ -1126,11 +1147,15 @@ module bk_home_tt
     end
   end
 
+  logic [BKH_SECTORS-1:0] wb_holder_live;
+
+  always_comb begin
+    for (int s = 0; s < BKH_SECTORS; s++) wb_holder_live[s] = entry_live(wb_holder[s]);
+  end
+
   for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_wb_to
     a_wb_to_entry :
-    assert property (@(posedge clk) disable iff (!rst_n) wb_to_mask[s] |-> entry_live(
-        wb_holder[s], op.wb.line[BKH_WLINE_W-1:0]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) wb_to_mask[s] |-> wb_holder_live[s]);
     a_wb_one_holder :
     assert property (@(posedge clk) disable iff (!rst_n) wb_taken[s] |-> !wb_other_holder[s]);
   end
@@ -1149,6 +1174,8 @@ module bk_home_tt
       fr_valid |-> !free_q[fr_index] && ((alloc_bits & (ENTRIES'(1) << fr_index)) == '0));
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) (alloc_bits & ~free_q) == '0);
+  a_txn_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(txn_hot) && txn_hot[ENTRY_IDX_W'(txn_entry)]);
   a_count_txn :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(txn_count) == $countones(txn_pool));
 `endif

@@ -8,10 +8,9 @@ module bk_home_tt_entry
     input logic clk,
     input logic rst_n,
 
-    // request served by a transaction entry
-    input logic                                          req_valid,
+    // request served by this entry, which may be a new one
+    input logic                                          req_here,
     input logic                                          req_alloc,
-    input logic         [BKH_ENTRY_W-1:0]                req_entry,
     input logic         [BKH_SECTORS-1:0]                req_serve,
     input logic         [BKH_SECTORS-1:0]                req_error,
     input logic         [  BKH_REC_W-1:0]                req_rec,
@@ -337,7 +336,7 @@ module bk_home_tt_entry
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
       rel_grant[s] = sec_q[s].slot_grant;
-      if (req_valid && (req_entry == ME) && (req_serve[s] || req_error[s]) && sec_q[s].wback_owed &&
+      if (req_here && (req_serve[s] || req_error[s]) && sec_q[s].wback_owed &&
           sec_q[s].slot_valid && !sec_q[s].wb2_valid) begin
         rel_grant[s] = cmd.need_data[s] && !cmd.flip;
       end
@@ -372,15 +371,15 @@ module bk_home_tt_entry
     end
 
     // allocation
-    if ((req_valid && req_alloc && (req_entry == ME)) || (evict_valid && (evict_entry == ME)) ||
+    if ((req_here && req_alloc) || (evict_valid && (evict_entry == ME)) ||
         (wbd_alloc && (wbd_entry == ME))) begin
       valid_d = 1'b1;
       sec_d   = '0;
     end
-    if (req_valid && req_alloc && (req_entry == ME)) begin
+    if (req_here && req_alloc) begin
       line_d = cmd.op.req.line;
     end
-    if ((req_valid && (req_entry == ME)) || (wbd_alloc && (wbd_entry == ME))) begin
+    if (req_here || (wbd_alloc && (wbd_entry == ME))) begin
       way_d = cmd.way;
     end
     if (evict_valid && (evict_entry == ME)) begin
@@ -396,7 +395,7 @@ module bk_home_tt_entry
 
     // sectors served for a request
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      if (req_valid && (req_entry == ME) && (req_serve[s] || req_error[s])) begin
+      if (req_here && (req_serve[s] || req_error[s])) begin
         sec_d[s].rec = req_rec;
         sec_d[s].req_mask = cmd.op.req.mask;
         sec_d[s].grant_need = 1'b1;
@@ -630,10 +629,7 @@ module bk_home_tt_entry
   end
 
 `ifndef SYNTHESIS
-  logic req_here;
   logic [BKH_SECTORS-1:0] slot_set;
-
-  assign req_here = req_valid && (req_entry == ME);
 
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
@@ -647,7 +643,7 @@ module bk_home_tt_entry
   assert property (@(posedge clk) disable iff (!rst_n) fr_valid && (fr_entry == ME) |-> view.idle);
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (req_valid && req_alloc && (req_entry == ME)) || (evict_valid && (evict_entry == ME)) ||
+      (req_here && req_alloc) || (evict_valid && (evict_entry == ME)) ||
       (wbd_alloc && (wbd_entry == ME)) |-> !valid_q);
   if (!IS_TXN) begin : g_not_txn
     a_kind_txn :
