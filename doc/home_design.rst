@@ -914,7 +914,9 @@ the way waiters, and compares the 20 window line bits of every entry with it in 
 cycle. The pipe's pick
 therefore ends in those copies, and the match is one compare and an OR tree deep into the
 pipe's D2 register. The slot releases are registered before the slots' decode for the same
-reason (see `Acknowledges and slots`_). A memory read, write,
+reason (see `Acknowledges and slots`_). The command's line is compared with every entry at
+once, so that the entry numbers of a command select single flags, and each entry is told by
+a one-hot select whether it serves the request. A memory read, write,
 snoop or grant leaves its entry one cycle after the entry state allows it, through a
 round-robin pick and an output register. The wake unit starts from registers only: the
 hand-over pick and the command's list pushes are registered (see `Wait lists`_), so the
