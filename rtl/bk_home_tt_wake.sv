@@ -85,13 +85,20 @@ module bk_home_tt_wake
     SRC_ENTRY  = 2'd3
   } src_e;
 
+  // a listed waiter with its record index, so that no list address is summed on a late net
+  typedef struct packed {
+    bkh_tt_waiter_t       waiter;
+    logic [REC_IDX_W-1:0] index;
+  } node_t;
+
   typedef struct packed {
     logic                 valid;
     logic                 listed;
     logic [CREDIT_W-1:0]  inflight;
     logic [SET_BITS-1:0]  set;
-    bkh_tt_waiter_t       head;
+    node_t                head;
     logic [BKH_REC_W-1:0] tail;
+    logic [REC_IDX_W-1:0] tail_index;
     logic [CREDIT_W-1:0]  credit;
   } way_list_t;
 
@@ -120,6 +127,7 @@ module bk_home_tt_wake
   bkh_tt_waiter_t ent_waiter;
   bkh_tt_waiter_t way_waiter;
   bkh_tt_waiter_t direct_waiter;
+  logic [WAY_SLOTS-1:0] set_match;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,8 +174,9 @@ module bk_home_tt_wake
 
   // lists of whole requests
   logic ent_valid;
-  bkh_tt_waiter_t ent_head;
+  node_t ent_head;
   logic [BKH_REC_W-1:0] ent_tail;
+  logic [REC_IDX_W-1:0] ent_tail_index;
   way_list_t way_q[WAY_SLOTS];
   logic [BKH_REQ_IDS-1:0] entry_woken[CFG.agents];
   logic [BKH_ENTRY_W-1:0] entry_inflight;
@@ -196,14 +205,14 @@ module bk_home_tt_wake
   // links of the entry and way lists, each carrying the next waiter's sectors
   logic list_read;
   logic [REC_IDX_W-1:0] list_raddr;
-  bkh_tt_waiter_t list_next;
+  node_t list_next;
   logic list_write;
   logic [REC_IDX_W-1:0] list_waddr;
-  bkh_tt_waiter_t list_wdata;
+  node_t list_wdata;
 
   bk_ram_2p #(
       .DEPTH(RECS),
-      .WIDTH($bits(bkh_tt_waiter_t))
+      .WIDTH($bits(node_t))
   ) u_list_links (
       .clk  (clk),
       .re   (list_read),
@@ -240,38 +249,52 @@ module bk_home_tt_wake
   assign direct_spill = direct_push && !direct_in_ready;
 
   // way list lookup
+  //
+  // The set compare of the push is registered with the command (set_match), so the lookup
+  // starts from flops. A set has at most one valid slot, so the hits are one-hot.
+  logic [WAY_SLOTS-1:0] way_valid;
+  logic [WAY_SLOTS-1:0] way_hits;
   logic way_hit;
-  logic [WAY_IDX_W-1:0] way_hit_index;
   logic way_room;
-  logic [WAY_IDX_W-1:0] way_free_index;
+  logic [WAY_SLOTS-1:0] way_free_first;
+  logic [WAY_SLOTS-1:0] push_slot;
+  logic [WAY_SLOTS-1:0] way_cands;
+  logic [WAY_SLOTS-1:0] way_cand_first;
   logic way_cand;
   logic [WAY_IDX_W-1:0] way_cand_index;
   logic way_to_entry;
+  logic [WAY_SLOTS-1:0] stage_way_onehot;
+  node_t way_cand_head;
+  logic way_cand_single;
 
   always_comb begin
-    way_hit = 1'b0;
-    way_hit_index = '0;
-    way_room = 1'b0;
-    way_free_index = '0;
-    way_cand = 1'b0;
-    way_cand_index = '0;
-    for (int w = WAY_SLOTS - 1; w >= 0; w--) begin
-      if (way_q[w].valid && (way_q[w].set == way_set[SET_BITS-1:0])) begin
-        way_hit = 1'b1;
-        way_hit_index = WAY_IDX_W'(w);
-      end
-      if (!way_q[w].valid) begin
-        way_room = 1'b1;
-        way_free_index = WAY_IDX_W'(w);
-      end
-      if (way_q[w].listed && (way_q[w].credit != '0) &&
-          !(stage_valid && (stage_src == SRC_WAY) && (stage_way == WAY_IDX_W'(w))) &&
-          !(way_push && way_hit && (way_hit_index == WAY_IDX_W'(w)))) begin
-        way_cand = 1'b1;
-        way_cand_index = WAY_IDX_W'(w);
+    for (int w = 0; w < WAY_SLOTS; w++) begin
+      way_valid[w] = way_q[w].valid;
+      way_hits[w] = way_q[w].valid && set_match[w];
+      way_cands[w] = way_q[w].listed && (way_q[w].credit != '0) &&
+          !(stage_valid && (stage_src == SRC_WAY) && stage_way_onehot[w]) &&
+          !(way_push && way_hits[w]);
+    end
+    way_hit = way_hits != '0;
+    way_room = way_valid != '1;
+    way_free_first = ~way_valid & (way_valid + WAY_SLOTS'(1));
+    push_slot = way_hit ? way_hits : way_free_first;
+    way_cand = way_cands != '0;
+    way_cand_first = way_cands & (~way_cands + WAY_SLOTS'(1));
+    way_to_entry = way_push && !way_hit && !way_room;
+  end
+
+  always_comb begin
+    way_cand_index  = '0;
+    way_cand_head   = '0;
+    way_cand_single = 1'b0;
+    for (int w = 0; w < WAY_SLOTS; w++) begin
+      if (way_cand_first[w]) begin
+        way_cand_index  = way_cand_index | WAY_IDX_W'(w);
+        way_cand_head   = way_cand_head | way_q[w].head;
+        way_cand_single = way_cand_single | (way_q[w].tail == way_q[w].head.waiter.rec);
       end
     end
-    way_to_entry = way_push && !way_hit && !way_room;
   end
 
   // a record is on the entry and way lists once; a second wait of it adds its sectors to a
@@ -294,14 +317,22 @@ module bk_home_tt_wake
   logic extra_room;
   logic [$clog2(EXTRA)-1:0] extra_free_index;
 
-  function automatic logic [BKH_SECTORS-1:0] extra_mask(input logic [BKH_REC_W-1:0] record);
-    logic [BKH_SECTORS-1:0] mask;
-    mask = '0;
+  // extra sectors of the two list heads that can launch, looked up before the launch pick
+  logic [EXTRA-1:0] way_extra_hits;
+  logic [EXTRA-1:0] ent_extra_hits;
+  logic [BKH_SECTORS-1:0] way_extra_mask;
+  logic [BKH_SECTORS-1:0] ent_extra_mask;
+
+  always_comb begin
+    way_extra_mask = '0;
+    ent_extra_mask = '0;
     for (int x = 0; x < EXTRA; x++) begin
-      if (extra_q[x].valid && (extra_q[x].rec == record)) mask = mask | extra_q[x].mask;
+      way_extra_hits[x] = extra_q[x].valid && (extra_q[x].rec == way_cand_head.waiter.rec);
+      ent_extra_hits[x] = extra_q[x].valid && (extra_q[x].rec == ent_head.waiter.rec);
+      if (way_extra_hits[x]) way_extra_mask = way_extra_mask | extra_q[x].mask;
+      if (ent_extra_hits[x]) ent_extra_mask = ent_extra_mask | extra_q[x].mask;
     end
-    return mask;
-  endfunction
+  end
 
   assign list_push_any = ent_push || way_push || direct_spill;
 
@@ -377,22 +408,29 @@ module bk_home_tt_wake
         launch_waiter.mask = BKH_SECTORS'(1) << hc_sector;
       end
       src_grant[SRC_WAY]: begin
-        launch_waiter = way_q[way_cand_index].head;
-        launch_waiter.mask = launch_waiter.mask | extra_mask(launch_waiter.rec);
+        launch_waiter = way_cand_head.waiter;
+        launch_waiter.mask = launch_waiter.mask | way_extra_mask;
       end
       src_grant[SRC_ENTRY]: begin
-        launch_waiter = ent_head;
-        launch_waiter.mask = launch_waiter.mask | extra_mask(launch_waiter.rec);
+        launch_waiter = ent_head.waiter;
+        launch_waiter.mask = launch_waiter.mask | ent_extra_mask;
       end
       default: launch_waiter = '0;
     endcase
   end
 
+  // record index of a list pop
+  logic list_pop_launch;
+  logic [REC_IDX_W-1:0] launch_index;
+
+  assign list_pop_launch = src_grant[SRC_WAY] || src_grant[SRC_ENTRY];
+  assign launch_index = src_grant[SRC_WAY] ? way_cand_head.index : ent_head.index;
+
   assign rec_read = launch;
   assign rec_id = launch_waiter.rec;
   assign rec_mask = launch_waiter.mask;
-  assign list_read = src_grant[SRC_WAY] || src_grant[SRC_ENTRY];
-  assign list_raddr = rec_index(launch_waiter.rec);
+  assign list_read = list_pop_launch;
+  assign list_raddr = launch_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,6 +446,7 @@ module bk_home_tt_wake
       stage_entry <= hc_entry;
       stage_sector <= hc_sector;
       stage_way <= way_cand_index;
+      stage_way_onehot <= way_cand_first;
       stage_src <= SRC_DIRECT;
       stage_single <= 1'b1;
       stage_append <= 1'b0;
@@ -418,10 +457,10 @@ module bk_home_tt_wake
         stage_append <= app_valid[hc_sector] && (app_entry[hc_sector] == hc_entry);
       end else if (src_grant[SRC_WAY]) begin
         stage_src <= SRC_WAY;
-        stage_single <= way_q[way_cand_index].tail == way_q[way_cand_index].head.rec;
+        stage_single <= way_cand_single;
       end else if (src_grant[SRC_ENTRY]) begin
         stage_src <= SRC_ENTRY;
-        stage_single <= ent_tail == ent_head.rec;
+        stage_single <= ent_tail == ent_head.waiter.rec;
       end
     end
   end
@@ -431,10 +470,12 @@ module bk_home_tt_wake
       in_list <= '0;
       for (int x = 0; x < EXTRA; x++) extra_q[x].valid <= 1'b0;
     end else begin
-      if (src_grant[SRC_WAY] || src_grant[SRC_ENTRY]) begin
-        in_list[rec_index(launch_waiter.rec)] <= 1'b0;
+      if (list_pop_launch) begin
+        in_list[launch_index] <= 1'b0;
         for (int x = 0; x < EXTRA; x++) begin
-          if (extra_q[x].valid && (extra_q[x].rec == launch_waiter.rec)) extra_q[x].valid <= 1'b0;
+          if ((src_grant[SRC_WAY] && way_extra_hits[x]) || (src_grant[SRC_ENTRY] && ent_extra_hits[x])) begin
+            extra_q[x].valid <= 1'b0;
+          end
         end
       end
       if (list_push_any && !merge) begin
@@ -493,48 +534,75 @@ module bk_home_tt_wake
   logic ent_pop;
   logic way_pop;
   logic list_front;
-  logic [BKH_REC_W-1:0] list_tail;
+  logic [REC_IDX_W-1:0] list_tail_index;
   logic list_empty_after;
-  bkh_tt_waiter_t list_head_after;
-  bkh_tt_waiter_t push_waiter;
+  node_t list_head_after;
+  node_t push_node;
   logic push_entry;
   logic push_way;
-  logic [WAY_IDX_W-1:0] push_way_index;
+  logic push_way_listed;
+  logic push_way_popped;
+  logic [REC_IDX_W-1:0] push_way_tail_index;
+  node_t push_way_head;
 
   assign ent_pop = stage_valid && (stage_src == SRC_ENTRY);
   assign way_pop = stage_valid && (stage_src == SRC_WAY);
   assign push_entry = entry_pushing && !merge;
   assign push_way = way_push && (way_hit || way_room) && !merge;
-  assign push_way_index = way_hit ? way_hit_index : way_free_index;
+
+  // list of the pushed slot, selected by the one-hot slot
+  always_comb begin
+    push_way_listed = 1'b0;
+    push_way_popped = 1'b0;
+    push_way_tail_index = '0;
+    push_way_head = '0;
+    for (int w = 0; w < WAY_SLOTS; w++) begin
+      if (push_slot[w]) begin
+        push_way_listed = push_way_listed | way_q[w].listed;
+        push_way_popped = push_way_popped | stage_way_onehot[w];
+        push_way_tail_index = push_way_tail_index | way_q[w].tail_index;
+        push_way_head = push_way_head | way_q[w].head;
+      end
+    end
+  end
 
   always_comb begin
-    push_waiter = ent_waiter;
-    list_front  = ent_push && ent_front;
+    push_node  = '{waiter: ent_waiter, index: push_index};
+    list_front = ent_push && ent_front;
     if (direct_spill) begin
-      push_waiter = direct_waiter;
-      list_front  = 1'b0;
+      push_node.waiter = direct_waiter;
+      list_front = 1'b0;
     end
     if (way_push) begin
-      push_waiter = way_waiter;
-      list_front  = way_front && !way_to_entry;
+      push_node.waiter = way_waiter;
+      list_front = way_front && !way_to_entry;
     end
 
     // state of the list pushed to, after a pop completing in this cycle
     if (push_entry) begin
-      list_tail = ent_tail;
+      list_tail_index  = ent_tail_index;
       list_empty_after = !ent_valid || (ent_pop && stage_single);
-      list_head_after = (ent_pop && !stage_single) ? list_next : ent_head;
+      list_head_after  = (ent_pop && !stage_single) ? list_next : ent_head;
     end else begin
-      list_tail = way_q[push_way_index].tail;
-      list_empty_after = !way_hit || !way_q[push_way_index].listed ||
-          (way_pop && (stage_way == push_way_index) && stage_single);
-      list_head_after = (way_pop && (stage_way == push_way_index) && !stage_single) ?
-          list_next : way_q[push_way_index].head;
+      list_tail_index = push_way_tail_index;
+      list_empty_after = !way_hit || !push_way_listed || (way_pop && push_way_popped && stage_single);
+      list_head_after = (way_pop && push_way_popped && !stage_single) ? list_next : push_way_head;
     end
 
     list_write = (push_entry || push_way) && !list_empty_after;
-    list_waddr = list_front ? rec_index(push_waiter.rec) : rec_index(list_tail);
-    list_wdata = list_front ? list_head_after : push_waiter;
+    list_waddr = list_front ? push_index : list_tail_index;
+    list_wdata = list_front ? list_head_after : push_node;
+  end
+
+  // set compare of the next push, against the slot sets as this cycle leaves them
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < WAY_SLOTS; w++) begin
+      if (push_way && push_slot[w]) begin
+        set_match[w] <= way_set[SET_BITS-1:0] == cmd_set[SET_BITS-1:0];
+      end else begin
+        set_match[w] <= way_q[w].set == cmd_set[SET_BITS-1:0];
+      end
+    end
   end
 
   // way waiters on their way through the pipe keep their set's slot
@@ -550,15 +618,14 @@ module bk_home_tt_wake
   always_comb begin
     for (int w = 0; w < WAY_SLOTS; w++) begin
       inflight_next[w] = way_q[w].inflight;
-      if (src_grant[SRC_WAY] && (way_cand_index == WAY_IDX_W'(w))) begin
+      if (src_grant[SRC_WAY] && way_cand_first[w]) begin
         inflight_next[w] = inflight_next[w] + CREDIT_W'(1);
       end
-      if (way_back && way_q[w].valid && (way_q[w].set == push_set[SET_BITS-1:0]) &&
-          (way_q[w].inflight != '0)) begin
+      if (way_back && way_hits[w] && (way_q[w].inflight != '0)) begin
         inflight_next[w] = inflight_next[w] - CREDIT_W'(1);
       end
-      listed_next[w] = (way_q[w].listed && !(way_pop && stage_single && (stage_way == WAY_IDX_W'(w)))) ||
-          (push_way && (push_way_index == WAY_IDX_W'(w)));
+      listed_next[w] = (way_q[w].listed && !(way_pop && stage_single && stage_way_onehot[w])) ||
+          (push_way && push_slot[w]);
     end
   end
 
@@ -570,7 +637,7 @@ module bk_home_tt_wake
         way_woken[way_back_index] <= 1'b0;
       end
       if (src_grant[SRC_WAY]) begin
-        way_woken[rec_index(way_q[way_cand_index].head.rec)] <= 1'b1;
+        way_woken[way_cand_head.index] <= 1'b1;
       end
     end
   end
@@ -591,15 +658,15 @@ module bk_home_tt_wake
   always_comb begin
     for (int w = 0; w < WAY_SLOTS; w++) begin
       credit_next[w] = way_q[w].credit;
-      if (src_grant[SRC_WAY] && (way_cand_index == WAY_IDX_W'(w))) begin
+      if (src_grant[SRC_WAY] && way_cand_first[w]) begin
         credit_next[w] = credit_next[w] - CREDIT_W'(1);
       end
       if (ended && way_q[w].listed && (way_q[w].set == ended_set[SET_BITS-1:0]) &&
           (credit_next[w] != '1)) begin
         credit_next[w] = credit_next[w] + CREDIT_W'(1);
       end
-      if ((way_pop && stage_single && (stage_way == WAY_IDX_W'(w))) ||
-          (push_way && !way_hit && (push_way_index == WAY_IDX_W'(w)))) begin
+      if ((way_pop && stage_single && stage_way_onehot[w]) ||
+          (push_way && !way_hit && push_slot[w])) begin
         credit_next[w] = '0;
       end
     end
@@ -642,25 +709,31 @@ module bk_home_tt_wake
       if (push_entry) begin
         ent_valid <= 1'b1;
         if (list_empty_after) begin
-          ent_head <= push_waiter;
-          ent_tail <= push_waiter.rec;
+          ent_head <= push_node;
+          ent_tail <= push_node.waiter.rec;
+          ent_tail_index <= push_index;
         end else if (list_front) begin
-          ent_head <= push_waiter;
+          ent_head <= push_node;
         end else begin
-          ent_tail <= push_waiter.rec;
+          ent_tail <= push_node.waiter.rec;
+          ent_tail_index <= push_index;
         end
       end
-      if (push_way) begin
-        way_q[push_way_index].valid <= 1'b1;
-        way_q[push_way_index].listed <= 1'b1;
-        way_q[push_way_index].set <= way_set[SET_BITS-1:0];
-        if (list_empty_after) begin
-          way_q[push_way_index].head <= push_waiter;
-          way_q[push_way_index].tail <= push_waiter.rec;
-        end else if (list_front) begin
-          way_q[push_way_index].head <= push_waiter;
-        end else begin
-          way_q[push_way_index].tail <= push_waiter.rec;
+      for (int w = 0; w < WAY_SLOTS; w++) begin
+        if (push_way && push_slot[w]) begin
+          way_q[w].valid <= 1'b1;
+          way_q[w].listed <= 1'b1;
+          way_q[w].set <= way_set[SET_BITS-1:0];
+          if (list_empty_after) begin
+            way_q[w].head <= push_node;
+            way_q[w].tail <= push_node.waiter.rec;
+            way_q[w].tail_index <= push_index;
+          end else if (list_front) begin
+            way_q[w].head <= push_node;
+          end else begin
+            way_q[w].tail <= push_node.waiter.rec;
+            way_q[w].tail_index <= push_index;
+          end
         end
       end
     end
@@ -716,6 +789,24 @@ module bk_home_tt_wake
   assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_inflight) == woken_count);
   a_way_slot :
   assert property (@(posedge clk) disable iff (!rst_n) way_push |-> way_hit || way_room);
+  a_way_hits_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(way_hits));
+  a_ent_index :
+  assert property (@(posedge clk) disable iff (!rst_n) ent_valid |-> (ent_head.index == rec_index(
+      ent_head.waiter.rec
+  )) && (ent_tail_index == rec_index(
+      ent_tail
+  )));
+  for (genvar w = 0; w < WAY_SLOTS; w++) begin : g_way_checks
+    a_set_match :
+    assert property (@(posedge clk) disable iff (!rst_n) way_q[w].valid |-> set_match[w] == (way_q[w].set == push_set[SET_BITS-1:0]));
+    a_way_index :
+    assert property (@(posedge clk) disable iff (!rst_n) way_q[w].listed |-> (way_q[w].head.index == rec_index(
+        way_q[w].head.waiter.rec
+    )) && (way_q[w].tail_index == rec_index(
+        way_q[w].tail
+    )));
+  end
   a_extra_room :
   assert property (@(posedge clk) disable iff (!rst_n) merge |-> extra_hit || extra_room);
   a_one_list_push :
