@@ -921,7 +921,9 @@ snoop or grant leaves its entry one cycle after the entry state allows it, throu
 round-robin pick and an output register. The wake unit starts from registers only: the
 hand-over pick and the command's list pushes are registered (see `Wait lists`_), so the
 request table read address and the wait-list registers follow neither the search over the
-entries nor the pipe's command.
+entries nor the pipe's command. Every waiter on the entry and way lists is kept with its record
+index, and the set of a way push is compared with the way lists' sets in the cycle of its
+command, so neither the launch nor a list write sums a record index or compares a set.
 
 Synthesis
 ---------
