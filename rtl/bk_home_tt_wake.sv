@@ -171,6 +171,8 @@ module bk_home_tt_wake
   logic stage_single;
   logic stage_append;
   logic [BKH_REC_W-1:0] stage_append_rec;
+  logic stage_forward;
+  logic [BKH_REC_W-1:0] stage_forward_rec;
 
   // lists of whole requests
   logic ent_valid;
@@ -182,7 +184,35 @@ module bk_home_tt_wake
   logic [BKH_ENTRY_W-1:0] entry_inflight;
 
   // sector link arrays, one per sector
+  //
+  // A join's link write is registered and lands one cycle after the command, to keep the
+  // command's entry lookup off the macros. A take in that cycle reads the old word, so the
+  // joining record is forwarded when the take reads the link being written.
   logic [BKH_SECTORS-1:0][BKH_REC_W-1:0] sector_next;
+  logic [BKH_SECTORS-1:0] join_write;
+  logic [BKH_SECTORS-1:0][REC_IDX_W-1:0] join_index;
+  // one copy of the joining record per array and one for the forward
+  (* keep *) logic [BKH_SECTORS-1:0][BKH_REC_W-1:0] join_rec;
+  (* keep *) logic [BKH_REC_W-1:0] join_forward_rec;
+  logic join_forward;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_write <= '0;
+    end else begin
+      join_write <= app_valid & app_link;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      join_index[s] <= rec_index(app_tail[s]);
+      join_rec[s]   <= app_rec;
+    end
+    join_forward_rec <= app_rec;
+  end
+
+  assign join_forward = join_write[hc_sector] && (join_index[hc_sector] == hc_head_addr[hc_sector]);
 
   for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_links
     logic read;
@@ -196,9 +226,9 @@ module bk_home_tt_wake
         .re   (read),
         .raddr(hc_head_addr[s]),
         .rdata(sector_next[s]),
-        .we   (app_valid[s] && app_link[s]),
-        .waddr(rec_index(app_tail[s])),
-        .wdata(app_rec)
+        .we   (join_write[s]),
+        .waddr(join_index[s]),
+        .wdata(join_rec[s])
     );
   end
 
@@ -451,10 +481,13 @@ module bk_home_tt_wake
       stage_single <= 1'b1;
       stage_append <= 1'b0;
       stage_append_rec <= app_rec;
+      stage_forward <= 1'b0;
+      stage_forward_rec <= join_forward_rec;
       if (src_grant[SRC_SECTOR]) begin
         stage_src <= SRC_SECTOR;
         stage_single <= hc_tail == hc_head;
         stage_append <= app_valid[hc_sector] && (app_entry[hc_sector] == hc_entry);
+        stage_forward <= join_forward;
       end else if (src_grant[SRC_WAY]) begin
         stage_src <= SRC_WAY;
         stage_single <= way_cand_single;
@@ -499,8 +532,17 @@ module bk_home_tt_wake
   assign hp_sector = stage_sector;
   // A join in the cycle of the take writes the link of the old tail, which the take read
   // before the write. A lone waiter's next is then the joining record.
-  assign hp_next   = (stage_single && stage_append) ? stage_append_rec : sector_next[stage_sector];
-  assign hp_last   = stage_single && !stage_append;
+  always_comb begin
+    if (stage_single && stage_append) begin
+      hp_next = stage_append_rec;
+    end else if (stage_forward) begin
+      hp_next = stage_forward_rec;
+    end else begin
+      hp_next = sector_next[stage_sector];
+    end
+  end
+
+  assign hp_last = stage_single && !stage_append;
 
   // woken request to the pipe
   bkh_op_t wake_in;
@@ -826,6 +868,19 @@ module bk_home_tt_wake
   assert property (@(posedge clk) disable iff (!rst_n) hc_take |-> hc_head_addr[hc_sector] == rec_index(
       hc_head
   ));
+  // the links as a join would write them at once, for the successor of every take
+  logic [BKH_REC_W-1:0] link_model [BKH_SECTORS][RECS];
+  logic [BKH_REC_W-1:0] take_model;
+
+  always_ff @(posedge clk) begin
+    if (hc_take) take_model <= link_model[hc_sector][hc_head_addr[hc_sector]];
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      if (app_valid[s] && app_link[s]) link_model[s][rec_index(app_tail[s])] <= app_rec;
+    end
+  end
+
+  a_link_successor :
+  assert property (@(posedge clk) disable iff (!rst_n) hp_valid && !stage_single |-> hp_next == take_model);
   a_sector_pop_head :
   assert property (@(posedge clk) disable iff (!rst_n) hc_take |=> stage_waiter.rec == $past(
       hc_head
