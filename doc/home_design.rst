@@ -838,7 +838,9 @@ with the sector and the head of its list, so a hand-over starts two cycles after
 transaction ends. The held pick is dropped and replaced when its sector no longer asks for a
 hand-over in the cycle it would be taken. A join of the same sector in the cycle of the take
 writes the link of the old tail after the take has read it, so a lone waiter's successor is
-then taken from the join itself.
+then taken from the join itself. A join's link is written one cycle after its command, from
+registers, and a take in that cycle that reads the link being written takes the joining
+record from the registered write instead.
 
 Requests that wait for a transaction entry or for a way are kept on one entry list and on
 per-set way lists, linked through a fifth link array. A record is on these lists at most
