@@ -180,7 +180,8 @@ module bk_home_tt_wake
   logic [BKH_REC_W-1:0] ent_tail;
   logic [REC_IDX_W-1:0] ent_tail_index;
   way_list_t way_q[WAY_SLOTS];
-  logic [BKH_REQ_IDS-1:0] entry_woken[CFG.agents];
+  localparam int unsigned WOKEN_W = $clog2(BKH_SECTORS + 1);
+  logic [WOKEN_W-1:0] entry_woken[CFG.agents][BKH_REQ_IDS];
   logic [BKH_ENTRY_W-1:0] entry_inflight;
 
   // sector link arrays, one per sector
@@ -784,32 +785,39 @@ module bk_home_tt_wake
   // entry waiters on their way through the pipe
   //
   // The return of a woken entry waiter is taken from the command itself, not from the
-  // registered copy, so that entry_waiting falls in the cycle after the command. The flags
-  // are kept per agent to leave the record index arithmetic off this path.
+  // registered copy, so that entry_waiting falls in the cycle after the command. The counts
+  // are kept per agent to leave the record index arithmetic off this path. A record can be
+  // woken from the entry list again before its first wake is back, so each record counts its
+  // wakes on their way rather than holding one flag.
   logic [BKH_AGENT_W-1:0] launch_agent;
   logic [BKH_TXN_W-1:0] launch_txn;
   logic [BKH_AGENT_W-1:0] back_agent;
   logic [BKH_TXN_W-1:0] back_txn;
   logic woken_back;
 
-  assign launch_agent = launch_waiter.rec[BKH_REC_W-1:BKH_TXN_W];
-  assign launch_txn = launch_waiter.rec[BKH_TXN_W-1:0];
+  assign launch_agent = ent_head.waiter.rec[BKH_REC_W-1:BKH_TXN_W];
+  assign launch_txn = ent_head.waiter.rec[BKH_TXN_W-1:0];
   assign back_agent = cmd_rec[BKH_REC_W-1:BKH_TXN_W];
   assign back_txn = cmd_rec[BKH_TXN_W-1:0];
-  assign woken_back = cmd_woken && entry_woken[back_agent][back_txn];
+  assign woken_back = cmd_woken && (entry_woken[back_agent][back_txn] != '0);
   // a way push always finds a slot, so only these pushes reach the entry list
   assign entry_waiting = ent_valid || (entry_inflight != '0) || ent_push || direct_spill;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int a = 0; a < CFG.agents; a++) entry_woken[a] <= '0;
+      for (int a = 0; a < CFG.agents; a++) begin
+        for (int t = 0; t < BKH_REQ_IDS; t++) entry_woken[a][t] <= '0;
+      end
       entry_inflight <= '0;
     end else begin
-      if (woken_back) begin
-        entry_woken[back_agent][back_txn] <= 1'b0;
-      end
-      if (src_grant[SRC_ENTRY]) begin
-        entry_woken[launch_agent][launch_txn] <= 1'b1;
+      for (int a = 0; a < CFG.agents; a++) begin
+        for (int t = 0; t < BKH_REQ_IDS; t++) begin
+          entry_woken[a][t] <= entry_woken[a][t] +
+              WOKEN_W'(src_grant[SRC_ENTRY] && (launch_agent == BKH_AGENT_W'(a)) &&
+                       (launch_txn == BKH_TXN_W'(t))) -
+              WOKEN_W'(woken_back && (back_agent == BKH_AGENT_W'(a)) &&
+                       (back_txn == BKH_TXN_W'(t)));
+        end
       end
       entry_inflight <= entry_inflight + BKH_ENTRY_W'(src_grant[SRC_ENTRY]) - BKH_ENTRY_W'(woken_back);
     end
@@ -824,8 +832,15 @@ module bk_home_tt_wake
 
   always_comb begin
     woken_count = 0;
-    for (int a = 0; a < CFG.agents; a++) woken_count += $countones(entry_woken[a]);
+    for (int a = 0; a < CFG.agents; a++) begin
+      for (int t = 0; t < BKH_REQ_IDS; t++) woken_count += 32'(entry_woken[a][t]);
+    end
   end
+
+  a_woken_count_room :
+  assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_ENTRY] |-> entry_woken[launch_agent][launch_txn] != '1);
+  a_entry_launch_head :
+  assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_ENTRY] |-> launch_waiter.rec == ent_head.waiter.rec);
 
   a_inflight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_inflight) == woken_count);
