@@ -77,6 +77,8 @@ module bk_home_tt_wake
   localparam int unsigned SET_BITS = $clog2(CFG.sf_sets);
   localparam int unsigned CREDIT_W = 4;
   localparam int unsigned WAKE_DEPTH = 4;
+  // wakes of one record on their way, at most one per request of the record
+  localparam int unsigned WOKEN_W = $clog2(BKH_SECTORS + 1);
 
   typedef enum logic [1:0] {
     SRC_DIRECT = 2'd0,
@@ -180,7 +182,6 @@ module bk_home_tt_wake
   logic [BKH_REC_W-1:0] ent_tail;
   logic [REC_IDX_W-1:0] ent_tail_index;
   way_list_t way_q[WAY_SLOTS];
-  localparam int unsigned WOKEN_W = $clog2(BKH_SECTORS + 1);
   logic [WOKEN_W-1:0] entry_woken[CFG.agents][BKH_REQ_IDS];
   logic [BKH_ENTRY_W-1:0] entry_inflight;
 
@@ -649,14 +650,14 @@ module bk_home_tt_wake
   end
 
   // way waiters on their way through the pipe keep their set's slot
-  logic [RECS-1:0] way_woken;
+  logic [WOKEN_W-1:0] way_woken[RECS];
   logic [REC_IDX_W-1:0] way_back_index;
   logic way_back;
   logic [CREDIT_W-1:0] inflight_next[WAY_SLOTS];
   logic [WAY_SLOTS-1:0] listed_next;
 
   assign way_back_index = push_index;
-  assign way_back = woken && way_woken[way_back_index];
+  assign way_back = woken && (way_woken[way_back_index] != '0);
 
   always_comb begin
     for (int w = 0; w < WAY_SLOTS; w++) begin
@@ -674,13 +675,12 @@ module bk_home_tt_wake
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      way_woken <= '0;
+      for (int r = 0; r < RECS; r++) way_woken[r] <= '0;
     end else begin
-      if (way_back) begin
-        way_woken[way_back_index] <= 1'b0;
-      end
-      if (src_grant[SRC_WAY]) begin
-        way_woken[way_cand_head.index] <= 1'b1;
+      for (int r = 0; r < RECS; r++) begin
+        way_woken[r] <= way_woken[r] +
+            WOKEN_W'(src_grant[SRC_WAY] && (way_cand_head.index == REC_IDX_W'(r))) -
+            WOKEN_W'(way_back && (way_back_index == REC_IDX_W'(r)));
       end
     end
   end
@@ -837,6 +837,8 @@ module bk_home_tt_wake
     end
   end
 
+  a_way_woken_room :
+  assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_WAY] |-> way_woken[way_cand_head.index] != '1);
   a_woken_count_room :
   assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_ENTRY] |-> entry_woken[launch_agent][launch_txn] != '1);
   a_entry_launch_head :
