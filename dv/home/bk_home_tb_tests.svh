@@ -641,6 +641,8 @@
       "slots_held": test_slots_held();
       "ready_under_load": test_ready_under_load(cycles);
       "held_random": test_held_random(cycles);
+      "b2b_line": test_b2b_line();
+      "b2b_random": test_b2b_random(cycles);
       "release_answers": begin
         test_release_answers();
         flow_finish();
