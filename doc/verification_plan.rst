@@ -1047,6 +1047,28 @@ Tests
        completion bound for the bench's latencies, three agents per line and two rounds of
        each id pool), their readies may stay low at most 4 · ``agents`` cycles, and the
        reference model checks every grant
+   * - ``home_b2b_line``
+     - ``tb_home``
+     - directed rounds in which two operations meet on one line, swept so that every offset
+       from -3 to 3 cycles between them is seen at the ports: requests of four agents for one
+       sector or for different sectors, 0 to 3 cycles apart, on a free line, a line held in M
+       and a line shared by two agents of which one upgrades; the acknowledge of the line's
+       previous transaction and requests for its sector and for a free sector, the
+       acknowledge whole or per sector and its agent reusing the txn; the owner's write-back
+       and its snoop response; a snoop response, with data or I from an owner that dropped
+       its copy, and requests for the snooped and another sector; a request that evicts the
+       first line filled in a full filter set and a request for that line or for another line
+       of the set. Each round ends with a read-own of the whole line by an agent outside it.
+       The order monitor checks every grant (below).
+   * - ``home_b2b_random``
+     - ``tb_home``
+     - all nine agents at the bench's highest rate on four lines of one page, with four txns
+       each, acknowledges and snoop answers after 0 to 3 cycles, flips of the page by one agent
+       at a time and reads of eight more lines in each of two of their sets, so that the filter
+       evicts them, for 10,000 cycles. Every request sector is checked against the completion
+       bound for 21 requests open per agent (four and a directed read, and the 16 no-data
+       upgrades of a flip) and the bench's latencies, which the test measures, and the order
+       monitor checks every grant
    * - ``home_system``
      - ``tb_top``
      - two ``bk_cache`` instances with bk_home as the home of the window lines (a router per
@@ -1058,6 +1080,15 @@ Tests
    * - ``home_bench``, ``home_system_bench``
      - ``tb_home``, ``tb_top``
      - ``home_basic`` and ``home_system`` on the behavioural home
+
+The order monitor of the two back-to-back tests watches the ports for the rules of the
+Ordering section. A sector is granted to one agent at a time, from its grant to its
+acknowledge. Once one sector of a request has been granted, the request has been decided, so
+its sectors that still wait must not be granted first to a request accepted after that grant.
+In ``home_b2b_line``, where few requests are open, a request accepted more than 16 cycles
+before another agent's request for the same sector must also be granted first. A request whose
+txn still has granted sectors without their acknowledge is held until they arrive, and so are
+the agent's later requests, so they count from that acknowledge.
 
 Every test ends by draining all traffic, checking the model's end state, and comparing the
 home's counters (requests by kind, snoops, memory reads and writes, error grants) and its

@@ -1,16 +1,20 @@
   // operations that meet on one line or one sector in consecutive cycles
 
   // Per-sector order at the ports. A sector is granted to one agent at a time, from its grant to
-  // its acknowledge, and a request accepted more than pipe_slack cycles before another agent's
-  // request for the same sector must be granted first. Requests accepted closer together count
-  // as arriving together, whose order the round-robin between agents decides. A request whose
-  // txn still has sectors granted and unacknowledged is held until their acknowledges, and the
-  // agent's later requests with it, so such a request counts as arrived only from the last of
-  // them while it waits, and from its acceptance when it is granted.
+  // its acknowledge. Waiters are served in the order the directory decided them, which the ports
+  // show only in part. A request with one sector granted was decided by then, with its other
+  // sectors on their wait lists, so a request accepted later must not be granted those sectors
+  // first. With pipe_slack set, a request accepted more than pipe_slack cycles before another
+  // agent's request for the same sector must also be granted first, which holds only while
+  // requests are decided within pipe_slack cycles of their acceptance, as on a lightly loaded
+  // home. A request whose txn still has sectors granted and unacknowledged is held until their
+  // acknowledges, and the agent's later requests with it, so such a request counts as arrived
+  // only from the last of them.
   typedef struct {
     int     holder[4];
     longint waiting[AGENTS_MAX * 4];
     longint latest[AGENTS_MAX * 4];
+    longint decided[AGENTS_MAX * 4];
     longint last_event;
     int     last_agent;
   } pipe_line_t;
@@ -31,6 +35,7 @@
 
   int     pipe_order_errors;
   int     pipe_grants_checked;
+  int     pipe_decided_checked;
   longint pipe_worst_lead;
   longint pipe_close_events;
   longint pipe_worst_snoop;
@@ -83,6 +88,7 @@
     for (int i = 0; i < AGENTS_MAX * 4; i++) begin
       entry.waiting[i] = 0;
       entry.latest[i] = 0;
+      entry.decided[i] = 0;
     end
     entry.last_event = -100;
     entry.last_agent = -1;
@@ -120,6 +126,7 @@
       if (flit.mask[s]) begin
         pipe_lines[line].waiting[4 * a + s] = cycle;
         pipe_lines[line].latest[4 * a + s] = cycle;
+        pipe_lines[line].decided[4 * a + s] = 0;
       end
   endfunction
 
@@ -127,9 +134,11 @@
     int txn = int'(flit.txn);
     int line;
     logic [3:0] granted = flit.granted;
+    longint accepted = 0;
     if (txn >= BKH_REQ_IDS || (pipe_pending[a][txn] & granted) != granted) return;
     line = pipe_req_line[a][txn];
     pipe_line_event(line, a);
+    for (int s = 0; s < 4; s++) if (granted[s]) accepted = pipe_lines[line].waiting[4 * a + s];
     for (int s = 0; s < 4; s++) begin
       longint arrived;
       if (!granted[s]) continue;
@@ -140,10 +149,15 @@
                              line, s, a, txn, pipe_lines[line].holder[s] - 1));
       for (int b = 0; b < AGENTS; b++) begin
         longint other = pipe_lines[line].latest[4 * b + s];
+        longint decided = pipe_lines[line].decided[4 * b + s];
         if (b == a || pipe_lines[line].waiting[4 * b + s] == 0) continue;
+        if (decided != 0) pipe_decided_checked++;
+        if (decided != 0 && arrived > decided)
+          pipe_error($sformatf("line %05h sector %0d granted to agent %0d, accepted at cycle %0d, before agent %0d, whose request was decided by cycle %0d (another of its sectors granted) and still waits",
+                               line, s, a, arrived, b, decided));
         if (pipe_clashing[b] != 0 && pipe_lines[line].waiting[4 * b + s] >= pipe_clash_from[b]) continue;
         if (arrived - other > pipe_worst_lead) pipe_worst_lead = arrived - other;
-        if (arrived - other > pipe_slack)
+        if (pipe_slack >= 0 && arrived - other > pipe_slack)
           pipe_error($sformatf("line %05h sector %0d granted to agent %0d, accepted at cycle %0d, before agent %0d, accepted at cycle %0d (%0d at the latest) and still waiting",
                                line, s, a, arrived, b, pipe_lines[line].waiting[4 * b + s], other));
       end
@@ -153,6 +167,12 @@
     end
     pipe_pending[a][txn] &= ~granted;
     pipe_unacked[a][txn] |= granted;
+
+    // the sectors of the same request still waiting were decided with the granted ones
+    for (int s = 0; s < 4; s++)
+      if (pipe_pending[a][txn][s] && pipe_lines[line].decided[4 * a + s] == 0 &&
+          pipe_lines[line].waiting[4 * a + s] == accepted)
+        pipe_lines[line].decided[4 * a + s] = cycle;
   endfunction
 
   function automatic void pipe_ack(input int a, input int txn, input logic [3:0] mask);
@@ -536,6 +556,7 @@
     figure("b2b_line_victim_snooped", real'(pipe_victim_snooped));
     figure("b2b_line_grants_checked", real'(pipe_grants_checked));
     figure("b2b_line_worst_lead", real'(pipe_worst_lead));
+    figure("b2b_line_decided_waiters_checked", real'(pipe_decided_checked));
     expect_that(pipe_victim_snooped > 0, "no round back-invalidated the first line filled in its set");
     expect_that(pipe_grants_checked > 0, "no grant passed the order check");
   endtask
@@ -602,7 +623,7 @@
 
     bit flips_on;
     bit fillers_on;
-    if (!$value$plusargs("slack=%d", pipe_slack)) pipe_slack = 64;
+    if (!$value$plusargs("slack=%d", pipe_slack)) pipe_slack = -1;
     if (!$value$plusargs("flips=%d", flips_on)) flips_on = 1;
     if (!$value$plusargs("fillers=%d", fillers_on)) fillers_on = 1;
     bound = pipe_bound(PIPE_RANDOM_OPEN + 1 + BKH_PAGE_LINES);
@@ -670,6 +691,7 @@
     figure("b2b_random_worst_latency", real'(bkh_ref_stat("worst_latency")));
     figure("b2b_random_bound", real'(bound));
     figure("b2b_random_worst_lead", real'(pipe_worst_lead));
+    figure("b2b_random_decided_waiters_checked", real'(pipe_decided_checked));
     figure("b2b_random_bench_snoop_latency", real'(pipe_worst_snoop));
     figure("b2b_random_bench_ack_latency", real'(pipe_worst_ack));
     figure("b2b_random_bench_read_latency", real'(pipe_worst_read));
@@ -680,7 +702,9 @@
     expect_that(!flips_on || (flips > 0 && error_grants > 0), $sformatf("%0d flips and %0d error grants", flips,
                                                                         error_grants));
     expect_that(bkh_ref_stat("writebacks") > 0 && bkh_ref_stat("snoops") > 0, "no write-back or no snoop");
-    expect_that(pipe_grants_checked > 0, "no grant passed the order check");
+    expect_that(pipe_grants_checked > 0 && pipe_decided_checked > 0,
+                $sformatf("%0d grants and %0d decided waiters passed the order check", pipe_grants_checked,
+                          pipe_decided_checked));
     expect_that(pipe_worst_snoop <= PIPE_SNOOP_LATENCY && pipe_worst_ack <= PIPE_ACK_LATENCY &&
                 pipe_worst_read <= PIPE_MEMORY_LATENCY,
                 $sformatf("the bench's latencies (snoop %0d, acknowledge %0d, read %0d) exceed what the bound assumes (%0d, %0d, %0d)",
