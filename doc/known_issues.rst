@@ -339,3 +339,23 @@ These items are open in release 1.0. Figures name the make target that measured 
      - The bench checks every request sector against the specification's bound with its own
        open requests per agent (64), which gives about 25,000,000 cycles. The bound is far above
        anything a run reaches, so a hang shows as open work at the end of the drain instead.
+   * - bk_home order of waiters
+     - The specification serves waiters in the order in which the directory decided them,
+       which the ports do not show, and it bounds neither the time from acceptance to decision
+       nor the order in which one agent's requests are decided. The order monitor of
+       ``home_b2b_line`` and ``home_b2b_random`` therefore fails a grant only against a waiter
+       shown to be decided earlier, by a grant of another sector of its request, and in
+       ``home_b2b_line`` also against a waiter accepted more than 16 cycles earlier, which
+       assumes that a lightly loaded home decides a request within 16 cycles. Under the load
+       of ``home_b2b_random`` requests accepted up to 138 cycles later were granted a sector
+       first, which the specification allows when the earlier request waited behind others
+       of its agent, so that rule is off there.
+   * - bk_home back-to-back tests
+     - The lines of one page fall in different filter sets, so ``home_b2b_random`` runs on
+       four lines of one page in four sets and loads two of those sets with eight more lines
+       each to make the filter evict the hot lines. Its completion bound, 9,537,592 cycles for
+       21 requests open per agent, is far above the 554 cycles seen. The offsets of
+       ``home_b2b_line`` are those seen at the ports, which the home's own readies can move
+       from the planned ones. The test cannot see a transaction's decision, so the PLRU
+       victim it aims at is taken to be the first line filled in the set, which held in 4 of
+       its 7 rounds that ask for another line of the set.

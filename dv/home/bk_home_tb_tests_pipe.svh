@@ -315,8 +315,8 @@
     @(negedge clk);
   endtask
 
-  // a later read-own of the whole line from an agent outside the round: the filter must list only
-  // agents that may hold the line, and the data must be the newest
+  // A read-own of the whole line by an agent outside the round ends it. It may snoop only agents
+  // that can hold the line and must get the newest data.
   task automatic pipe_sweep(input int agent, input logic [BKH_LINE_W-1:0] line, input string where);
     pipe_settle(where);
     pipe_take(agent, line, 4'hf, BKH_REQ_RD_OWN, where);
