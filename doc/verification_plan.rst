@@ -1069,6 +1069,11 @@ Tests
        bound for 21 requests open per agent (four and a directed read, and the 16 no-data
        upgrades of a flip) and the bench's latencies, which the test measures, and the order
        monitor checks every grant
+   * - ``home_b2b_random_small``
+     - ``tb_home_small``
+     - the same with the three agents of ``BKH_CFG_SMALL``, whose eight transaction entries
+       and two ways per set are far fewer than the agents' open requests and lines (fails, see
+       the known issues)
    * - ``home_system``
      - ``tb_top``
      - two ``bk_cache`` instances with bk_home as the home of the window lines (a router per

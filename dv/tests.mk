@@ -572,7 +572,8 @@ home_held_random_ARGS := +test=held_random +cycles=20000 +max_cycles=120000
 home_held_random_SEED := 181
 
 # operations meeting on one line or sector in consecutive cycles: pairs swept over offsets of -3 to 3
-# cycles, and random traffic of every agent on four lines with flips of their page
+# cycles, and random traffic of every agent on four lines with flips of their page, also in the small
+# configuration, where requests wait for transaction entries
 HOME_TESTS += home_b2b_line
 home_b2b_line_TOP := tb_home
 home_b2b_line_ARGS := +test=b2b_line
@@ -582,3 +583,8 @@ HOME_TESTS += home_b2b_random
 home_b2b_random_TOP := tb_home
 home_b2b_random_ARGS := +test=b2b_random +cycles=10000
 home_b2b_random_SEED := 192
+
+HOME_TESTS += home_b2b_random_small
+home_b2b_random_small_TOP := tb_home_small
+home_b2b_random_small_ARGS := +test=b2b_random +cycles=10000
+home_b2b_random_small_SEED := 193
