@@ -347,14 +347,14 @@ These items are open in release 1.0. Figures name the make target that measured 
        shown to be decided earlier, by a grant of another sector of its request, and in
        ``home_b2b_line`` also against a waiter accepted more than 16 cycles earlier, which
        assumes that a lightly loaded home decides a request within 16 cycles. Under the load
-       of ``home_b2b_random`` requests accepted up to 138 cycles later were granted a sector
-       first, which the specification allows when the earlier request waited behind others
+       of ``home_b2b_random`` and ``home_b2b_random_2`` requests accepted up to 138 and 157
+       cycles later were granted a sector first, which the specification allows when the earlier request waited behind others
        of its agent, so that rule is off there.
    * - bk_home back-to-back tests
      - The lines of one page fall in different filter sets, so ``home_b2b_random`` runs on
        four lines of one page in four sets and loads two of those sets with eight more lines
        each to make the filter evict the hot lines. Its completion bound, 9,537,592 cycles for
-       21 requests open per agent, is far above the 554 cycles seen. The offsets of
+       21 requests open per agent, is far above the 554 and 451 cycles seen on its two seeds. The offsets of
        ``home_b2b_line`` are those seen at the ports, which the home's own readies can move
        from the planned ones. The test cannot see a transaction's decision, so the PLRU
        victim it aims at is taken to be the first line filled in the set, which held in 4 of

@@ -1059,7 +1059,8 @@ Tests
        its copy, and requests for the snooped and another sector; a request that evicts the
        first line filled in a full filter set and a request for that line or for another line
        of the set. Each round ends with a read-own of the whole line by an agent outside it.
-       The order monitor checks every grant (below).
+       The order monitor checks every grant (below). ``home_b2b_line_2`` runs the same rounds
+       with the variants of each offset moved on by one.
    * - ``home_b2b_random``
      - ``tb_home``
      - all nine agents at the bench's highest rate on four lines of one page, with four txns
@@ -1068,7 +1069,7 @@ Tests
        evicts them, for 10,000 cycles. Every request sector is checked against the completion
        bound for 21 requests open per agent (four and a directed read, and the 16 no-data
        upgrades of a flip) and the bench's latencies, which the test measures, and the order
-       monitor checks every grant
+       monitor checks every grant. ``home_b2b_random_2`` runs it on another seed.
    * - ``home_b2b_random_small``
      - ``tb_home_small``
      - the same with the three agents of ``BKH_CFG_SMALL``, whose eight transaction entries

@@ -511,8 +511,10 @@
 
   task automatic test_b2b_line();
     int passes;
+    int first_pass;
     int round = 0;
     if (!$value$plusargs("passes=%d", passes)) passes = 1;
+    if (!$value$plusargs("first_pass=%d", first_pass)) first_pass = 0;
     if (!$value$plusargs("slack=%d", pipe_slack)) pipe_slack = 16;
     for (int a = 0; a < AGENTS; a++) begin
       knobs[a].ack_delay = 3;
@@ -525,7 +527,7 @@
     mem_knobs.write_max = 30;
     bkh_ref_release(cycle);
     pipe_watch = 1;
-    for (int pass = 0; pass < passes; pass++)
+    for (int pass = first_pass; pass < first_pass + passes; pass++)
       for (int offset = -3; offset <= 3; offset++) begin
         pipe_round_requests(round++, PIPE_REQ_SAME, offset, (offset + 3 + pass) % 3);
         pipe_round_requests(round++, PIPE_REQ_OTHER, offset, (offset + 4 + pass) % 3);
@@ -533,7 +535,7 @@
         pipe_round_evict(round++, PIPE_EVICT_VICTIM, offset);
         pipe_round_evict(round++, PIPE_EVICT_OTHER, offset);
       end
-    for (int pass = 0; pass < passes; pass++)
+    for (int pass = first_pass; pass < first_pass + passes; pass++)
       for (int offset = -4; offset <= 4; offset++) begin
         pipe_round_writeback(round++, offset, (offset + 4 + pass) % 4);
         pipe_round_answer(round++, offset, (offset + 4 + pass) % 4);
