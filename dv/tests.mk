@@ -579,16 +579,16 @@ home_b2b_line_TOP := tb_home
 home_b2b_line_ARGS := +test=b2b_line
 home_b2b_line_SEED := 191
 
+HOME_TESTS += home_b2b_random
+home_b2b_random_TOP := tb_home
+home_b2b_random_ARGS := +test=b2b_random +cycles=10000
+home_b2b_random_SEED := 192
+
 # the same rounds with the variants of each offset moved on by one, and the random test on another seed
 HOME_TESTS += home_b2b_line_2
 home_b2b_line_2_TOP := tb_home
 home_b2b_line_2_ARGS := +test=b2b_line +first_pass=1
 home_b2b_line_2_SEED := 291
-
-HOME_TESTS += home_b2b_random
-home_b2b_random_TOP := tb_home
-home_b2b_random_ARGS := +test=b2b_random +cycles=10000
-home_b2b_random_SEED := 192
 
 HOME_TESTS += home_b2b_random_2
 home_b2b_random_2_TOP := tb_home
