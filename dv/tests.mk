@@ -573,7 +573,7 @@ home_held_random_SEED := 181
 
 # operations meeting on one line or sector in consecutive cycles: pairs swept over offsets of -3 to 3
 # cycles, and random traffic of every agent on four lines with flips of their page, also in the small
-# configuration, where requests wait for transaction entries
+# configuration, whose eight transaction entries are fewer than the requests the agents keep open
 HOME_TESTS += home_b2b_line
 home_b2b_line_TOP := tb_home
 home_b2b_line_ARGS := +test=b2b_line
