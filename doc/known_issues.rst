@@ -360,14 +360,14 @@ These items are open in release 1.0. Figures name the make target that measured 
        victim it aims at is taken to be the first line filled in the set, which held in 4 of
        its 7 rounds that ask for another line of the set.
    * - ``home_b2b_random_small`` fails
-     - With ``BKH_CFG_SMALL``, agent 0 sends a read-own of sectors 1 to 3 of a line under txn 1
-       and 48 cycles later a read-shared of sector 0 under the same txn, which the
-       specification allows. bk_home answers both with one grant of all four sectors with
-       ``excl`` 0000 (``make test TESTS=home_b2b_random_small``, cycle 2,539), so the read-own
-       sectors are granted S. The agents then hold one sector in M and S at once, a write-back
-       is acknowledged before memory holds its data, a grant carries old data, and requests of
-       one line are still open 40,000 cycles after the traffic stops. The small configuration
-       has far fewer transaction entries (8) than the requests the agents keep open, and the
-       same traffic in the default configuration (``home_b2b_random``) passes. Whether the later
-       faults follow from the first and what the cause is are not known. The test is listed in
-       ``dv/known_failing.txt``.
+     - Stimulus: ``make test TESTS=home_b2b_random_small``, three agents of ``BKH_CFG_SMALL``
+       on four lines of one page, four txns each. Agent 0 sends a read-own of sectors 1 to 3 of
+       line 0x50001 under txn 1, and 48 cycles later a read-shared of sector 0 under the same
+       txn. Expected: the read-own sectors granted E, as the Messages section requires, since a
+       request may use the txn of an open record of its line for other sectors. Seen: at cycle
+       2,539 one grant of all four sectors with ``excl`` 0000, after which a sector is held in M
+       and S at once and requests of the line are still open 40,000 cycles after the traffic
+       stops. The RTL before the last round of repairs (``f1ebf86``) fails the same way at
+       cycle 3,281, an upgrade of agent 2 granted without ``excl``, and also fails an assertion
+       of the transaction entry. The default configuration (``home_b2b_random``) passes. The
+       cause is not known. The test is listed in ``dv/known_failing.txt``.
