@@ -599,3 +599,15 @@ HOME_TESTS += home_b2b_random_small
 home_b2b_random_small_TOP := tb_home_small
 home_b2b_random_small_ARGS := +test=b2b_random +cycles=10000
 home_b2b_random_small_SEED := 193
+
+# the small configuration at its limits: random traffic that keeps the tables and the data buffer full
+# under random holds, and directed rounds that free the last entry or slot as another message takes it
+HOME_TESTS += home_small_full
+home_small_full_TOP := tb_home_small
+home_small_full_ARGS := +test=small_full +cycles=40000 +max_cycles=200000
+home_small_full_SEED := 191
+
+HOME_TESTS += home_small_edges
+home_small_edges_TOP := tb_home_small
+home_small_edges_ARGS := +test=small_edges +max_cycles=200000
+home_small_edges_SEED := 192
