@@ -325,6 +325,16 @@ These items are open in release 1.0. Figures name the make target that measured 
        seen is 11 cycles), has no class for a page-table clear, runs on one seed, and is the
        only test with the flow-control monitor. The specification does not say which agent
        is recorded for error 9.
+   * - bk_home limit tests of the small configuration
+     - ``home_small_full`` and ``home_small_edges`` cannot see the data buffer's room, so a low
+       ``agt_req_ready`` under the first two flits of a write-back is reported and not failed.
+       A wait for room shows under the second flit, because the first is taken before its slots.
+       In the fill of ``home_small_edges``, with no B returned and no grant reading the buffer,
+       the third write-back of each agent waits 13 cycles under its second flit and is then taken,
+       one cycle more than 4 · ``agents``, which would break the Flow control bound if the home had
+       room for it. The completion bound of these tests (578,940 cycles) is far above the longest
+       latency seen (1,374 cycles), so it catches only a hang. The rounds of ``home_small_edges``
+       hold acknowledges and B on purpose, so there the bench's own latencies are reported only.
    * - bk_home reference model, releases
      - The bench sees when the home takes a release and when it acknowledges it, not when the
        directory decides it. The model therefore accepts another agent's error grant for the

@@ -1075,6 +1075,34 @@ Tests
      - the same with the three agents of ``BKH_CFG_SMALL``, whose eight transaction entries
        and two ways per set are far fewer than the agents' open requests and lines (fails, see
        the known issues)
+   * - ``home_small_full``
+     - ``tb_home_small``
+     - 40,000 cycles of random traffic of the three agents on 48 lines, three to a filter set,
+       with up to eight requests and write-backs open per agent, multi-sector read-owns of
+       dirty lines, write-backs racing snoops, acknowledges and snoop answers after 0 to 30
+       cycles, and random holds of ``agt_rsp_ready``, ``agt_snp_ready`` or both for 100 to
+       500 cycles. The reference model checks every grant against the completion bound
+       (578,940 cycles for eight open requests per agent and bench latencies of 256, 160 and
+       256 cycles, which are checked), write-back acknowledges are held to the same bound,
+       and no ready may stay low under a valid flit longer than 4 · ``agents`` cycles except
+       under the first two flits of a write-back, where a wait for data-buffer room shows.
+       No more than ``txns`` records may have a granted sector unacknowledged, and no AXI
+       id may be reused before its last R beat or its B or lie outside its pool. The run must
+       average at least twice ``txns`` requests open and have a grant waiting on a held
+       channel in a tenth of its cycles.
+   * - ``home_small_edges``
+     - ``tb_home_small``
+     - directed rounds with the same checks. The eight transaction entries are held by
+       unacknowledged grants, and each round lets the oldest acknowledge go -6 to 6 cycles
+       from a new request of another agent, of the acknowledged sector, or under the same
+       txn reused the cycle after its acknowledge or later; a ninth request must not be
+       granted while eight wait, and each new one must be granted within 64 cycles plus one
+       snoop, two memory reads and one flit wait of the later of its request and the
+       acknowledge. With every B held, whole-line write-backs go until one waits for room,
+       then each round lets one B through -4 to 8 cycles from another write-back, and every
+       written line is read back. Then agents 0 and 2 hold ``agt_rsp_ready`` with snoop data
+       owed and agent 2 ``agt_snp_ready`` with snoops owed, write-backs fill the rest of the
+       buffer, and agent 2's answers with data arrive -6 to 6 cycles from agent 0's release.
    * - ``home_system``
      - ``tb_top``
      - two ``bk_cache`` instances with bk_home as the home of the window lines (a router per
