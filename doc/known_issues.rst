@@ -330,9 +330,9 @@ These items are open in release 1.0. Figures name the make target that measured 
        ``agt_req_ready`` under the first two flits of a write-back is reported and not failed.
        A wait for room shows under the second flit, because the first is taken before its slots.
        In the fill of ``home_small_edges``, with no B returned and no grant reading the buffer,
-       the third write-back of each agent waits 13 cycles under its second flit and is then taken,
-       one cycle more than 4 · ``agents``, which would break the Flow control bound if the home had
-       room for it. The completion bound of these tests (578,940 cycles) is far above the longest
+       the third write-backs of agents 0 and 1 wait 13 cycles under their second flit and are then
+       taken, one cycle more than 4 · ``agents``, which breaks the Flow control bound unless the
+       home had no room for them in those cycles. The completion bound of these tests (578,940 cycles) is far above the longest
        latency seen (1,374 cycles), so it catches only a hang. The rounds of ``home_small_edges``
        hold acknowledges and B on purpose, so there the bench's own latencies are reported only.
    * - bk_home reference model, releases
