@@ -459,7 +459,6 @@
                           what, agent, txn, cycle - start, edge_budget()));
   endtask
 
-
   typedef struct {
     int agent;
     int txn;
@@ -553,6 +552,70 @@
     wait_all_quiet(20000, ok);
     expect_that(ok, $sformatf("entries: work open after the acknowledges went, busy agents%s", busy_agents()));
     figure({test_name, "_entries_worst_grant"}, real'(edge_worst_grant));
+  endtask
+
+  // Both ways of a set are held by reads whose acknowledges wait, and three reads of other lines
+  // of the set from the three agents wait for a way, 20 cycles apart. Each round lets the oldest
+  // acknowledge go -4 to 4 cycles from a fourth waiter joining, so that the way waiters gain one
+  // and lose one in the same cycle. A freed way goes to the oldest waiter, so the waiters must be
+  // granted in their order, one for each acknowledge.
+  task automatic edge_ways(output bit ok);
+    ok = 1;
+    for (int a = 0; a < AGENTS; a++) begin
+      knobs[a].ack_hold = 1;
+      knobs[a].ack_pass_count = 0;
+      knobs[a].ack_delay = 0;
+      knobs[a].snoop_delay = 8;
+    end
+    for (int offset = -4; offset <= 4 && ok; offset++) begin
+      int set = offset + 4;
+      int agents[6] = '{0, 1, 2, 0, 1, 2};
+      int txns[6];
+      logic [3:0] granted;
+      string what = $sformatf("ways: set %0d, a fourth way waiter %0d cycles after the first acknowledge", set, offset);
+      for (int k = 0; k < 6; k++) txns[k] = 8 * set + k;
+
+      // both ways taken, then three waiters
+      for (int k = 0; k < 2; k++) begin
+        order_txn(agents[k], edge_line(4096 + 256 * set + 16 * k + set), 4'b0001, BKH_REQ_RD_SHARED, txns[k]);
+        wait_granted(agents[k], txns[k], 4'b0001, 2000, granted);
+        expect_that(granted == 4'b0001, $sformatf("%s: the read of line %0d not granted", what, k));
+        if (granted != 4'b0001) begin
+          ok = 0;
+          return;
+        end
+      end
+      for (int k = 2; k < 5; k++) begin
+        order_txn(agents[k], edge_line(4096 + 256 * set + 16 * k + set), 4'b0001, BKH_REQ_RD_SHARED, txns[k]);
+        repeat (20) @(posedge clk);
+      end
+      @(negedge clk) knobs[agents[5]].req_hold = 1;
+      order_txn(agents[5], edge_line(4096 + 256 * set + 80 + set), 4'b0001, BKH_REQ_RD_SHARED, txns[5]);
+      repeat (200) @(posedge clk);
+      for (int k = 2; k < 5; k++)
+        expect_that(limit_unacked[agents[k]][txns[k]] == 0,
+                    $sformatf("%s: waiter %0d granted while both ways of its set hold open reads", what, k - 1));
+
+      // each acknowledge frees a way for the oldest waiter alone
+      for (int k = 2; k < 6; k++) begin
+        if (k == 2) edge_pair(offset, EDGE_ACK, agents[0], txns[0], EDGE_REQUEST, agents[5], 0);
+        else edge_event(EDGE_ACK, agents[k - 2], txns[k - 2]);
+        edge_wait_grant($sformatf("%s: waiter %0d", what, k - 1), agents[k], txns[k], 4'b0001, agents[k - 2],
+                        txns[k - 2], ok);
+        if (!ok) return;
+        repeat (100) @(posedge clk);
+        for (int later = k + 1; later < 6; later++)
+          expect_that(limit_unacked[agents[later]][txns[later]] == 0,
+                      $sformatf("%s: waiter %0d granted with waiter %0d's way, before its turn", what, later - 1, k - 1));
+      end
+      @(negedge clk);
+      for (int k = 4; k < 6; k++) edge_event(EDGE_ACK, agents[k], txns[k]);
+      repeat (100) @(posedge clk);
+    end
+    @(negedge clk);
+    for (int a = 0; a < AGENTS; a++) knobs[a].ack_hold = 0;
+    wait_all_quiet(20000, ok);
+    expect_that(ok, $sformatf("ways: work open after the acknowledges went, busy agents%s", busy_agents()));
   endtask
 
   // Every B is held, and write-backs of whole lines go one at a time until one waits for
@@ -743,6 +806,9 @@
     mem_knobs.write_min = 20;
     mem_knobs.write_max = 60;
     edge_entries(ok);
+    if (!ok) finish_stuck();
+    limit_release();
+    edge_ways(ok);
     if (!ok) finish_stuck();
     limit_release();
     edge_writebacks(ok);
