@@ -1098,7 +1098,10 @@ Tests
        txn reused the cycle after its acknowledge or later; a ninth request must not be
        granted while eight wait, and each new one must be granted within 64 cycles plus one
        snoop, two memory reads and one flit wait of the later of its request and the
-       acknowledge. With every B held, whole-line write-backs go until one waits for room,
+       acknowledge. Both ways of a set are then held by unacknowledged reads with three reads
+       of the set waiting for a way, and a fourth waiter joins -4 to 4 cycles from the first
+       acknowledge; the waiters must be granted one per acknowledge in their order. With
+       every B held, whole-line write-backs go until one waits for room,
        then each round lets one B through -4 to 8 cycles from another write-back, and every
        written line is read back. Then agents 0 and 2 hold ``agt_rsp_ready`` with snoop data
        owed and agent 2 ``agt_snp_ready`` with snoops owed, write-backs fill the rest of the
