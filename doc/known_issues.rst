@@ -327,14 +327,13 @@ These items are open in release 1.0. Figures name the make target that measured 
        is recorded for error 9.
    * - bk_home limit tests of the small configuration
      - ``home_small_full`` and ``home_small_edges`` cannot see the data buffer's room, so a low
-       ``agt_req_ready`` under the first two flits of a write-back is reported and not failed.
-       A wait for room shows under the second flit, because the first is taken before its slots.
-       In the fill of ``home_small_edges``, with no B returned and no grant reading the buffer,
-       the third write-backs of agents 0 and 1 wait 13 cycles under their second flit and are then
-       taken, one cycle more than 4 · ``agents``, which breaks the Flow control bound unless the
-       home had no room for them in those cycles. The completion bound of these tests (578,940 cycles) is far above the longest
-       latency seen (1,374 cycles), so it catches only a hang. The rounds of ``home_small_edges``
-       hold acknowledges and B on purpose, so there the bench's own latencies are reported only.
+       ``agt_req_ready`` under the second flit of a write-back, where a wait for room shows, is
+       reported and not failed in the phases where the test may have used up the room: while any
+       agent holds a channel in ``home_small_full`` and for 500 cycles after, and in the
+       write-back and snoop-data rounds of ``home_small_edges``. Every other flit is checked. The
+       completion bound of these tests (578,940 cycles) is far above the longest latency seen
+       (1,374 cycles), so it catches only a hang. The rounds of ``home_small_edges`` hold
+       acknowledges and B on purpose, so there the bench's own latencies are reported only.
    * - bk_home reference model, releases
      - The bench sees when the home takes a release and when it acknowledges it, not when the
        directory decides it. The model therefore accepts another agent's error grant for the

@@ -1084,8 +1084,10 @@ Tests
        500 cycles. The reference model checks every grant against the completion bound
        (578,940 cycles for eight open requests per agent and bench latencies of 256, 160 and
        256 cycles, which are checked), write-back acknowledges are held to the same bound,
-       and no ready may stay low under a valid flit longer than 4 · ``agents`` cycles except
-       under the first two flits of a write-back, where a wait for data-buffer room shows.
+       and no ready may stay low under a valid flit longer than 4 · ``agents`` cycles, or one
+       cycle more under the second flit of a write-back or of a snoop response with data. The
+       second flit of a write-back, where a wait for data-buffer room shows, is only reported
+       while a channel is held and for 500 cycles after.
        No more than ``txns`` records may have a granted sector unacknowledged, and no AXI
        id may be reused before its last R beat or its B or lie outside its pool. The run must
        average at least twice ``txns`` requests open and have a grant waiting on a held

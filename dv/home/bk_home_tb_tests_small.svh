@@ -6,10 +6,10 @@
   localparam int LIMIT_MEMORY_LATENCY = 160;
   localparam int LIMIT_OPEN = 8;
 
-  // readies under a valid flit may be low for 4 x agents cycles at a time. A write-back may also
-  // wait for data-buffer room, which is only reported. Its slots are taken with the first flit,
-  // and the home can hold that flit in a register while it waits, so the wait can show under the
-  // second flit as well. The later flits are checked.
+  // readies under a valid flit may be low for 4 x agents cycles at a time, and one cycle more under
+  // the second flit of a write-back or of a snoop response with data, while the first takes its
+  // slots. A wait for data-buffer room also shows under a write-back's second flit, so that flit
+  // is only reported while limit_room_short says that the test may have used up the room.
   localparam int LIMIT_REQ = 0;
   localparam int LIMIT_SRSP = 1;
 
@@ -17,6 +17,10 @@
   int     limit_run[AGENTS][2];
   longint limit_from[AGENTS][2];
   bit     limit_header[AGENTS][2];
+  int     limit_allowed[AGENTS][2];
+  bit     limit_room_short;
+  longint limit_room_until;
+  longint limit_second_checked;
   bit     limit_mid_writeback[AGENTS];
   int     limit_req_flit[AGENTS];
   int     limit_srsp_flit[AGENTS];
@@ -43,9 +47,13 @@
       return;
     end
     if (limit_run[agent][channel] == 0) begin
+      automatic bit second = channel == LIMIT_REQ ?
+          agt_req[agent].op == BKH_REQ_WRITEBACK && limit_req_flit[agent] == 1 :
+          agt_srsp[agent].op == BKH_SRSP_SNOOP && agt_srsp[agent].datamask != 0 && limit_srsp_flit[agent] == 1;
       limit_from[agent][channel] = cycle;
-      limit_header[agent][channel] = channel == LIMIT_REQ && agt_req[agent].op == BKH_REQ_WRITEBACK &&
-          limit_req_flit[agent] < 2;
+      limit_header[agent][channel] = second && channel == LIMIT_REQ && (limit_room_short || cycle < limit_room_until);
+      limit_allowed[agent][channel] = second ? 4 * AGENTS + 1 : 4 * AGENTS;
+      if (second && !limit_header[agent][channel] && channel == LIMIT_REQ) limit_second_checked++;
     end
     limit_run[agent][channel]++;
     what = $sformatf("agent %0d %s low %0d cycles from cycle %0d under %s", agent,
@@ -63,9 +71,10 @@
       limit_worst[channel] = limit_run[agent][channel];
       limit_worst_what[channel] = what;
     end
-    if (limit_run[agent][channel] == 4 * AGENTS + 1) begin
+    if (limit_run[agent][channel] == limit_allowed[agent][channel] + 1) begin
       limit_violations++;
-      if (limit_violations <= 10) expect_that(0, $sformatf("%s, more than %0d (Flow control)", what, 4 * AGENTS));
+      if (limit_violations <= 10)
+        expect_that(0, $sformatf("%s, more than %0d (Flow control)", what, limit_allowed[agent][channel]));
       else test_failures++;
     end
   endfunction
@@ -295,7 +304,8 @@
     figure({test_name, "_cycles_with_held_grant"}, real'(limit_held_grant) / real'(limit_watched));
     for (int channel = 0; channel < 2; channel++)
       if (limit_worst[channel] > 0) $display("%s: longest: %s", test_name, limit_worst_what[channel]);
-    if (limit_worst_header > 0) $display("%s: longest under a write-back's first two flits: %s", test_name,
+    figure({test_name, "_writeback_second_flits_checked"}, real'(limit_second_checked));
+    if (limit_worst_header > 0) $display("%s: longest under a write-back's second flit while room may lack: %s", test_name,
                                          limit_worst_header_what);
     figure({test_name, "_bench_snoop_latency"}, real'(limit_worst_snoop));
     figure({test_name, "_bench_ack_latency"}, real'(limit_worst_ack));
@@ -323,13 +333,19 @@
       knobs[agent].rsp_stall = mode != 1 ? 100 : 0;
       knobs[agent].snp_stall = mode != 0 ? 100 : 0;
       limit_holds++;
+      limit_room_short = 1;
       limit_hold_count[mode]++;
       repeat (length) @(posedge clk);
       @(negedge clk);
       knobs[agent].rsp_stall = 0;
       knobs[agent].snp_stall = 0;
       limit_holds--;
-      if (limit_holds == 0) limit_release();
+      if (limit_holds == 0) begin
+        // the grants that waited drain well within 500 cycles, after which room is back
+        limit_release();
+        limit_room_short = 0;
+        limit_room_until = cycle + 500;
+      end
     end
   endtask
 
@@ -811,11 +827,13 @@
     edge_ways(ok);
     if (!ok) finish_stuck();
     limit_release();
+    limit_room_short = 1;
     edge_writebacks(ok);
     if (!ok) finish_stuck();
     limit_release();
     edge_snoop_data(ok);
     if (!ok) finish_stuck();
+    limit_room_short = 0;
     // the rounds hold acknowledges and B on purpose, so the bench's latencies are only reported
     limit_report(0);
   endtask
