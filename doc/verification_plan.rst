@@ -1102,7 +1102,10 @@ Tests
        snoop, two memory reads and one flit wait of the later of its request and the
        acknowledge. Both ways of a set are then held by unacknowledged reads with three reads
        of the set waiting for a way, and a fourth waiter joins -4 to 4 cycles from the first
-       acknowledge; the waiters must be granted one per acknowledge in their order. With
+       acknowledge; the waiters must be granted one per acknowledge in their order. A read
+       waits on a sector held by an unacknowledged grant, and a third agent's read of the
+       sector arrives -2 to 12 cycles after the holder's acknowledge; the waiter must be
+       granted first and the newcomer only after the waiter's acknowledge. With
        every B held, whole-line write-backs go until one waits for room,
        then each round lets one B through -4 to 8 cycles from another write-back, and every
        written line is read back. Then agents 0 and 2 hold ``agt_rsp_ready`` with snoop data

@@ -634,6 +634,54 @@
     expect_that(ok, $sformatf("ways: work open after the acknowledges went, busy agents%s", busy_agents()));
   endtask
 
+  // Agent 0 holds sector 0 of a line, granted and unacknowledged, and agent 1's read of it waits
+  // on the sector. Agent 0's acknowledge goes, and agent 2's read of the sector arrives -2 to 12
+  // cycles after it, first in its queue. Agent 1 must be granted first and agent 2 only after
+  // agent 1's acknowledge, each once.
+  task automatic edge_sector(output bit ok);
+    ok = 1;
+    for (int a = 0; a < AGENTS; a++) begin
+      knobs[a].ack_hold = 1;
+      knobs[a].ack_pass_count = 0;
+      knobs[a].ack_delay = 0;
+      knobs[a].snoop_delay = 8;
+    end
+    for (int offset = -2; offset <= 12 && ok; offset++) begin
+      logic [BKH_LINE_W-1:0] line = edge_line(8192 + 17 * (offset + 2));
+      int txn = 80 + offset + 2;
+      logic [3:0] granted;
+      string what = $sformatf("sector: agent 2's read %0d cycles after agent 0's acknowledge", offset);
+
+      order_txn(0, line, 4'b0001, BKH_REQ_RD_SHARED, txn);
+      wait_granted(0, txn, 4'b0001, 2000, granted);
+      expect_that(granted == 4'b0001, $sformatf("%s: agent 0's read not granted", what));
+      if (granted != 4'b0001) begin
+        ok = 0;
+        return;
+      end
+      order_txn(1, line, 4'b0001, BKH_REQ_RD_SHARED, txn);
+      @(negedge clk) knobs[2].req_hold = 1;
+      order_txn(2, line, 4'b0001, BKH_REQ_RD_SHARED, txn);
+      repeat (100) @(posedge clk);
+      expect_that(limit_unacked[1][txn] == 0, $sformatf("%s: agent 1 granted while agent 0 holds the sector", what));
+
+      edge_pair(offset, EDGE_ACK, 0, txn, EDGE_REQUEST, 2, 0);
+      edge_wait_grant({what, ": agent 1's read"}, 1, txn, 4'b0001, 0, txn, ok);
+      if (!ok) return;
+      repeat (150) @(posedge clk);
+      expect_that(limit_unacked[2][txn] == 0, $sformatf("%s: agent 2 granted before agent 1's acknowledge", what));
+      @(negedge clk) edge_event(EDGE_ACK, 1, txn);
+      edge_wait_grant({what, ": agent 2's read"}, 2, txn, 4'b0001, 1, txn, ok);
+      if (!ok) return;
+      @(negedge clk) edge_event(EDGE_ACK, 2, txn);
+      repeat (50) @(posedge clk);
+    end
+    @(negedge clk);
+    for (int a = 0; a < AGENTS; a++) knobs[a].ack_hold = 0;
+    wait_all_quiet(20000, ok);
+    expect_that(ok, $sformatf("sector: work open after the acknowledges went, busy agents%s", busy_agents()));
+  endtask
+
   // Every B is held, and write-backs of whole lines go one at a time until one waits for
   // data-buffer room. Then each round lets one B through and puts another write-back on its
   // channel -4 to 8 cycles from it, so that the room of the written line is freed in the cycle
@@ -825,6 +873,9 @@
     if (!ok) finish_stuck();
     limit_release();
     edge_ways(ok);
+    if (!ok) finish_stuck();
+    limit_release();
+    edge_sector(ok);
     if (!ok) finish_stuck();
     limit_release();
     limit_room_short = 1;
