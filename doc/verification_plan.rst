@@ -1087,30 +1087,29 @@ Tests
        and no ready may stay low under a valid flit longer than 4 · ``agents`` cycles, or one
        cycle more under the second flit of a write-back or of a snoop response with data. The
        second flit of a write-back, where a wait for data-buffer room shows, is only reported
-       while a channel is held and for 500 cycles after.
-       No more than ``txns`` records may have a granted sector unacknowledged, and no AXI
-       id may be reused before its last R beat or its B or lie outside its pool. The run must
-       average at least twice ``txns`` requests open and have a grant waiting on a held
-       channel in a tenth of its cycles.
+       while a channel is held and for 500 cycles after. No more than ``txns`` records may
+       have a granted sector unacknowledged, and no AXI id may be reused before its last R
+       beat or its B or lie outside its pool. The run must average at least twice ``txns``
+       requests open and have a grant waiting on a held channel in a tenth of its cycles.
    * - ``home_small_edges``
      - ``tb_home_small``
      - directed rounds with the same checks. The eight transaction entries are held by
-       unacknowledged grants, and each round lets the oldest acknowledge go -6 to 6 cycles
-       from a new request of another agent, of the acknowledged sector, or under the same
-       txn reused the cycle after its acknowledge or later; a ninth request must not be
-       granted while eight wait, and each new one must be granted within 64 cycles plus one
-       snoop, two memory reads and one flit wait of the later of its request and the
-       acknowledge. Both ways of a set are then held by unacknowledged reads with three reads
-       of the set waiting for a way, and a fourth waiter joins -4 to 4 cycles from the first
-       acknowledge; the waiters must be granted one per acknowledge in their order. A read
-       waits on a sector held by an unacknowledged grant, and a third agent's read of the
-       sector arrives -2 to 12 cycles after the holder's acknowledge; the waiter must be
-       granted first and the newcomer only after the waiter's acknowledge. With
-       every B held, whole-line write-backs go until one waits for room,
-       then each round lets one B through -4 to 8 cycles from another write-back, and every
-       written line is read back. Then agents 0 and 2 hold ``agt_rsp_ready`` with snoop data
-       owed and agent 2 ``agt_snp_ready`` with snoops owed, write-backs fill the rest of the
-       buffer, and agent 2's answers with data arrive -6 to 6 cycles from agent 0's release.
+       unacknowledged grants, and a ninth request must not be granted. Each round then lets
+       the oldest acknowledge go -6 to 6 cycles from a new request of another agent, of the
+       acknowledged sector, or under the same txn reused the cycle after its acknowledge or
+       later. Each new request must be granted within 64 cycles plus one snoop, two memory
+       reads and one flit wait of the later of its request and the acknowledge. Both ways of
+       a set are then held by unacknowledged reads with three reads of the set waiting for a
+       way, and a fourth waiter joins -4 to 4 cycles from the first acknowledge. The waiters
+       must be granted one per acknowledge, in their order. A read waits on a sector held by
+       an unacknowledged grant, and a third agent's read of the sector arrives -2 to 12
+       cycles after the holder's acknowledge. The waiter must be granted first and the
+       newcomer only after the waiter's acknowledge. With every B held, whole-line
+       write-backs go until one waits for room, then each round lets one B through -4 to 8
+       cycles from another write-back, and every written line is read back. Last, agents 0
+       and 2 hold ``agt_rsp_ready`` with snoop data owed and agent 2 ``agt_snp_ready`` with
+       snoops owed, write-backs fill the rest of the buffer, and agent 2's answers with data
+       arrive -6 to 6 cycles from agent 0's release.
    * - ``home_system``
      - ``tb_top``
      - two ``bk_cache`` instances with bk_home as the home of the window lines (a router per
