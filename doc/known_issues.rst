@@ -247,8 +247,9 @@ These items are open in release 1.0. Figures name the make target that measured 
        array that is not a power of two long: the tables' 1,296-entry record flags and 1,152
        write-back part counts, the wake unit's lists (``in_list``, ``way_woken``,
        ``entry_woken``, ``way_q``), the snoop sender's 224 entry lines and candidates, the
-       request table's open flags in ingress, and the data buffer's 192 array flags
-       (``from_memory``). The reads that were checked are masked by a match or valid check, so
+       request table's open flags in ingress, the data buffer's 192 array flags
+       (``from_memory``), and the directory pipe's three candidate rows, whose 2-bit choice
+       never reaches 3. The reads that were checked are masked by a match or valid check, so
        no answer changes, but not every one has been checked, and the arrays should be sized to
        a power of two or the indexes bounded.
    * - bk_home memory error agent
