@@ -1022,8 +1022,6 @@ Every group is a valid/ready handshake unless marked as a pulse.
      - tables, pipe
      - free entry counts (``BKH_ENTRY_W`` bits), registered, with every command before the
        current cycle counted; ``free_txns`` as in `Wait lists`_
-
-       current cycle counted
    * - ``free_txn_entry``, ``free_evict_entry``, ``free_wb_entry``
      - tables, pipe
      - the entry that the next command allocating in that table takes, valid while

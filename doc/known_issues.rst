@@ -377,7 +377,5 @@ These items are open in release 1.0. Figures name the make target that measured 
        request may use the txn of an open record of its line for other sectors. Seen: at cycle
        2,539 one grant of all four sectors with ``excl`` 0000, after which a sector is held in M
        and S at once and requests of the line are still open 40,000 cycles after the traffic
-       stops. The RTL before the last round of repairs (``f1ebf86``) fails the same way at
-       cycle 3,281, an upgrade of agent 2 granted without ``excl``, and also fails an assertion
-       of the transaction entry. The default configuration (``home_b2b_random``) passes. The
-       cause is not known. The test is listed in ``dv/known_failing.txt``.
+       stops. The default configuration (``home_b2b_random``) passes.
+       The cause is not known. The test is listed in ``dv/known_failing.txt``.
