@@ -370,12 +370,11 @@ These items are open in release 1.0. Figures name the make target that measured 
        victim it aims at is taken to be the first line filled in the set, which held in 4 of
        its 7 rounds that ask for another line of the set.
    * - ``home_b2b_random_small`` fails
-     - Stimulus: ``make test TESTS=home_b2b_random_small``, three agents of ``BKH_CFG_SMALL``
-       on four lines of one page, four txns each. Agent 0 sends a read-own of sectors 1 to 3 of
-       line 0x50001 under txn 1, and 48 cycles later a read-shared of sector 0 under the same
-       txn. Expected: the read-own sectors granted E, as the Messages section requires, since a
-       request may use the txn of an open record of its line for other sectors. Seen: at cycle
-       2,539 one grant of all four sectors with ``excl`` 0000, after which a sector is held in M
-       and S at once and requests of the line are still open 40,000 cycles after the traffic
-       stops. The default configuration (``home_b2b_random``) passes.
-       The cause is not known. The test is listed in ``dv/known_failing.txt``.
+     - ``make test TESTS=home_b2b_random_small`` runs three agents of ``BKH_CFG_SMALL`` on
+       four lines of one page with four txns each, where an agent may send a read-own of some
+       sectors of a line and then a read-shared of others under the same txn. The
+       Messages section requires every read-own sector to be granted E. At cycle 3,018 a
+       read-own sector of agent 2 (txn 2, sector 3) is granted without ``excl``, the sector is
+       then held by a writer and a reader at once, and a write-back of it is acknowledged
+       before memory holds its data. The default configuration (``home_b2b_random``) passes. The cause is not
+       known. The test is listed in ``dv/known_failing.txt``.
