@@ -931,9 +931,9 @@ Synthesis
 ---------
 
 bk_home is synthesized at the default configuration with the same script and constraints
-as bk_cache (``make synth-home``). The netlist has 1,679,055 cells and 208,353 registers,
+as bk_cache (``make synth-home``). The netlist has 1,729,608 cells and 214,764 registers,
 with 40 SRAM and 217 register-file macros, and it misses the 1876 ps clock before any
-repair. The tables hold 160,376 of the registers, because every entry keeps its four
+repair. The tables hold 166,818 of the registers, because every entry keeps its four
 sectors' state in flops and most of its per-sector fields are read through wide indexed
 selects. Figures of identical RTL move by up to about 250 ps from one run to the next.
 
@@ -945,36 +945,39 @@ selects. Figures of identical RTL move by up to about 250 ps from one run to the
      - Slack (ps)
      - Worst path
    * - ``u_tt``
-     - -3,126
-     - from a registered push of the wake unit (``push_set``) into a wait-list register
-       (``in_list``)
+     - -1,556
+     - from the memory unit's registered B id (``done_id``) into an entry's sector state
+       (``sec_q``)
    * - ``pick_to_match``
-     - -1,812
-     - from the pipe's D3 command into the tables' pending slots (``u_slots.pending``)
-   * - ``u_in``
-     - -1,621
-     - from the same registered push through the wake launch into the woken record's
-       registered id (``rec_txn``)
+     - -1,141
+     - from the pipe's D3 command valid into an entry's sector state (``sec_q``)
    * - ``u_db``
-     - -1,157
-     - from a registered write-back claim through the slot owner table into an agent's room
-       flag (``u_room.own_ok``)
-   * - ``u_dir``
-     - -1,035
-     - from the D2 operation into the registered filter row of D3 (``d3_row``)
-   * - ``u_regs``
-     - -1,005
-     - from an ingress flit register into a counter increment register
+     - -977
+     - from a write-back flit held in ingress through the write port pick into a slot's
+       array flag (``from_memory``)
+   * - ``u_in``
+     - -917
+     - from the window base register through the window check and the data-buffer slot
+       allocation into a snoop response's registered record (``u_srsp.current``)
    * - ``u_mem``
-     - -867
-     - from an ingress flit register into the write data of the read path's burst table macro
+     - -880
+     - from the window base register into the write data of the read path's burst table
+       macro
+   * - ``u_regs``
+     - -805
+     - from the window base register into a counter increment register
+   * - ``u_dir``
+     - -350
+     - from the D4 valid through the forwarding of D3's row into the registered filter row
+       (``d3_row``)
    * - ``u_rsp``
-     - +96
-     - none negative
+     - -58
+     - from the head of a channel's data queue into its final-flit flag (``pending_final``)
 
-Every unit except the response unit has paths to pipeline. In the tables the push into the
-wait lists and the pipe's command into the pending slots are the next cuts, and the
-per-entry state must move to arrays where it is read by one index at a time.
+Every unit has paths to pipeline. The window check from the registered window base reaches
+ingress, the memory unit and the registers, the tables still update each entry's sector
+state from the B and the command in one cycle, and the data buffer's array flag is written
+in the cycle of the write port pick.
 
 Interfaces between units
 ------------------------

@@ -235,21 +235,23 @@ These items are open in release 1.0. Figures name the make target that measured 
        shown either way (``a_wb_one_holder`` would fire).
    * - bk_home timing
      - ``make synth-home`` (default configuration) misses the 1876 ps clock before repair in
-       every unit but the response unit. Four groups are also worse than the slacks that the
-       logic of the write-back, acknowledge, response, flow-control and data-buffer repairs
-       must keep: the tables at -3,126 ps against -2,729 ps, pick to match at -1,812 ps against
-       -1,582 ps, the data buffer at -1,157 ps against -932 ps and the directory pipe at
-       -1,035 ps against -972 ps. Ingress is at -1,621 ps against -2,189 ps. One round of
-       pipelining has been made. The design notes list the worst path of each unit. The
-       netlist has 1,679,055 cells, 160,376 of its registers in the tables.
+       every unit, the response unit by 58 ps. The data buffer is also short of the slack that
+       the logic of the write-back, acknowledge, response, flow-control and data-buffer repairs
+       must keep, at -977 ps against -932 ps (-945 ps at best, in a run of the same data
+       buffer RTL), after two rounds of pipelining. The other groups keep theirs: the tables
+       at -1,556 ps against -2,729 ps, pick to match at -1,141 ps against -1,582 ps, ingress
+       at -917 ps against -2,189 ps and the directory pipe at -350 ps against -972 ps. The
+       design notes list the worst path of each unit. The netlist has 1,729,608 cells, 166,818
+       of its registers in the tables.
    * - bk_home out-of-range read
      - The synthesis lint (``make elab``) warns of reads whose index can pass the end of an
        array that is not a power of two long: the tables' 1,296-entry record flags and 1,152
        write-back part counts, the wake unit's lists (``in_list``, ``way_woken``,
-       ``entry_woken``, ``way_q``), the snoop sender's 224 entry lines and candidates, the
+       ``entry_woken``), the snoop sender's 224 entry lines and candidates, the
        request table's open flags in ingress, the data buffer's 192 array flags
-       (``from_memory``), and the directory pipe's three candidate rows, whose 2-bit choice
-       never reaches 3. The reads that were checked are masked by a match or valid check, so
+       (``from_memory``), the directory pipe's three candidate rows, whose 2-bit choice
+       never reaches 3, and the RAM wrapper's row select where an array of bk_home takes three
+       or eleven rows of macros. The reads that were checked are masked by a match or valid check, so
        no answer changes, but not every one has been checked, and the arrays should be sized to
        a power of two or the indexes bounded.
    * - bk_home memory error agent
@@ -320,6 +322,20 @@ These items are open in release 1.0. Figures name the make target that measured 
        sectors per held agent out of the other agents' minimums. In ``BKH_CFG_SMALL``, whose
        minimums take every slot, an agent then has less than its minimum until the held
        agent takes the snoop.
+   * - bk_home data buffer, room margins
+     - The room counts see a slot that is freed or claimed two cycles late. The margin of the
+       read rule (8 slots) does not cover the slots on their way back that the counts have not
+       seen yet, up to 14, so for a few cycles another agent can find less than its minimum.
+       Only the margin of the snoop rule (26 slots) covers them. What each agent is owed is
+       taken from registered shortfalls and refuses up to 8 slots early while reads are in
+       flight. The tables' ``claim_valid`` is unknown in simulation in many cycles, because it
+       reads a claim flag at an entry number registered from the command fields in every
+       cycle, command or not. A claim flag is set only by a command that claims, so the
+       netlist reads 0 there, and the counts take the unknown as 0.
+   * - bk_home wake unit, counts on the way back
+     - A record counts its entry and way wakes on their way back through the pipe. A request
+       of the same record woken for a sector or at once can lower the count before the entry
+       wake returns. What follows from that has not been worked out or tested.
    * - bk_home flow-control and error tests
      - ``home_ready_under_load`` reports but does not fail waits under a write-back, because
        the bench cannot tell a wait for data-buffer room from another wait there (the longest
