@@ -132,6 +132,11 @@ These items are open in release 1.0. Figures name the make target that measured 
        the snoop unit (agent 1, from cycle 83,305) on earlier RTL, while the default simulator
        passes the same test. It has not been run under Verilator on this RTL, and the cause is
        not known.
+   * - CI run time
+     - ``make lint test elab`` aims at ten minutes and took about 50, run by ``.ci/run`` with
+       five tests at a time on an eight-core machine. Lint takes about 5 minutes and nearly
+       all of the rest is the 145 tests, mostly the random and performance tests of the two
+       benches, each of which also runs several threads.
    * - coverage in CI
      - CI does not run coverage yet. Running every test once in the coverage build was tried,
        but on the shared machine the top-level bench took 18 to 30 minutes to build and two
@@ -219,11 +224,9 @@ These items are open in release 1.0. Figures name the make target that measured 
        responses, and the registered hand-over pick of the wait lists have not been reviewed
        by engineers outside the work that built them.
    * - bk_home mutants
-     - Of the home agent's planted test bugs (m31 to m59 and m61 to m63; the lines of m39, m56
-       and m60 are gone), 27 are
-       killed, two are waived and m61 is proved equivalent (``make mutants``). m46 frees a slot
-       of the way waiters one cycle late when another slot is pushed in the same cycle, and no
-       test tells it apart yet. m59 changes which of two sources of the tables wins the first
+     - Of the home agent's planted test bugs (m31 to m65; the lines of m39, m43, m46, m56 and
+       m60 are gone), 28 are killed, m59 is waived and m61 is proved equivalent
+       (``make mutants``). m59 changes which of two sources of the tables wins the first
        grant after reset, an order that the specification leaves free, and it has not been
        proved equivalent.
    * - bk_home tables, forwarded entries
