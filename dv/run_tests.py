@@ -82,7 +82,7 @@ def run_command(command, folder, log, timeout):
 
 
 def first_error(lines):
-    return next((l.strip() for l in lines if ERROR_LINE.search(l)), "")[:160]
+    return next((l.strip() for l in lines if ERROR_LINE.search(l)), "")
 
 
 def prepare(test, folder, args):
@@ -153,7 +153,7 @@ def run_test(test, args, build_folder):
     # Verilator runs past its errors so that a failing test still writes its coverage
     reported = next((l.strip() for l in lines if "%Error" in l), "")
     if reported:
-        return test["name"], "fail", reported[:160]
+        return test["name"], "fail", reported
     if "PASS" not in (l.strip() for l in lines):
         return test["name"], "fail", "no PASS line"
     return test["name"], "pass", "%.0f s" % elapsed
