@@ -163,7 +163,8 @@ module bk_home_mem_rd
   assign axi_r_ready = enable;
   assign r_take = axi_r_valid && axi_r_ready;
   assign r_id = ID_W'(axi_r.id);
-  assign r_known = (32'(axi_r.id) < IDS) && in_flight[r_id];
+  // an id given back in this cycle has nothing outstanding any more
+  assign r_known = (32'(axi_r.id) < IDS) && in_flight[r_id] && !(id_give && (id_give_index == r_id));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,6 +240,8 @@ module bk_home_mem_rd
       beat_valid && beat_known |-> 32'(beat_burst.first) + 32'(beat_offset) < BKH_SECTORS);
   a_closed_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !axi_r_ready && !rd_ready);
+  a_beat_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_known |-> in_flight[beat_id]);
 `endif
 
 endmodule

@@ -230,7 +230,8 @@ module bk_home_mem_wr
   assign axi_b_ready = enable;
   assign b_take = axi_b_valid && axi_b_ready;
   assign b_id = ID_W'(axi_b.id);
-  assign b_known = (32'(axi_b.id) < IDS) && in_flight[b_id];
+  // an id given back in this cycle has nothing outstanding any more
+  assign b_known = (32'(axi_b.id) < IDS) && in_flight[b_id] && !(id_give && (done_id == b_id));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,6 +296,8 @@ module bk_home_mem_wr
   assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> sector <= burst.last);
   a_closed_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !axi_b_ready && !wr_ready);
+  a_give_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) id_give |-> in_flight[done_id]);
 `endif
 
 endmodule
