@@ -615,7 +615,9 @@ highest sector, reading a written sector from the data buffer or sending a zero 
 for a sector between them. Reads are issued only while the four-entry W queue has room
 for their data. B is matched to its id's entry and reported on ``wdone`` a cycle later.
 An R or B whose id is not in flight is dropped with error 9, a read error is reported
-with status ERR and error 7, and a write error with error 8.
+with status ERR and error 7, and a write error with error 8. An id that is being given back
+in the cycle after its last beat or its B no longer counts as in flight, so an R or B that
+repeats it in that cycle is dropped with error 9 as well.
 
 .. list-table::
    :header-rows: 1
