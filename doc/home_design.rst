@@ -899,7 +899,10 @@ The acknowledge map holds, per record, the transaction entry of its last served 
 is read when an acknowledge arrives, so the acknowledge reaches its entry one cycle later. An
 acknowledge for sectors that no entry awaits records ``BKH_ERR_ACK_MATCH``, unless it has
 ``recorded`` set or the record's last answer was the error grant of a bad request, which
-holds no entry. Every write-back record (agent, id below 128) has a count of its
+holds no entry. The error's address is the line of the mapped entry when that entry holds a
+sector of the record that is granted or still to be granted and not yet acknowledged. It
+is 0 for a record that has ended or was never used, and for one whose sectors all still
+wait in sector wait lists. Every write-back record (agent, id below 128) has a count of its
 sectors still waiting for their B, which decides the part that acknowledges. A data slot
 is given back once its readers are done:
 the response unit (``grant_done``) for granted data and the memory write (``wdone``) for

@@ -138,6 +138,7 @@ module bk_home_tt
   logic [BKH_SECTORS-1:0] rel_valid[ENTRIES];
   logic [BKH_SECTORS-1:0][BKH_SLOT_W-1:0] rel_slot[ENTRIES];
   logic [BKH_SECTORS-1:0] ack_hit[ENTRIES];
+  logic [ENTRIES-1:0] ack_found;
 
   // command fields
   bkh_op_t op;
@@ -494,6 +495,7 @@ module bk_home_tt
   logic ack_q_err;
   bkh_ack_t ack_q;
   logic [BKH_SECTORS-1:0] ack_hits;
+  logic [BKH_LINE_W-1:0] ack_line;
   logic ack_error;
   logic [RECS-1:0] err_answered;
   logic [REC_IDX_W-1:0] cmd_rec_index;
@@ -543,6 +545,12 @@ module bk_home_tt
   always_comb begin
     ack_hits = '0;
     for (int e = 0; e < ENTRIES; e++) ack_hits = ack_hits | ack_hit[e];
+  end
+
+  // line of the entry that holds the acknowledge's record open, 0 when none does
+  always_comb begin
+    ack_line = '0;
+    for (int e = 0; e < ENTRIES; e++) ack_line = ack_line | (ack_found[e] ? view[e].line : '0);
   end
 
   // an acknowledge that ingress has recorded already is not recorded again
@@ -920,6 +928,7 @@ module bk_home_tt
         .ack_rec     (bkh_tt_rec(ack_q.agent, ack_q.txn)),
         .ack_mask    (ack_q.mask),
         .ack_hit     (ack_hit[e]),
+        .ack_found   (ack_found[e]),
         .rdata_valid (rdata_valid),
         .rdata       (rdata),
         .wdone_valid (wdone_valid),
@@ -1091,7 +1100,7 @@ module bk_home_tt
       if (ack_error) begin
         err[1].code  <= BKH_ERR_ACK_MATCH;
         err[1].agent <= ack_q.agent;
-        err[1].addr  <= '0;
+        err[1].addr  <= {ack_line, 8'd0};
       end
     end
   end
@@ -1100,6 +1109,11 @@ module bk_home_tt
   a_errors_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_err_valid && ack_error |=> err_valid == 2'b11);
+  // the acknowledge's line comes from the entry that its record row names
+  a_ack_line_gathered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_found != '0 |-> ack_found[ENTRY_IDX_W'(ack_entry)] &&
+      ack_line == view[ENTRY_IDX_W'(ack_entry)].line);
   a_wb_parts :
   assert property (@(posedge clk) disable iff (!rst_n) wdone_owed != '0 |-> wb_parts[wb_index(
       wdone_rec

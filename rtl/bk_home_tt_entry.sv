@@ -48,6 +48,7 @@ module bk_home_tt_entry
     input  logic [  BKH_REC_W-1:0] ack_rec,
     input  logic [BKH_SECTORS-1:0] ack_mask,
     output logic [BKH_SECTORS-1:0] ack_hit,
+    output logic                   ack_found,
 
     // memory and response completions
     input logic            rdata_valid,
@@ -293,11 +294,21 @@ module bk_home_tt_entry
   end
 
   assign ack_hit = ack_valid && (ack_entry == ME) && valid_q ? ack_mask & ack_pend_rec(ack_rec) : '0;
+  assign ack_found = ack_valid && (ack_entry == ME) && valid_q && (open_rec(ack_rec) != '0);
 
   function automatic logic [BKH_SECTORS-1:0] ack_pend_rec(input logic [BKH_REC_W-1:0] key);
     logic [BKH_SECTORS-1:0] hit;
     for (int s = 0; s < BKH_SECTORS; s++) begin
       hit[s] = IS_TXN && sec_q[s].ack_pend && (sec_q[s].rec == key);
+    end
+    return hit;
+  endfunction
+
+  // sectors of a record from its request until its acknowledge
+  function automatic logic [BKH_SECTORS-1:0] open_rec(input logic [BKH_REC_W-1:0] key);
+    logic [BKH_SECTORS-1:0] hit;
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      hit[s] = IS_TXN && (sec_q[s].grant_need || sec_q[s].ack_pend) && (sec_q[s].rec == key);
     end
     return hit;
   endfunction
