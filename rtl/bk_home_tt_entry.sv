@@ -294,7 +294,6 @@ module bk_home_tt_entry
   end
 
   assign ack_hit = ack_valid && (ack_entry == ME) && valid_q ? ack_mask & ack_pend_rec(ack_rec) : '0;
-  assign ack_found = ack_valid && (ack_entry == ME) && valid_q && (open_rec(ack_rec) != '0);
 
   function automatic logic [BKH_SECTORS-1:0] ack_pend_rec(input logic [BKH_REC_W-1:0] key);
     logic [BKH_SECTORS-1:0] hit;
@@ -304,14 +303,15 @@ module bk_home_tt_entry
     return hit;
   endfunction
 
-  // sectors of a record from its request until its acknowledge
-  function automatic logic [BKH_SECTORS-1:0] open_rec(input logic [BKH_REC_W-1:0] key);
-    logic [BKH_SECTORS-1:0] hit;
+  // a sector of the acknowledge's record between its request and its acknowledge
+  always_comb begin
+    ack_found = 1'b0;
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      hit[s] = IS_TXN && (sec_q[s].grant_need || sec_q[s].ack_pend) && (sec_q[s].rec == key);
+      if (IS_TXN && (sec_q[s].grant_need || sec_q[s].ack_pend) && (sec_q[s].rec == ack_rec)) begin
+        ack_found = ack_valid && (ack_entry == ME) && valid_q;
+      end
     end
-    return hit;
-  endfunction
+  end
 
   // snoop outcome on one sector
   /* verilator lint_off UNUSEDSIGNAL */
