@@ -901,9 +901,10 @@ acknowledge for sectors that no entry awaits records ``BKH_ERR_ACK_MATCH``, unle
 ``recorded`` set or the record's last answer was the error grant of a bad request, which
 holds no entry. The error's address is the line of the mapped entry when that entry holds a
 sector of the record that is granted or still to be granted and not yet acknowledged. It
-is 0 for a record that has ended or was never used, and for one whose sectors all still
-wait in sector wait lists. Every write-back record (agent, id below 128) has a count of its
-sectors still waiting for their B, which decides the part that acknowledges. A data slot
+is 0 for a record that has ended or was never used, and for one whose requests still wait
+for all of their sectors (in sector wait lists, for an entry or for a way). Every
+write-back record (agent, id below 128) has a count of its sectors still waiting for their
+B, which decides the part that acknowledges. A data slot
 is given back once its readers are done:
 the response unit (``grant_done``) for granted data and the memory write (``wdone``) for
 dirty data. Slots of snoop data that matches no snoop are given back at once, and slots of

@@ -316,16 +316,16 @@ These items are open in release 1.0. Figures name the make target that measured 
        64 cycles, most of it the snoop-invalidate round trip. The 0.8 target needs a shorter
        round trip or more eviction entries. The test is listed in ``dv/known_failing.txt``.
    * - ``home_ack_err_waiting`` fails
-     - An acknowledge that matches no sector, of a ``txn`` whose every sector still waits in a
-       sector wait list, records ``ACK_MATCH`` with address 0, while the home interface
-       specification (Errors and unexpected messages) asks for the line of the ``txn``. The
-       tables find the line through the entry that last served the record, and a record that
-       only waits has none, because wait lists hold just the record number. Its line is kept
-       only in the request records of ingress, whose read ports are taken. A mend needs a
-       line store of every record in the tables (1,296 records of 20 window-line bits, about
-       26 kbit of RAM, written by every request command) together with a mark of the records
-       that wait, or a third copy of the request records in ingress. The test is listed in
-       ``dv/known_failing.txt``.
+     - An acknowledge of a ``txn`` whose requests still wait for all of their sectors (in
+       sector wait lists, for an entry or for a way) records ``ACK_MATCH`` with address 0,
+       while the home interface specification (Errors and unexpected messages) asks for the
+       line of the ``txn``. The tables find the line through the entry that last served the
+       record, and a record that only waits has none, because the lists hold just the record
+       number. Its line is kept only in the request records of ingress, whose read ports are
+       taken. A mend needs a line store of every record in the tables (1,296 records of 20
+       window-line bits, about 26 kbit of RAM, written by every request command) together with
+       a mark of the records that wait, or a third copy of the request records in ingress. The
+       test is listed in ``dv/known_failing.txt``.
    * - bk_home data buffer, held response channels
      - The charge of a snoop of an exclusive holder ends at its ``wbpend`` response, and
        the write-back data that arrives later is charged only when the payer has room, so a
