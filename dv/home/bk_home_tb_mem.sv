@@ -57,6 +57,9 @@ module bk_home_tb_mem
   b_item_t         b_q[$];
   int              r_burst;
   longint          sequence_count;
+  // the beat on R or B is a stray repeat of the id just completed
+  bit              r_stray;
+  bit              b_stray;
 
   // counts for the tests
   int     ar_count;
@@ -64,6 +67,8 @@ module bk_home_tb_mem
   int     read_errors;
   int     write_errors;
   longint first_ar_cycle;
+  int     r_strays;
+  int     b_strays;
 
   function automatic void mem_error(input string text);
     agent_errors++;
@@ -162,6 +167,18 @@ module bk_home_tb_mem
     end
   endfunction
 
+  function automatic bit read_open(input int id);
+    foreach (reads[i]) if (reads[i].id == id) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit write_open(input int id);
+    foreach (aw_q[i]) if (int'(aw_q[i].id) == id) return 1;
+    foreach (writes[i]) if (writes[i].id == id) return 1;
+    foreach (b_q[i]) if (b_q[i].id == id) return 1;
+    return 0;
+  endfunction
+
   function automatic void clear_all();
     reads.delete();
     aw_q.delete();
@@ -169,6 +186,8 @@ module bk_home_tb_mem
     writes.delete();
     b_q.delete();
     r_burst = -1;
+    r_stray = 0;
+    b_stray = 0;
   endfunction
 
   initial begin
@@ -178,6 +197,8 @@ module bk_home_tb_mem
     read_errors = 0;
     write_errors = 0;
     first_ar_cycle = -1;
+    r_strays = 0;
+    b_strays = 0;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -191,6 +212,8 @@ module bk_home_tb_mem
       b_valid <= 1'b0;
       b <= '0;
     end else begin
+      automatic bit repeat_r = 0;
+      automatic bit repeat_b = 0;
       if (ar_valid && ar_ready) begin
         read_t item;
         ar_count++;
@@ -212,7 +235,10 @@ module bk_home_tb_mem
         aw_q.push_back(aw);
       end
       if (w_valid && w_ready) w_q.push_back(w);
-      if (r_valid && r_ready) begin
+      if (r_valid && r_ready && r_stray) begin
+        r_stray = 0;
+        r_strays++;
+      end else if (r_valid && r_ready) begin
         automatic int sector = reads[r_burst].first + reads[r_burst].sent;
         bkh_ref_mem_read(int'(reads[r_burst].line[BKH_WLINE_W-1:0]), sector, int'(r.resp != BKH_AXI_OKAY));
         if (r.resp != BKH_AXI_OKAY) read_errors++;
@@ -220,16 +246,29 @@ module bk_home_tb_mem
         if (r.last) begin
           reads.delete(r_burst);
           r_burst = -1;
+          repeat_r = mem_knobs.r_repeat > 0 && chance(mem_knobs.r_repeat) && !read_open(int'(r.id));
         end
       end
-      if (b_valid && b_ready) void'(b_q.pop_front());
+      if (b_valid && b_ready && b_stray) begin
+        b_stray = 0;
+        b_strays++;
+      end else if (b_valid && b_ready) begin
+        void'(b_q.pop_front());
+        repeat_b = mem_knobs.b_repeat > 0 && chance(mem_knobs.b_repeat) && !write_open(int'(b.id));
+      end
 
       pair_writes();
       commit_writes();
 
       // R: one burst at a time, chosen among those due
       if (r_burst < 0) r_burst = pick_read();
-      if (r_burst >= 0 && !(r_valid && !r_ready) && !chance(mem_knobs.r_stall)) begin
+      if (repeat_r) begin
+        r_valid <= 1'b1;
+        r.data <= '1;
+        r.resp <= BKH_AXI_OKAY;
+        r.last <= 1'b1;
+        r_stray = 1;
+      end else if (r_burst >= 0 && !(r_valid && !r_ready) && !chance(mem_knobs.r_stall)) begin
         automatic read_t item = reads[r_burst];
         bk_home_axi_r_t beat;
         beat.id = BKH_AXI_ID_W'(item.id);
@@ -244,7 +283,11 @@ module bk_home_tb_mem
       end
 
       // B: the picked response is moved to the front so that the pop above takes it
-      if (!(b_valid && !b_ready)) begin
+      if (repeat_b) begin
+        b_valid <= 1'b1;
+        b.resp <= BKH_AXI_OKAY;
+        b_stray = 1;
+      end else if (!(b_valid && !b_ready)) begin
         automatic int pick = b_q.size() != 0 && !chance(mem_knobs.b_stall) ? pick_b() : -1;
         if (pick >= 0) begin
           automatic b_item_t item = b_q[pick];
@@ -259,8 +302,9 @@ module bk_home_tb_mem
         end
       end
 
-      ar_ready <= !chance(mem_knobs.ar_stall);
-      aw_ready <= !chance(mem_knobs.aw_stall);
+      // no burst of the repeated id starts while the stray is offered
+      ar_ready <= !chance(mem_knobs.ar_stall) && !r_stray;
+      aw_ready <= !chance(mem_knobs.aw_stall) && !b_stray;
       w_ready <= !chance(mem_knobs.w_stall);
     end
   end

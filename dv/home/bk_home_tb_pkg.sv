@@ -175,6 +175,9 @@ package bk_home_tb_pkg;
     // B responses of writes to b_hold_line wait while b_hold is set
     bit b_hold;
     logic [BKH_LINE_W-1:0] b_hold_line;
+    // percent of B responses and last R beats followed in the next cycle by a stray one of the same id
+    int b_repeat;
+    int r_repeat;
   } mem_knobs_t;
 
   mem_knobs_t mem_knobs;
@@ -301,6 +304,8 @@ package bk_home_tb_pkg;
     k.b_stall = 0;
     k.b_hold = 0;
     k.b_hold_line = '0;
+    k.b_repeat = 0;
+    k.r_repeat = 0;
     return k;
   endfunction
 
