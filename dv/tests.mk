@@ -611,3 +611,20 @@ HOME_TESTS += home_small_edges
 home_small_edges_TOP := tb_home_small
 home_small_edges_ARGS := +test=small_edges +max_cycles=200000
 home_small_edges_SEED := 192
+
+# R and B beats that repeat the id of a burst just completed, snoop responses with error set, and the
+# address recorded for an acknowledge of sectors not granted
+HOME_TESTS += home_axi_id_repeat
+home_axi_id_repeat_TOP := tb_home
+home_axi_id_repeat_ARGS := +test=axi_id_repeat +cycles=20000
+home_axi_id_repeat_SEED := 401
+
+HOME_TESTS += home_snp_err
+home_snp_err_TOP := tb_home
+home_snp_err_ARGS := +test=snp_err
+home_snp_err_SEED := 402
+
+HOME_TESTS += home_ack_err_addr
+home_ack_err_addr_TOP := tb_home
+home_ack_err_addr_ARGS := +test=ack_err_addr
+home_ack_err_addr_SEED := 403

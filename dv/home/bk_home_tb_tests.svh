@@ -664,6 +664,9 @@
         test_error_once();
         flow_finish();
       end
+      "axi_id_repeat": test_axi_id_repeat(cycles, 30);
+      "snp_err": test_snp_err();
+      "ack_err_addr": test_ack_err_addr();
       default: $fatal(1, "no test named %s", test_name);
     endcase
     finish_test();

@@ -193,5 +193,6 @@ module tb_home
   `include "bk_home_tb_tests_stress.svh"
   `include "bk_home_tb_tests_pipe.svh"
   `include "bk_home_tb_tests_small.svh"
+  `include "bk_home_tb_tests_v39.svh"
 
 endmodule
