@@ -133,12 +133,14 @@
       err_line_writes++;
 
   // snoop responses with error set (code 11), each answering a snoop of agent 0 on an otherwise
-  // correct bench; kind 0 kept_s, 1 data, 2 wbpend, 3 a back-invalidation
+  // correct bench; kind 0 kept_s, 1 data, 2 wbpend, 3 a back-invalidation, 4 another mask than the
+  // snoop's, which is error 3 and still taken as I without data
   task automatic err_snoop_case(input int kind, input int round, input int delay);
-    string kind_names[4] = '{"kept_s 1111 to a snoop-shared", "data of every sector to a snoop-invalidate",
-                             "wbpend 1111 to a snoop-invalidate", "error to a back-invalidation"};
+    string kind_names[5] = '{"kept_s 1111 to a snoop-shared", "data of every sector to a snoop-invalidate",
+                             "wbpend 1111 to a snoop-invalidate", "error to a back-invalidation",
+                             "mask 0011 and wbpend 0011 to a snoop-invalidate of 1111"};
     string name = $sformatf("%s after %0d cycles", kind_names[kind], delay);
-    logic [BKH_LINE_W-1:0] line = window_line(20480 + 64 * round + 16 * kind + 5);
+    logic [BKH_LINE_W-1:0] line = window_line(20480 + 128 * round + 16 * kind + 5);
     logic [BKH_LINE_W-1:0] victim;
     logic [31:0] count_before;
     logic [31:0] count;
@@ -213,6 +215,10 @@
     flit = manual_answer(0, snoop, kind == 0 ? snoop.mask : 4'b0000);
     flit.error = 1'b1;
     if (kind == 2) flit.wbpend = snoop.mask;
+    if (kind == 4) begin
+      flit.mask = 4'b0011;
+      flit.wbpend = 4'b0011;
+    end
     if (kind == 1) begin
       flit.datamask = snoop.mask;
       for (int s = 0; s < 4; s++) begin
@@ -233,7 +239,8 @@
     // granted from memory, without a write-back, and nothing of the answer is written
     err_serve(1, txn + 1, line, 4'hf, kind == 0 ? -1 : 1, 1, name, ok);
     if (!ok) return;
-    err_expect_one(BKH_ERR_SNP_DEVICE, 0, {line, 8'h00}, count_before, name);
+    if (kind == 4) err_expect_one(BKH_ERR_SNP_MATCH, 0, '0, count_before, name);
+    else err_expect_one(BKH_ERR_SNP_DEVICE, 0, {line, 8'h00}, count_before, name);
     expect_that(err_line_writes == 0, $sformatf("%s: %0d memory writes of line %h", name, err_line_writes, line));
 
     // agent 0 is listed no more, so agent 2's read-own snoops agent 1 alone
@@ -253,7 +260,7 @@
     int delays[2] = '{0, 12};
     take_over();
     for (int round = 0; round < 2; round++)
-      for (int kind = 0; kind < 4; kind++) err_snoop_case(kind, round, delays[round]);
+      for (int kind = 0; kind < 5; kind++) err_snoop_case(kind, round, delays[round]);
     err_finish();
   endtask
 
