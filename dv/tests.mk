@@ -628,3 +628,8 @@ HOME_TESTS += home_ack_err_addr
 home_ack_err_addr_TOP := tb_home
 home_ack_err_addr_ARGS := +test=ack_err_addr
 home_ack_err_addr_SEED := 403
+
+HOME_TESTS += home_ack_err_waiting
+home_ack_err_waiting_TOP := tb_home
+home_ack_err_waiting_ARGS := +test=ack_err_waiting
+home_ack_err_waiting_SEED := 404

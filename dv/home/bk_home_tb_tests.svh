@@ -667,6 +667,7 @@
       "axi_id_repeat": test_axi_id_repeat(cycles, 30);
       "snp_err": test_snp_err();
       "ack_err_addr": test_ack_err_addr();
+      "ack_err_waiting": test_ack_err_waiting();
       default: $fatal(1, "no test named %s", test_name);
     endcase
     finish_test();

@@ -314,6 +314,44 @@
     err_finish();
   endtask
 
+  // an acknowledge from a txn whose request still waits for its held sectors, which has an open
+  // record of its line
+  task automatic test_ack_err_waiting();
+    take_over();
+    for (int round = 0; round < 2; round++) begin
+      logic [BKH_LINE_W-1:0] line = window_line(28672 + 16 * round + 9);
+      logic [3:0] mask = round == 0 ? 4'b0001 : 4'b0011;
+      int txn = 50 + round;
+      string name = $sformatf("acknowledge of txn %0d mask %b while its read-shared waits for the sectors", txn,
+                              mask);
+      logic [31:0] count_before;
+      logic [31:0] status;
+      logic [31:0] count;
+      bit ok;
+
+      // agent 1 holds the sectors until its acknowledge, so agent 2's request waits
+      @(negedge clk) manual_req[1].push_back(manual_request(1, BKH_REQ_RD_OWN, 60 + round, line, 4'b0011));
+      err_serve(1, 60 + round, line, 4'b0011, 1, 0, name, ok);
+      if (!ok) break;
+      @(negedge clk) manual_req[2].push_back(manual_request(2, BKH_REQ_RD_SHARED, txn, line, mask));
+      repeat (40) @(posedge clk);
+      expect_that(manual_req[2].size() == 0 && manual_rsp[2].size() == 0 && manual_snp[1].size() == 0,
+                  $sformatf("%s: the request was not taken or went on before the acknowledge of agent 1", name));
+      clear_errors(count_before);
+      @(negedge clk) manual_srsp[2].push_back(manual_ack(2, txn, mask));
+      err_expect_one(BKH_ERR_ACK_MATCH, 2, {line, 8'h00}, count_before, name);
+
+      // the waiting request is served once agent 1 acknowledges
+      @(negedge clk) manual_srsp[1].push_back(manual_ack(1, 60 + round, 4'b0011));
+      err_serve(2, txn, line, mask, -1, 1, name, ok);
+      if (!ok) break;
+      repeat (40) @(posedge clk);
+      read_errors(status, count);
+      expect_that(count == count_before + 1, $sformatf("%s: %0d errors recorded, expected 1", name, count - count_before));
+    end
+    err_finish();
+  endtask
+
   task automatic err_finish();
     repeat (40) @(posedge clk);
     err_answer_snoops();
