@@ -134,11 +134,12 @@
 
   // snoop responses with error set (code 11), each answering a snoop of agent 0 on an otherwise
   // correct bench; kind 0 kept_s, 1 data, 2 wbpend, 3 a back-invalidation, 4 another mask than the
-  // snoop's, which is error 3 and still taken as I without data
+  // snoop's (error 3) and 5 kept_s after a snoop-invalidate (error 6), both still taken as I without data
   task automatic err_snoop_case(input int kind, input int round, input int delay);
-    string kind_names[5] = '{"kept_s 1111 to a snoop-shared", "data of every sector to a snoop-invalidate",
+    string kind_names[6] = '{"kept_s 1111 to a snoop-shared", "data of every sector to a snoop-invalidate",
                              "wbpend 1111 to a snoop-invalidate", "error to a back-invalidation",
-                             "mask 0011 and wbpend 0011 to a snoop-invalidate of 1111"};
+                             "mask 0011 and wbpend 0011 to a snoop-invalidate of 1111",
+                             "kept_s 1111 to a snoop-invalidate"};
     string name = $sformatf("%s after %0d cycles", kind_names[kind], delay);
     logic [BKH_LINE_W-1:0] line = window_line(20480 + 128 * round + 16 * kind + 5);
     logic [BKH_LINE_W-1:0] victim;
@@ -212,7 +213,7 @@
                 $sformatf("%s: snoop op %0d line %h mask %b, expected op %0d of 1111", name, snoop.op, snoop.line,
                           snoop.mask, kind == 0 ? BKH_SNP_SHARED : BKH_SNP_INV));
     repeat (delay) @(negedge clk);
-    flit = manual_answer(0, snoop, kind == 0 ? snoop.mask : 4'b0000);
+    flit = manual_answer(0, snoop, kind == 0 || kind == 5 ? snoop.mask : 4'b0000);
     flit.error = 1'b1;
     if (kind == 2) flit.wbpend = snoop.mask;
     if (kind == 4) begin
@@ -240,6 +241,7 @@
     err_serve(1, txn + 1, line, 4'hf, kind == 0 ? -1 : 1, 1, name, ok);
     if (!ok) return;
     if (kind == 4) err_expect_one(BKH_ERR_SNP_MATCH, 0, '0, count_before, name);
+    else if (kind == 5) err_expect_one(BKH_ERR_FLIT, 0, '0, count_before, name);
     else err_expect_one(BKH_ERR_SNP_DEVICE, 0, {line, 8'h00}, count_before, name);
     expect_that(err_line_writes == 0, $sformatf("%s: %0d memory writes of line %h", name, err_line_writes, line));
 
@@ -260,7 +262,7 @@
     int delays[2] = '{0, 12};
     take_over();
     for (int round = 0; round < 2; round++)
-      for (int kind = 0; kind < 5; kind++) err_snoop_case(kind, round, delays[round]);
+      for (int kind = 0; kind < 6; kind++) err_snoop_case(kind, round, delays[round]);
     err_finish();
   endtask
 
