@@ -133,13 +133,14 @@
       err_line_writes++;
 
   // snoop responses with error set (code 11), each answering a snoop of agent 0 on an otherwise
-  // correct bench; kind 0 kept_s, 1 data, 2 wbpend, 3 a back-invalidation, 4 another mask than the
-  // snoop's (error 3) and 5 kept_s after a snoop-invalidate (error 6), both still taken as I without data
+  // correct bench; kind 0 kept_s, 1 data, 2 wbpend, 3 a back-invalidation, 4 and 6 another mask than
+  // the snoop's (error 3) and 5 kept_s after a snoop-invalidate (error 6), all taken as I without data
   task automatic err_snoop_case(input int kind, input int round, input int delay);
-    string kind_names[6] = '{"kept_s 1111 to a snoop-shared", "data of every sector to a snoop-invalidate",
+    string kind_names[7] = '{"kept_s 1111 to a snoop-shared", "data of every sector to a snoop-invalidate",
                              "wbpend 1111 to a snoop-invalidate", "error to a back-invalidation",
                              "mask 0011 and wbpend 0011 to a snoop-invalidate of 1111",
-                             "kept_s 1111 to a snoop-invalidate"};
+                             "kept_s 0001 and wbpend 0010 to a snoop-invalidate",
+                             "mask 0110 and data 0110 to a snoop-invalidate of 1111"};
     string name = $sformatf("%s after %0d cycles", kind_names[kind], delay);
     logic [BKH_LINE_W-1:0] line = window_line(20480 + 128 * round + 16 * kind + 5);
     logic [BKH_LINE_W-1:0] victim;
@@ -195,7 +196,7 @@
     end
 
     // agent 0 holds every sector of the line alone, in E
-    @(negedge clk) manual_req[0].push_back(manual_request(0, kind == 1 ? BKH_REQ_RD_OWN : BKH_REQ_RD_SHARED, txn,
+    @(negedge clk) manual_req[0].push_back(manual_request(0, kind == 1 || kind == 6 ? BKH_REQ_RD_OWN : BKH_REQ_RD_SHARED, txn,
                                                           line, 4'hf));
     err_serve(0, txn, line, 4'hf, 1, 1, name, ok);
     if (!ok) return;
@@ -213,22 +214,36 @@
                 $sformatf("%s: snoop op %0d line %h mask %b, expected op %0d of 1111", name, snoop.op, snoop.line,
                           snoop.mask, kind == 0 ? BKH_SNP_SHARED : BKH_SNP_INV));
     repeat (delay) @(negedge clk);
-    flit = manual_answer(0, snoop, kind == 0 || kind == 5 ? snoop.mask : 4'b0000);
+    flit = manual_answer(0, snoop, kind == 0 ? snoop.mask : 4'b0000);
     flit.error = 1'b1;
-    if (kind == 2) flit.wbpend = snoop.mask;
-    if (kind == 4) begin
-      flit.mask = 4'b0011;
-      flit.wbpend = 4'b0011;
-    end
-    if (kind == 1) begin
-      flit.datamask = snoop.mask;
+    case (kind)
+      1: flit.datamask = snoop.mask;
+      2: flit.wbpend = snoop.mask;
+      4: begin
+        flit.mask = 4'b0011;
+        flit.wbpend = 4'b0011;
+      end
+      5: begin
+        flit.kept_s = 4'b0001;
+        flit.wbpend = 4'b0010;
+      end
+      6: begin
+        flit.mask = 4'b0110;
+        flit.datamask = 4'b0110;
+      end
+      default: ;
+    endcase
+    if (flit.datamask != 0) begin
+      int last_sector = 0;
+      for (int s = 0; s < 4; s++) if (flit.datamask[s]) last_sector = s;
       for (int s = 0; s < 4; s++) begin
         bit [511:0] data;
+        if (!flit.datamask[s]) continue;
         bkh_ref_pattern(int'(line[BKH_WLINE_W-1:0]), s, 3, data);
         for (int h = 0; h < 2; h++) begin
           flit.sector = 2'(s);
           flit.half = 1'(h);
-          flit.last = s == 3 && h == 1;
+          flit.last = s == last_sector && h == 1;
           flit.data = data[256*h+:256];
           manual_srsp[0].push_back(flit);
         end
@@ -240,7 +255,7 @@
     // granted from memory, without a write-back, and nothing of the answer is written
     err_serve(1, txn + 1, line, 4'hf, kind == 0 ? -1 : 1, 1, name, ok);
     if (!ok) return;
-    if (kind == 4) err_expect_one(BKH_ERR_SNP_MATCH, 0, '0, count_before, name);
+    if (kind == 4 || kind == 6) err_expect_one(BKH_ERR_SNP_MATCH, 0, '0, count_before, name);
     else if (kind == 5) err_expect_one(BKH_ERR_FLIT, 0, '0, count_before, name);
     else err_expect_one(BKH_ERR_SNP_DEVICE, 0, {line, 8'h00}, count_before, name);
     expect_that(err_line_writes == 0, $sformatf("%s: %0d memory writes of line %h", name, err_line_writes, line));
@@ -262,7 +277,7 @@
     int delays[2] = '{0, 12};
     take_over();
     for (int round = 0; round < 2; round++)
-      for (int kind = 0; kind < 6; kind++) err_snoop_case(kind, round, delays[round]);
+      for (int kind = 0; kind < 7; kind++) err_snoop_case(kind, round, delays[round]);
     err_finish();
   endtask
 
