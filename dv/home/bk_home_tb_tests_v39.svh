@@ -117,11 +117,11 @@
     repeat (40) @(posedge clk);
     read_first_error(status, count, address);
     expect_that(status[12:0] == 13'(1 << code) && count == count_before + 1,
-                $sformatf("%s: ERR_STATUS %h and ERR_COUNT +%0d, expected code %0d alone and +1", name, status,
-                          count - count_before, code));
+                $sformatf("ERR_STATUS %h and ERR_COUNT +%0d, expected code %0d alone and +1, after %s", status,
+                          count - count_before, code, name));
     expect_that(first_error_is(status, address, code, agent, where),
-                $sformatf("%s: first error code %0d agent %0d address %h, expected %0d, %0d and %h", name,
-                          status[19:16], status[23:20], address, code, agent, where));
+                $sformatf("first error code %0d agent %0d address %h, expected %0d, %0d and %h, after %s",
+                          status[19:16], status[23:20], address, code, agent, where, name));
   endtask
 
   // write bursts of a line, watched while a case runs
