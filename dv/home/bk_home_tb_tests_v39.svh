@@ -100,6 +100,29 @@
     expect_that(ok, $sformatf("%s: agent %0d granted %b of %b", name, agent, got, mask));
   endtask
 
+  // agent 0's answer, with two flits of a version no memory write made for each sector of datamask
+  function automatic void err_push_answer(input logic [BKH_LINE_W-1:0] line, input bk_home_srsp_flit_t head);
+    bk_home_srsp_flit_t flit = head;
+    int last_sector = 0;
+    if (head.datamask == 0) begin
+      manual_srsp[0].push_back(head);
+      return;
+    end
+    for (int s = 0; s < 4; s++) if (head.datamask[s]) last_sector = s;
+    for (int s = 0; s < 4; s++) begin
+      bit [511:0] data;
+      if (!head.datamask[s]) continue;
+      bkh_ref_pattern(int'(line[BKH_WLINE_W-1:0]), s, 3, data);
+      for (int h = 0; h < 2; h++) begin
+        flit.sector = 2'(s);
+        flit.half = 1'(h);
+        flit.last = s == last_sector && h == 1;
+        flit.data = data[256*h+:256];
+        manual_srsp[0].push_back(flit);
+      end
+    end
+  endfunction
+
   task automatic err_wait_snoop(input int agent, input string name, output bk_home_snp_t snoop, output bit ok);
     int waited;
     for (waited = 0; waited < 1000 && manual_snp[agent].size() == 0; waited++) @(negedge clk);
@@ -133,14 +156,16 @@
       err_line_writes++;
 
   // snoop responses with error set (code 11), each answering a snoop of agent 0 on an otherwise
-  // correct bench; kind 0 kept_s, 1 data, 2 wbpend, 3 a back-invalidation, 4 and 6 another mask than
-  // the snoop's (error 3) and 5 kept_s after a snoop-invalidate (error 6), all taken as I without data
+  // correct bench; kind 0 kept_s, 1 data, 2 wbpend, 3, 7 and 8 a back-invalidation, 4 and 6 another
+  // mask than the snoop's (error 3) and 5 kept_s after a snoop-invalidate (error 6), all taken as I
+  // without data
   task automatic err_snoop_case(input int kind, input int round, input int delay);
-    string kind_names[7] = '{"kept_s 1111 to a snoop-shared", "data of every sector to a snoop-invalidate",
+    string kind_names[9] = '{"kept_s 1111 to a snoop-shared", "data of every sector to a snoop-invalidate",
                              "wbpend 1111 to a snoop-invalidate", "error to a back-invalidation",
                              "mask 0011 and wbpend 0011 to a snoop-invalidate of 1111",
                              "kept_s 0001 and wbpend 0010 to a snoop-invalidate",
-                             "mask 0110 and data 0110 to a snoop-invalidate of 1111"};
+                             "mask 0110 and data 0110 to a snoop-invalidate of 1111",
+                             "wbpend to a back-invalidation", "data to a back-invalidation"};
     string name = $sformatf("%s after %0d cycles", kind_names[kind], delay);
     logic [BKH_LINE_W-1:0] line = window_line(20480 + 128 * round + 16 * kind + 5);
     logic [BKH_LINE_W-1:0] victim;
@@ -153,15 +178,15 @@
     bit ok;
 
     for (int a = 0; a < AGENTS; a++) err_snoops[a].delete();
-    if (kind == 3) begin
+    if (kind == 3 || kind >= 7) begin
       // eight lines of one filter set with agent 0 on sector 0, then a ninth line evicts one of them
       for (int way = 0; way < CFG.sf_ways; way++) begin
-        logic [BKH_LINE_W-1:0] member = window_line(CFG.sf_sets * (way + 1) + 3 * round + 2001);
-        @(negedge clk) manual_req[0].push_back(manual_request(0, BKH_REQ_RD_SHARED, txn + 20 + way, member, 4'b0001));
-        err_serve(0, txn + 20 + way, member, 4'b0001, 1, 1, name, ok);
+        logic [BKH_LINE_W-1:0] member = window_line(CFG.sf_sets * (way + 1) + 3 * round + 16 * kind + 2001);
+        @(negedge clk) manual_req[0].push_back(manual_request(0, BKH_REQ_RD_SHARED, 100 + way, member, 4'b0001));
+        err_serve(0, 100 + way, member, 4'b0001, 1, 1, name, ok);
         if (!ok) return;
       end
-      line = window_line(CFG.sf_sets * (CFG.sf_ways + 1) + 3 * round + 2001);
+      line = window_line(CFG.sf_sets * (CFG.sf_ways + 1) + 3 * round + 16 * kind + 2001);
       repeat (20) @(posedge clk);
       clear_errors(count_before);
       @(negedge clk) manual_req[3].push_back(manual_request(3, BKH_REQ_RD_SHARED, txn, line, 4'b0001));
@@ -176,7 +201,9 @@
       repeat (delay) @(negedge clk);
       flit = manual_answer(0, snoop, 4'b0000);
       flit.error = 1'b1;
-      manual_srsp[0].push_back(flit);
+      if (kind == 7) flit.wbpend = snoop.mask;
+      if (kind == 8) flit.datamask = snoop.mask;
+      err_push_answer(victim, flit);
       err_serve(3, txn, line, 4'b0001, -1, 1, name, ok);
       if (!ok) return;
       err_expect_one(BKH_ERR_SNP_DEVICE, 0, {victim, 8'h00}, count_before, name);
@@ -233,24 +260,7 @@
       end
       default: ;
     endcase
-    if (flit.datamask != 0) begin
-      int last_sector = 0;
-      for (int s = 0; s < 4; s++) if (flit.datamask[s]) last_sector = s;
-      for (int s = 0; s < 4; s++) begin
-        bit [511:0] data;
-        if (!flit.datamask[s]) continue;
-        bkh_ref_pattern(int'(line[BKH_WLINE_W-1:0]), s, 3, data);
-        for (int h = 0; h < 2; h++) begin
-          flit.sector = 2'(s);
-          flit.half = 1'(h);
-          flit.last = s == last_sector && h == 1;
-          flit.data = data[256*h+:256];
-          manual_srsp[0].push_back(flit);
-        end
-      end
-    end else begin
-      manual_srsp[0].push_back(flit);
-    end
+    err_push_answer(line, flit);
 
     // granted from memory, without a write-back, and nothing of the answer is written
     err_serve(1, txn + 1, line, 4'hf, kind == 0 ? -1 : 1, 1, name, ok);
@@ -277,7 +287,7 @@
     int delays[2] = '{0, 12};
     take_over();
     for (int round = 0; round < 2; round++)
-      for (int kind = 0; kind < 7; kind++) err_snoop_case(kind, round, delays[round]);
+      for (int kind = 0; kind < 9; kind++) err_snoop_case(kind, round, delays[round]);
     err_finish();
   endtask
 
