@@ -633,3 +633,17 @@ HOME_TESTS += home_ack_err_waiting
 home_ack_err_waiting_TOP := tb_home
 home_ack_err_waiting_ARGS := +test=ack_err_waiting
 home_ack_err_waiting_SEED := 404
+
+# a third agent's read of a line that nobody holds and its write-back while the other agents hold
+# agt_rsp_ready and agt_snp_ready with snoops, reads and snoop data owed, against the completion
+# bound counted with the held agents left out
+HOME_TESTS += home_held_snp_room_small
+home_held_snp_room_small_TOP := tb_home_small
+home_held_snp_room_small_ARGS := +test=held_snp_room +max_cycles=1000000
+home_held_snp_room_small_SEED := 381
+
+HOME_TESTS += home_held_snp_room
+home_held_snp_room_TOP := tb_home
+home_held_snp_room_ARGS := +test=held_snp_room +max_cycles=2000000
+home_held_snp_room_TIMEOUT := 1800
+home_held_snp_room_SEED := 382

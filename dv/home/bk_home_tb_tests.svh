@@ -660,6 +660,7 @@
       "snoop_data_held": test_snoop_data_held();
       "wb_data_held": test_wb_data_held();
       "snoop_room_held": test_snoop_room_held();
+      "held_snp_room": test_held_snp_room();
       "error_once": begin
         test_error_once();
         flow_finish();
