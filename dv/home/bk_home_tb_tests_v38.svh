@@ -4,7 +4,9 @@
   // the snooper read-owns the lines that the held agents share, each held agent reads lines from
   // memory and read-owns lines of the owner, and with swap set read-owns a dirty line of the
   // next held agent. With probe_shares set the probe read-shares a dirty line of the first held
-  // agent. The probe's read of a line that nobody holds, and its write-back, wait for no
+  // agent. With evictions set the probe reads that many lines of the filter sets 1 up, whose
+  // ways hold lines of the held agents from the rounds before, so that back-invalidations snoop
+  // them. The probe's read of a line that nobody holds, and its write-back, wait for no
   // transaction of a held agent.
   typedef struct {
     string               name;
@@ -18,6 +20,7 @@
     bit                  swap;
     bit                  probe_shares;
     bit                  reads_first;
+    int                  evictions;
   } room_round_t;
 
   int room_next;
@@ -137,6 +140,7 @@
     logic [BKH_LINE_W-1:0] owned[AGENTS_MAX][$];
     logic [BKH_LINE_W-1:0] dirty[AGENTS_MAX];
     logic [BKH_LINE_W-1:0] probe_dirty;
+    logic [BKH_LINE_W-1:0] victims[$];
     logic [BKH_LINE_W-1:0] z;
     logic [BKH_LINE_W-1:0] w;
     int granted_before[AGENTS_MAX];
@@ -146,7 +150,7 @@
     int open_counted = 1;
     int open_all = 1;
     int index = 0;
-    bit snoops_held = r.shared_lines > 0 || r.swap || r.probe_shares;
+    bit snoops_held = r.shared_lines > 0 || r.swap || r.probe_shares || r.evictions > 0;
     // a held agent's reads may wait for room while its swapped snoops hold its share
     bit grants_held = (r.reads > 0 || r.owned > 0) && !r.swap;
     bit waiting;
@@ -161,9 +165,10 @@
       if (!r.held[a]) continue;
       for (int j = 0; j < r.owned; j++) owned[a].push_back(room_line());
       for (int j = 0; j < r.reads; j++) reads[a].push_back(room_line());
-      dirty[a] = room_line();
+      if (r.swap) dirty[a] = room_line();
     end
-    probe_dirty = room_line();
+    if (r.probe_shares) probe_dirty = room_line();
+    for (int k = 0; k < r.evictions; k++) victims.push_back(window_line(40960 + 2 * CFG.sf_sets + 1 + k));
     z = room_line();
     w = room_line();
 
@@ -190,7 +195,7 @@
     // requests open per agent while the probe runs
     for (int a = 0; a < AGENTS; a++) open[a] = 0;
     open[r.snooper] += r.shared_lines;
-    open[r.probe] += 1 + int'(r.probe_shares);
+    open[r.probe] += 1 + int'(r.probe_shares) + r.evictions;
     for (int a = 0; a < AGENTS; a++)
       if (r.held[a]) open[a] += r.reads + r.owned + int'(r.swap);
     for (int a = 0; a < AGENTS; a++) begin
@@ -220,6 +225,7 @@
           for (int a = 0; a < AGENTS; a++)
             if (r.held[a] && r.swap) order_txn(a, dirty[room_next_held(r.held, a)], 4'hf, BKH_REQ_RD_OWN, 50);
           if (r.probe_shares) order_txn(r.probe, probe_dirty, 4'hf, BKH_REQ_RD_SHARED, 51);
+          for (int k = 0; k < r.evictions; k++) order_txn(r.probe, victims[k], 4'hf, BKH_REQ_RD_SHARED, 40 + k);
         end
         1: begin
           for (int a = 0; a < AGENTS; a++)
@@ -242,6 +248,11 @@
     expect_that(waiting || !grants_held, $sformatf("%s: no grant waits for a held agt_rsp_ready", r.name));
 
     room_read(r.name, r.probe, z, 30, bound, counted);
+    @(negedge clk);
+    expect_that(sectors_granted[r.probe] - granted_before[r.probe] >= 4 * (1 + r.evictions),
+                $sformatf("%s: agent %0d got %0d granted sectors, not the %0d of its reads of lines that nobody holds, by the end of its read of %h, the completion bound counted with the held agents left out (%s) (home interface, Flow control and Completion bound)",
+                          r.name, r.probe, sectors_granted[r.probe] - granted_before[r.probe], 4 * (1 + r.evictions),
+                          z, counted));
     room_writeback(r.name, r.probe, w, bound, counted);
 
     for (int a = 0; a < AGENTS; a++)
@@ -281,6 +292,7 @@
     r.swap = 0;
     r.probe_shares = 0;
     r.reads_first = 0;
+    r.evictions = 0;
     return r;
   endfunction
 
@@ -316,6 +328,12 @@
       // reads whose grants wait for held agt_rsp_ready, three lines per held agent
       r = room_plain("reads", 3'b011, 2, 2, 2);
       r.reads = 3;
+      room_round(r);
+
+      // back-invalidations of lines that the held agents hold, two of them on agent 0
+      r = room_plain("evictions", 3'b011, 2, 2, 2);
+      r.reads = 1;
+      r.evictions = 3;
       room_round(r);
     end else begin
       // every agent but the probe 2 and the snooper 8 holds
