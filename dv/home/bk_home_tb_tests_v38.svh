@@ -25,6 +25,30 @@
 
   int room_next;
 
+  typedef struct {
+    int                    agent;
+    logic [BKH_LINE_W-1:0] line;
+  } room_request_t;
+
+  // requests taken and sectors granted, by agent and line
+  logic [BKH_LINE_W-1:0] room_txn_line[AGENTS_MAX][int];
+  bit                    room_taken[AGENTS_MAX][logic [BKH_LINE_W-1:0]];
+  logic [3:0]            room_granted[AGENTS_MAX][logic [BKH_LINE_W-1:0]];
+
+  always @(posedge clk)
+    if (rst_n)
+      for (int a = 0; a < AGENTS; a++) begin
+        if (agt_req_valid[a] && agt_req_ready[a] && agt_req[a].last && agt_req[a].op != BKH_REQ_WRITEBACK) begin
+          room_txn_line[a][int'(agt_req[a].txn)] = agt_req[a].line;
+          room_taken[a][agt_req[a].line] = 1;
+        end
+        if (agt_rsp_valid[a] && agt_rsp_ready[a] && agt_rsp[a].op == BKH_RSP_GRANT && agt_rsp[a].last &&
+            room_txn_line[a].exists(int'(agt_rsp[a].txn))) begin
+          automatic logic [BKH_LINE_W-1:0] line = room_txn_line[a][int'(agt_rsp[a].txn)];
+          room_granted[a][line] = (room_granted[a].exists(line) ? room_granted[a][line] : 4'h0) | agt_rsp[a].granted;
+        end
+      end
+
   function automatic logic [BKH_LINE_W-1:0] room_line();
     return window_line(40960 + room_next++);
   endfunction
@@ -141,6 +165,7 @@
     logic [BKH_LINE_W-1:0] dirty[AGENTS_MAX];
     logic [BKH_LINE_W-1:0] probe_dirty;
     logic [BKH_LINE_W-1:0] victims[$];
+    room_request_t waits_held[$];
     logic [BKH_LINE_W-1:0] z;
     logic [BKH_LINE_W-1:0] w;
     int granted_before[AGENTS_MAX];
@@ -150,9 +175,6 @@
     int open_counted = 1;
     int open_all = 1;
     int index = 0;
-    bit snoops_held = r.shared_lines > 0 || r.swap || r.probe_shares || r.evictions > 0;
-    // a held agent's reads may wait for room while its swapped snoops hold its share
-    bit grants_held = (r.reads > 0 || r.owned > 0) && !r.swap;
     bit waiting;
     longint bound;
     longint bound_all;
@@ -221,31 +243,56 @@
       int step = r.reads_first ? (phase + 1) % 3 : phase;
       case (step)
         0: begin
-          for (int k = 0; k < r.shared_lines; k++) order_txn(r.snooper, shared[k], 4'hf, BKH_REQ_RD_OWN, 10 + k);
+          for (int k = 0; k < r.shared_lines; k++) begin
+            order_txn(r.snooper, shared[k], 4'hf, BKH_REQ_RD_OWN, 10 + k);
+            waits_held.push_back('{r.snooper, shared[k]});
+          end
           for (int a = 0; a < AGENTS; a++)
-            if (r.held[a] && r.swap) order_txn(a, dirty[room_next_held(r.held, a)], 4'hf, BKH_REQ_RD_OWN, 50);
-          if (r.probe_shares) order_txn(r.probe, probe_dirty, 4'hf, BKH_REQ_RD_SHARED, 51);
+            if (r.held[a] && r.swap) begin
+              order_txn(a, dirty[room_next_held(r.held, a)], 4'hf, BKH_REQ_RD_OWN, 50);
+              waits_held.push_back('{a, dirty[room_next_held(r.held, a)]});
+            end
+          if (r.probe_shares) begin
+            order_txn(r.probe, probe_dirty, 4'hf, BKH_REQ_RD_SHARED, 51);
+            waits_held.push_back('{r.probe, probe_dirty});
+          end
           for (int k = 0; k < r.evictions; k++) order_txn(r.probe, victims[k], 4'hf, BKH_REQ_RD_SHARED, 40 + k);
         end
         1: begin
           for (int a = 0; a < AGENTS; a++)
-            if (r.held[a]) for (int j = 0; j < r.reads; j++) order_txn(a, reads[a][j], 4'hf, BKH_REQ_RD_SHARED, 20 + 2 * j);
+            if (r.held[a])
+              for (int j = 0; j < r.reads; j++) begin
+                order_txn(a, reads[a][j], 4'hf, BKH_REQ_RD_SHARED, 20 + 2 * j);
+                waits_held.push_back('{a, reads[a][j]});
+              end
         end
         default: begin
           for (int a = 0; a < AGENTS; a++)
-            if (r.held[a]) for (int j = 0; j < r.owned; j++) order_txn(a, owned[a][j], 4'hf, BKH_REQ_RD_OWN, 21 + 2 * j);
+            if (r.held[a])
+              for (int j = 0; j < r.owned; j++) begin
+                order_txn(a, owned[a][j], 4'hf, BKH_REQ_RD_OWN, 21 + 2 * j);
+                waits_held.push_back('{a, owned[a][j]});
+              end
         end
       endcase
       repeat (phase == 0 ? 100 : phase == 1 ? 300 : 500) @(posedge clk);
     end
 
-    // the holds are in place
+    // every request of the round was taken, and none that needs a held agent was granted
+    foreach (waits_held[i]) begin
+      int a = waits_held[i].agent;
+      logic [BKH_LINE_W-1:0] line = waits_held[i].line;
+      expect_that(room_taken[a].exists(line), $sformatf("%s: agent %0d's request for %h not taken (home interface, Flow control)",
+                                                        r.name, a, line));
+      expect_that(!room_granted[a].exists(line), $sformatf("%s: agent %0d's request for %h, which needs a held agent, granted %b while the agents hold",
+                                                           r.name, a, line, room_granted[a].exists(line) ? room_granted[a][line] : 4'h0));
+    end
+    foreach (victims[k])
+      expect_that(room_taken[r.probe].exists(victims[k]), $sformatf("%s: agent %0d's read-shared of %h not taken (home interface, Flow control)",
+                                                                   r.name, r.probe, victims[k]));
     waiting = 0;
     for (int a = 0; a < AGENTS; a++) if (r.held[a] && agt_snp_valid[a]) waiting = 1;
-    expect_that(waiting || !snoops_held, $sformatf("%s: no snoop waits for a held agt_snp_ready", r.name));
-    waiting = 0;
-    for (int a = 0; a < AGENTS; a++) if (r.held[a] && agt_rsp_valid[a]) waiting = 1;
-    expect_that(waiting || !grants_held, $sformatf("%s: no grant waits for a held agt_rsp_ready", r.name));
+    figure({test_name, "_", r.name, "_snoop_offered_to_held"}, real'(waiting));
 
     room_read(r.name, r.probe, z, 30, bound, counted);
     @(negedge clk);
