@@ -4,7 +4,7 @@
   // the snooper read-owns the lines that the held agents share, each held agent reads lines from
   // memory and read-owns lines of the owner, and with swap set read-owns a dirty line of the
   // next held agent. With probe_shares set the probe read-shares a dirty line of the first held
-  // agent. With evictions set the probe reads that many lines of the filter sets 1 up, whose
+  // agent. With evictions set the probe reads that many new lines of filter sets 1, 2 and on, whose
   // ways hold lines of the held agents from the rounds before, so that back-invalidations snoop
   // them. The probe's read of a line that nobody holds, and its write-back, wait for no
   // transaction of a held agent.
