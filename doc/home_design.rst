@@ -255,8 +255,7 @@ A snoop outcome clears the agent from every snooped sector that it neither kept 
 answered with ``wbpend``, and clears the exclusive flag of a kept sector whose only sharer
 it is. After ``wbpend`` the agent stays listed, as exclusive holder if it was one, until its
 write-back is decided. An outcome for a line
-that is no longer in the filter changes nothing. An outcome with ``error`` records
-SNP_DEVICE unless it has ``recorded`` set.
+that is no longer in the filter changes nothing.
 
 Page table and flip records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -888,9 +887,12 @@ response whose id is not outstanding records ``BKH_ERR_SNP_MATCH`` and is droppe
 whose mask differs from the snoop's also records ``BKH_ERR_SNP_MATCH``, and its ``kept_s``,
 ``datamask`` and ``wbpend`` are applied to the snoop's sectors. A response that has
 ``kept_s`` after a snoop-invalidate records ``BKH_ERR_FLIT`` and is passed on as I without
-data for the snoop's sectors. A response with ``recorded`` set records none of these, and
-a response recorded here is passed on with ``recorded`` set, so that the pipe records no
-SNP_DEVICE for it. The data slots of sectors that are not taken are given back.
+data for the snoop's sectors. A response with ``error`` set is passed on as I without data
+for the snoop's sectors whatever else it breaks, and records ``BKH_ERR_SNP_DEVICE`` with the
+snooped line when none of the other codes applies. Transaction and eviction entries both
+get their outcomes from here, so this is the only place that records SNP_DEVICE. A response
+with ``recorded`` set records none of these, and a response recorded here is passed on with
+``recorded`` set. The data slots of sectors that are not taken are given back.
 
 Acknowledges and slots
 ~~~~~~~~~~~~~~~~~~~~~~

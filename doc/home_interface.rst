@@ -619,7 +619,8 @@ agent whose request or write-back the memory access served (0 for an eviction). 
 that breaks several rules is recorded once, with the first of these codes that applies:
 FLIT for a reserved ``op`` or a zero ``mask`` of a read-shared, read-own or upgrade, then
 REQ_ID, AGENT, WINDOW, FLIT, SNP_MATCH, ACK_MATCH, WB_OWNER, RELEASE and SNP_DEVICE. The
-effect and answer are those of the recorded code.
+effect and answer are those of the recorded code, except that a snoop response with ``error``
+set is taken as I without data for every sector of its snoop whichever code is recorded.
 
 .. list-table::
    :header-rows: 1

@@ -280,12 +280,6 @@ These items are open in release 1.0. Figures name the make target that measured 
        all four as held when it forwards the eviction to younger operations, so a request
        for a free sector of the victim in those cycles is woken at once and goes through
        the pipe again.
-   * - bk_home snoop responses with ``error`` set
-     - A snoop response with ``error`` set keeps its ``kept_s``, ``datamask`` and ``wbpend`` inside
-       the snoop's ``mask``, which reach the filter and the entry, where the error table takes it
-       as I without data. A response with ``error`` set to a snoop of an eviction entry, which
-       does not pass through the pipe, is not recorded as error 11. No test sends these cases
-       yet.
    * - bk_home answer queues
      - The answers that need no entry (error grants of bad requests, acknowledges of refused
        write-backs and releases) wait in a queue of 288 places per agent. An agent that keeps

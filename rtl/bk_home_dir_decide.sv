@@ -399,10 +399,6 @@ module bk_home_dir_decide
     end else if (is_release && !is_bad && !release_owner) begin
       err_valid = 1'b1;
       err.code  = BKH_ERR_RELEASE;
-    end else if (is_snpres && op.snp.error && !op.snp.recorded) begin
-      err_valid = 1'b1;
-      err.code  = BKH_ERR_SNP_DEVICE;
-      err.agent = op.snp.agent;
     end
   end
 
@@ -428,6 +424,9 @@ module bk_home_dir_decide
   a_sectors_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       is_req && !hold |-> (cmd.serve & cmd.wait_sector) == '0 && (cmd.serve & cmd.error_grant) == '0);
+  a_device_response_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_snpres && op.snp.error |-> op.snp.recorded && (op.snp.kept_s | op.snp.datamask | op.snp.wbpend) == '0);
   a_wb_room :
   assert property (@(posedge clk) disable iff (!rst_n) is_wb && (|wb_new) |-> wb_free);
   a_evict_closed :

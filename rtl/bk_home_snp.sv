@@ -122,6 +122,7 @@ module bk_home_snp
   logic [BKH_SECTORS-1:0] mask;
   bkh_snp_op_e snoop_op;
   logic kept_bad;
+  logic apply;
   logic to_pipe;
   bkh_snp_res_t res;
   logic [BKH_SECTORS-1:0] hit_paid;
@@ -147,33 +148,45 @@ module bk_home_snp
         hit_payer = lookup_payer[a];
       end
     end
-    // kept_s after a snoop-invalidate counts as I without data on the snoop's sectors
+    // kept_s after a snoop-invalidate, or error set, counts as I without data on the
+    // snoop's sectors
     kept_bad = snoop_op == BKH_SNP_INV && srsp.kept_s != '0;
+    apply = !kept_bad && !srsp.error;
     to_pipe = 32'(entry) < CFG.txns;
     res = '0;
     res.agent = srsp.agent;
     res.entry = entry;
     res.line = lines[ENTRY_IDX_W'(entry)];
     res.mask = mask;
-    if (!kept_bad) begin
+    if (apply) begin
       res.kept_s   = srsp.kept_s & mask;
       res.datamask = srsp.datamask & mask;
       res.wbpend   = srsp.wbpend & mask;
     end
     res.error = srsp.error;
-    res.recorded = srsp.recorded || kept_bad || (srsp.mask != mask);
+    res.recorded = srsp.recorded || kept_bad || (srsp.mask != mask) || srsp.error;
     res.slot = srsp.slot;
   end
 
   // a response for other sectors than its snoop is applied to the snoop's sectors and recorded
   logic mask_bad;
   logic response_bad;
+  logic device_bad;
   logic record;
+  bkh_err_e record_code;
 
   assign mask_bad = take && hit && (srsp.mask != mask);
   assign response_bad = take && hit && kept_bad;
+  assign device_bad = take && hit && srsp.error;
   // a response that ingress has recorded already is not recorded again
-  assign record = ((take && !hit) || mask_bad || response_bad) && !srsp.recorded;
+  assign record = ((take && !hit) || mask_bad || response_bad || device_bad) && !srsp.recorded;
+
+  // one code a response, in the order of precedence
+  always_comb begin
+    if (response_bad) record_code = BKH_ERR_FLIT;
+    else if (!hit || mask_bad) record_code = BKH_ERR_SNP_MATCH;
+    else record_code = BKH_ERR_SNP_DEVICE;
+  end
   assign direct_valid = take && hit && !to_pipe;
   assign direct = res;
 
@@ -187,10 +200,11 @@ module bk_home_snp
   assign settle_data = res.datamask & hit_paid;
   assign settle_slot = srsp.slot;
 
-  // data of sectors that were not snooped, of a response that matches nothing, or of one that kept S
+  // data of sectors that were not snooped, of a response that matches nothing, or of one
+  // taken as I without data
   always_comb begin
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      drop_valid[s] = take && srsp.datamask[s] && !(hit && !kept_bad && mask[s]);
+      drop_valid[s] = take && srsp.datamask[s] && !(hit && apply && mask[s]);
       drop_slot[s]  = srsp.slot[s];
     end
   end
@@ -216,9 +230,9 @@ module bk_home_snp
       snpres.snp <= res;
     end
     if (record) begin
-      err.code  <= response_bad ? BKH_ERR_FLIT : BKH_ERR_SNP_MATCH;
+      err.code  <= record_code;
       err.agent <= srsp.agent;
-      err.addr  <= '0;
+      err.addr  <= record_code == BKH_ERR_SNP_DEVICE ? BKH_ADDR_W'({res.line, 8'h00}) : '0;
     end
   end
 
@@ -240,7 +254,21 @@ module bk_home_snp
       response_bad |-> drop_valid == srsp.datamask && res.datamask == '0);
   a_mask_bad_applied :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mask_bad && !response_bad |-> res.datamask == (srsp.datamask & mask));
+      mask_bad && !response_bad && !device_bad |-> res.datamask == (srsp.datamask & mask));
+  a_device_taken_as_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      device_bad |-> res.kept_s == '0 && res.datamask == '0 && res.wbpend == '0 &&
+      drop_valid == srsp.datamask && settle_data == '0);
+  a_device_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      device_bad && !srsp.recorded |-> record);
+  a_device_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      device_bad && !srsp.recorded && !mask_bad && !response_bad |=>
+      err_valid && err.code == BKH_ERR_SNP_DEVICE && err.addr == BKH_ADDR_W'({$past(res.line), 8'h00}));
+  a_response_passed_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && hit |-> res.recorded || !record);
 `endif
 
 endmodule
