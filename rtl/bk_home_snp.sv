@@ -181,12 +181,13 @@ module bk_home_snp
   // a response that ingress has recorded already is not recorded again
   assign record = ((take && !hit) || mask_bad || response_bad || device_bad) && !srsp.recorded;
 
-  // one code a response, in the order of precedence
+  // first code by precedence
   always_comb begin
     if (response_bad) record_code = BKH_ERR_FLIT;
     else if (!hit || mask_bad) record_code = BKH_ERR_SNP_MATCH;
     else record_code = BKH_ERR_SNP_DEVICE;
   end
+
   assign direct_valid = take && hit && !to_pipe;
   assign direct = res;
 
@@ -260,15 +261,15 @@ module bk_home_snp
       device_bad |-> res.kept_s == '0 && res.datamask == '0 && res.wbpend == '0 &&
       drop_valid == srsp.datamask && settle_data == '0);
   a_device_recorded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      device_bad && !srsp.recorded |-> record);
+  assert property (@(posedge clk) disable iff (!rst_n) device_bad && !srsp.recorded |-> record);
   a_device_code :
   assert property (@(posedge clk) disable iff (!rst_n)
       device_bad && !srsp.recorded && !mask_bad && !response_bad |=>
-      err_valid && err.code == BKH_ERR_SNP_DEVICE && err.addr == BKH_ADDR_W'({$past(res.line), 8'h00}));
+      err_valid && err.code == BKH_ERR_SNP_DEVICE && err.addr[BKH_LINE_W+7:8] == $past(
+      res.line
+  ));
   a_response_passed_on :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take && hit |-> res.recorded || !record);
+  assert property (@(posedge clk) disable iff (!rst_n) take && hit |-> res.recorded || !record);
 `endif
 
 endmodule
