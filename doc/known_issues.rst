@@ -261,6 +261,14 @@ These items are open in release 1.0. Figures name the make target that measured 
      - Errors 7 and 8 are recorded with agent 0, not with the agent whose request or
        write-back the access served, because the memory requests from the tables
        (``bkh_mem_rd_t``, ``bkh_mem_wr_t``) carry no agent.
+   * - bk_home malformed memory responses
+     - An id counts as outstanding from the moment the tables hand its read or write to the
+       memory unit, before its AR or AW handshake, so an R or B with the id of a burst that
+       still waits for its AR or AW is taken as that burst's and not recorded as error 9. A B
+       that arrives before every W beat of its burst has been sent is taken as its completion.
+       An R burst with more beats than its length records no error: an extra beat on a sector
+       of the line that was not read is dropped, and one past the line is caught only by an
+       assertion. Found by reading the RTL, not sent by any test.
    * - bk_home reuse of an id
      - The specification drops a request whose ``txn`` names an open record of another line
        or with one of its sectors open (error 10). Ingress holds such a request for up to
