@@ -118,6 +118,9 @@ module bk_home_db
   logic [    BKH_AGENT_W-1:0] reserve_agent;
   logic                       reserve_room;
   logic [         AGENTS-1:0] offer_room;
+  logic [         AGENTS-1:0] offer_wait;
+  logic [         AGENTS-1:0] offer_valid;
+  logic                       reserve_wait;
   logic                       reserve_fit;
   logic                       reserve_grant;
 
@@ -160,8 +163,10 @@ module bk_home_db
       COUNT_W'(in_alloc_release) : reserved;
 
   // Snoop reservations, one agent a cycle, ahead of the allocations. A snoop refused for room
-  // goes back to its entry, so that it never holds up its channel's snoops of other payers.
-  assign reserve_request = snoop_valid & ~held & ~snoop_cancel;
+  // goes back to its entry, so that it never holds up its channel's snoops of other payers. A
+  // snoop that only waits for its payer's reads to be counted stays in the register.
+  assign offer_valid = snoop_valid & ~held;
+  assign reserve_request = offer_valid & ~snoop_cancel;
   assign reserve_any = reserve_request != '0;
 
   bk_rr_arb #(
@@ -216,6 +221,7 @@ module bk_home_db
   assign reserve_fit = (reserve_pick & offer_fit) != '0;
   assign reserve_room = (reserve_pick & offer_room) != '0;
   assign reserve_grant = reserve_fit && reserve_room;
+  assign reserve_wait = reserve_fit && ((reserve_pick & offer_wait) != '0);
   assign snoop_open = held | (reserve_grant ? reserve_pick : '0);
 
   // The counts are worked out for each outcome of the two allocations and of the
@@ -241,7 +247,7 @@ module bk_home_db
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) snoop_cancel <= '0;
-    else snoop_cancel <= (reserve_any && !reserve_grant) ? reserve_pick : '0;
+    else snoop_cancel <= (reserve_any && !reserve_grant && !reserve_wait) ? reserve_pick : '0;
   end
 
   // Both allocations may be served in one cycle, and the one refused last time goes first.
@@ -344,10 +350,12 @@ module bk_home_db
       .reserve_paid   (reserve_paid),
       .reserve_payer  (reserve_payer),
       .reserve_agent  (reserve_agent),
+      .offer_valid    (offer_valid),
       .offer_mask     (snoop_mask),
       .offer_paid     (snoop_paid),
       .offer_payer    (snoop_payer),
       .offer_room     (offer_room),
+      .offer_wait     (offer_wait),
       .settle_valid   (settle_valid),
       .settle_mask    (settle_mask),
       .settle_paid    (settle_paid),

@@ -25,10 +25,12 @@ module bk_home_db_room
     input logic [BKH_AGENT_W-1:0]                  reserve_agent,
 
     // the snoop in each agent's channel register, and whether it has room
+    input  logic [AGENTS-1:0]                                   offer_valid,
     input  logic [AGENTS-1:0][BKH_SECTORS-1:0]                  offer_mask,
     input  logic [AGENTS-1:0][BKH_SECTORS-1:0]                  offer_paid,
     input  logic [AGENTS-1:0][BKH_SECTORS-1:0][BKH_AGENT_W-1:0] offer_payer,
     output logic [AGENTS-1:0]                                   offer_room,
+    output logic [AGENTS-1:0]                                   offer_wait,
 
     // snoop answered: every reserved sector is settled, and paid data keeps its charge on
     // its slot
@@ -59,8 +61,8 @@ module bk_home_db_room
   localparam int unsigned SLOTS = CFG.db_slots;
   localparam int unsigned SHARES = SLOTS / (4 * AGENTS * BKH_SECTORS);
   localparam int unsigned AGENT_MIN = 2 * BKH_SECTORS * ((SHARES > 1) ? SHARES : 1);
-  // The flags are registered, so the read picked in the cycle before they apply is not yet
-  // counted. Room is therefore kept for it as well as for the read they admit.
+  // The shared flags are registered, so the read picked in the cycle before they apply is not
+  // yet counted. Room is therefore kept for it as well as for the read they admit.
   localparam int unsigned MARGIN = 2 * BKH_SECTORS;
   // The snoop flags also leave room for the reservation of the cycle they are made in and for
   // the slots that come back to their agents meanwhile, which the count of what is owed has
@@ -69,7 +71,6 @@ module bk_home_db_room
   localparam int unsigned SNOOP_MARGIN = MARGIN + BKH_SECTORS + RETURNS;
   localparam int unsigned STEP_W = $clog2(CFG.snoops * BKH_SECTORS + 1);
   localparam int unsigned SHORT_W = $clog2(AGENT_MIN + 1);
-  localparam int unsigned TAKEN_W = $clog2(2 * BKH_SECTORS + 1);
   localparam int unsigned OWED_W = $clog2(AGENTS * AGENT_MIN + 1);
   // headroom is kept down to this far past the minimum, more than an agent gives back in a cycle
   localparam int unsigned FLOOR = 16;
@@ -91,10 +92,10 @@ module bk_home_db_room
   logic [ BKH_SLOT_W-1:0]                  free_slot_q;
 
   logic                                    reserve_q;
-  logic [     AGENTS-1:0][            2:0] reserve_paid_q;
   logic [            2:0]                  reserve_unpaid_q;
   logic [BKH_AGENT_W-1:0]                  reserve_agent_q;
   logic [     AGENTS-1:0][            2:0] reserve_paid_count;
+  logic [     AGENTS-1:0][            2:0] reserve_charge_q;
 
   logic                                    settle_q;
   logic [BKH_SECTORS-1:0]                  settle_mask_q;
@@ -140,14 +141,21 @@ module bk_home_db_room
   logic [    COUNT_W-1:0]                  pending_count;
   logic [     AGENTS-1:0][            4:0] gained;
   logic [     AGENTS-1:0][            3:0] lost;
-  logic [     AGENTS-1:0][    TAKEN_W-1:0] taken;
   logic [     AGENTS-1:0][    SHORT_W-1:0] deficit_q;
+  logic [     AGENTS-1:0][     ROOM_W-1:0] own_left;
+  logic [     AGENTS-1:0][            2:0] pending_own;
+  logic [     AGENTS-1:0]                  charge_offered;
+  logic [     AGENTS-1:0][     ROOM_W-1:0] unseen;
+  logic [     AGENTS-1:0]                  read_own;
+  logic [     AGENTS-1:0]                  read_own_q;
+  logic                                    read_shared;
   logic [     OWED_W-1:0]                  owed;
   logic [    COUNT_W-1:0]                  owed_ahead;
   logic [     AGENTS-1:0]                  room_next;
 
   // registered snoop admission: own room per agent and count, channel room, shared room
   logic [     AGENTS-1:0][      STEPS-1:0] own_ok;
+  logic [     AGENTS-1:0][      STEPS-1:0] own_later;
   logic [     AGENTS-1:0][      STEPS-1:0] channel_ok;
   logic [      STEPS-1:0]                  shared_ok;
 
@@ -220,13 +228,17 @@ module bk_home_db_room
     end
   end
 
-  // slots and promises held for each agent's grants
+  // Slots and promises held for each agent's grants, and the unpaid reservations of the
+  // snoops in its channel. A snoop that waits for a held agt_snp_ready therefore takes room
+  // of the held agent only.
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
       gained[a] = '0;
       lost[a]   = 4'(returned_q[a]);
       if (charge_q) gained[a] = gained[a] + 5'(charge_count_q[a]);
-      if (reserve_q) gained[a] = gained[a] + 5'(reserve_paid_q[a]);
+      if (reserve_q) gained[a] = gained[a] + 5'(reserve_charge_q[a]);
+      if (settle_q && (32'(settle_agent_q) == a))
+        lost[a] = lost[a] + 4'(bkh_popcount4(settle_mask_q & ~settle_paid_q));
       for (int s = 0; s < BKH_SECTORS; s++) begin
         if (claim_q[s] && (32'(claim_agent_q[s]) == a)) gained[a] = gained[a] + 5'd1;
         if (settle_q && settle_mask_q[s] && settle_paid_q[s] && !settle_data_q[s] &&
@@ -259,28 +271,53 @@ module bk_home_db_room
     end
   end
 
-  // The pending read and the one charged in the cycle before count as taken. What every
-  // agent is owed comes from the registered shortfalls alone, which leaves these two reads
-  // counted against the free slots but not yet against their agents' shortfalls. The flags
-  // therefore err on the safe side by up to their eight sectors.
+  // What every agent is owed comes from the registered shortfalls alone, which leaves the
+  // pending read and the one charged in the cycle before counted against the free slots but
+  // not yet against their agents' shortfalls. The shared flags therefore err on the safe side
+  // by up to their eight sectors.
   always_comb begin
     pending_count = pending ? COUNT_W'(bkh_popcount4(charge_mask)) : '0;
     owed = '0;
-    for (int a = 0; a < AGENTS; a++) begin
-      taken[a] = '0;
-      if (pending) taken[a] = TAKEN_W'(charge_count[a]);
-      if (charge_q) taken[a] = taken[a] + TAKEN_W'(charge_count_q[a]);
-      owed = owed + OWED_W'(deficit_q[a]);
-    end
+    for (int a = 0; a < AGENTS; a++) owed = owed + OWED_W'(deficit_q[a]);
     owed_ahead = pending_count + COUNT_W'(owed);
+  end
+
+  // Room left in each agent's minimum once the read in the memory unit is charged. A read
+  // that the own flag admitted in the cycle before is not yet pending.
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      unseen[a] = read_own_q[a] ? ROOM_W'(BKH_SECTORS) : '0;
+      pending_own[a] = pending ? charge_count[a] : '0;
+      own_left[a] = '0;
+      if (room_left[a] > room_needed[a] + ROOM_W'(pending_own[a]))
+        own_left[a] = room_left[a] - room_needed[a] - ROOM_W'(pending_own[a]);
+    end
+  end
+
+  // agents charged by the snoops that wait in the channel registers for a reservation
+  always_comb begin
+    charge_offered = '0;
+    for (int c = 0; c < AGENTS; c++) begin
+      for (int s = 0; s < BKH_SECTORS; s++) begin
+        if (offer_valid[c] && offer_mask[c][s] && !offer_paid[c][s]) charge_offered[c] = 1'b1;
+        for (int a = 0; a < AGENTS; a++) begin
+          if (offer_valid[c] && offer_mask[c][s] && offer_paid[c][s] &&
+              (32'(offer_payer[c][s]) == a))
+            charge_offered[a] = 1'b1;
+        end
+      end
+    end
   end
 
   // An agent reads within its own minimum, or beyond it only while the spare slots still
   // cover what every agent is owed, so that held grants never take another agent's minimum.
+  // A read that the own flag admits now is not counted yet, so the next own flag keeps room
+  // for it. The own flag yields to a snoop that charges the agent, which waits for it.
   always_comb begin
+    read_shared = spare >= owed_ahead + COUNT_W'(MARGIN);
     for (int a = 0; a < AGENTS; a++) begin
-      room_next[a] = (32'(taken[a]) + MARGIN <= 32'(deficit_q[a]))
-          || (spare >= owed_ahead + COUNT_W'(MARGIN));
+      read_own[a]  = !charge_offered[a] && (own_left[a] >= ROOM_W'(BKH_SECTORS) + unseen[a]);
+      room_next[a] = read_own[a] || read_shared;
     end
   end
 
@@ -292,8 +329,10 @@ module bk_home_db_room
   always_comb begin
     logic [2:0] need;
     logic [AGENTS-1:0][2:0] paid_count;
+    logic [AGENTS-1:0][2:0] charge_offer;
     logic [2:0] unpaid_count;
-    logic paid_fits;
+    logic own_fits;
+    logic own_fits_later;
     logic clash;
     for (int c = 0; c < AGENTS; c++) begin
       need = '0;
@@ -309,16 +348,17 @@ module bk_home_db_room
           end
         end
       end
-      paid_fits = 1'b1;
+      own_fits = 1'b1;
+      own_fits_later = 1'b1;
+      clash = 1'b0;
       for (int a = 0; a < AGENTS; a++) begin
-        if (!own_ok[a][paid_count[a]]) paid_fits = 1'b0;
+        charge_offer[a] = paid_count[a] + ((a == c) ? unpaid_count : '0);
+        if (!own_ok[a][charge_offer[a]]) own_fits = 1'b0;
+        if (!own_later[a][charge_offer[a]]) own_fits_later = 1'b0;
+        if (reserve_q && (charge_offer[a] != '0) && (reserve_charge_q[a] != '0)) clash = 1'b1;
       end
-      clash = reserve_q && (unpaid_count != '0) && (reserve_unpaid_q != '0) &&
-          (32'(reserve_agent_q) == c);
-      for (int a = 0; a < AGENTS; a++) begin
-        if (reserve_q && (paid_count[a] != '0) && (reserve_paid_q[a] != '0)) clash = 1'b1;
-      end
-      offer_room[c] = (paid_fits && channel_ok[c][unpaid_count] && !clash) || shared_ok[need];
+      offer_room[c] = (own_fits && channel_ok[c][unpaid_count] && !clash) || shared_ok[need];
+      offer_wait[c] = !offer_room[c] && own_fits_later && channel_ok[c][unpaid_count] && !clash;
     end
   end
 
@@ -340,7 +380,7 @@ module bk_home_db_room
       free_store_q <= 1'b0;
       free_store_slot_q <= '0;
       reserve_q <= 1'b0;
-      reserve_paid_q <= '0;
+      reserve_charge_q <= '0;
       reserve_unpaid_q <= '0;
       reserve_agent_q <= '0;
       settle_q <= 1'b0;
@@ -362,6 +402,8 @@ module bk_home_db_room
       read_room <= '0;
       snoop_room <= '0;
       own_ok <= '0;
+      own_later <= '0;
+      read_own_q <= '0;
       channel_ok <= '0;
       shared_ok <= '0;
     end else begin
@@ -370,7 +412,10 @@ module bk_home_db_room
       charge_slot_q <= charge_slot;
       charge_count_q <= charge_count;
       reserve_q <= reserve_take;
-      reserve_paid_q <= reserve_paid_count;
+      for (int a = 0; a < AGENTS; a++) begin
+        reserve_charge_q[a] <= reserve_paid_count[a] +
+            ((32'(reserve_agent) == a) ? 3'(bkh_popcount4(reserve_mask & ~reserve_paid)) : '0);
+      end
       reserve_unpaid_q <= 3'(bkh_popcount4(reserve_mask & ~reserve_paid));
       reserve_agent_q <= reserve_agent;
       settle_q <= settle_valid;
@@ -408,18 +453,21 @@ module bk_home_db_room
         deficit_q[a] <= (room_left[a] > room_needed[a]) ?
             SHORT_W'(room_left[a] - room_needed[a]) : '0;
       end
-      channel   <= channel_next;
+      channel <= channel_next;
       read_room <= room_next;
+      read_own_q <= read_own;
       for (int n = 0; n < STEPS; n++) begin
         shared_ok[n] <= (n <= BKH_SECTORS) && (spare >= owed_ahead + COUNT_W'(SNOOP_MARGIN + n));
         for (int a = 0; a < AGENTS; a++) begin
-          own_ok[a][n] <= (n == 0) ||
-              ((n <= BKH_SECTORS) && (room_needed[a] + ROOM_W'(n) <= room_left[a]));
+          own_ok[a][n] <= (n == 0) || ((n <= BKH_SECTORS) && (read_own[a] ?
+              (ROOM_W'(n + BKH_SECTORS) + unseen[a] <= own_left[a]) :
+              (ROOM_W'(n) + unseen[a] <= own_left[a])));
+          own_later[a][n] <= (n == 0) || ((n <= BKH_SECTORS) && (ROOM_W'(n) <= own_left[a]));
           channel_ok[a][n] <= (n == 0) || (32'(channel_next[a]) + n <= BKH_SECTORS);
         end
       end
       for (int a = 0; a < AGENTS; a++) begin
-        snoop_room[a] <= (room_needed[a] + ROOM_W'(BKH_SECTORS) <= room_left[a]) ||
+        snoop_room[a] <= (ROOM_W'(BKH_SECTORS) <= own_left[a]) ||
             (spare >= owed_ahead + COUNT_W'(SNOOP_MARGIN + BKH_SECTORS));
       end
     end
@@ -511,6 +559,26 @@ module bk_home_db_room
   assert property (@(posedge clk) disable iff (!rst_n) reserved_total <= SLOTS);
   a_reserve_agent :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_take |-> 32'(reserve_agent) < AGENTS);
+
+  // every unpaid reservation is held in its snooped agent's own count, and a snoop kept for
+  // its agents' reads is reserved or given back by its third cycle
+  for (genvar a = 0; a < AGENTS; a++) begin : g_channel_charged
+    a_channel_charged :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(channel[a]) <= 32'(used[a]));
+    a_wait_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offer_valid[a] && offer_wait[a] ##1
+        (offer_valid[a] && $stable(
+        offer_mask[a]
+    ) && $stable(
+        offer_paid[a]
+    ) && $stable(
+        offer_payer[a]
+    )) [* 2] |-> !offer_wait[a]);
+    a_read_yields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        charge_offered[a] && !read_shared |=> !read_room[a]);
+  end
 `endif
 
 endmodule

@@ -272,8 +272,8 @@ module bk_home_tt_entry
     end
   end
 
-  // Snoop candidates per agent, sectors of one kind of snoop together. The data of a snoop of
-  // the exclusive holder is charged to the requester, which must have room for it.
+  // Snoop candidates per agent, sectors of one kind of snoop together. A snoop of the exclusive
+  // holder is charged to the requester and any other to the snooped agent, which need room.
   always_comb begin
     logic [BKH_SECTORS-1:0] todo;
     logic [1:0] first;
@@ -283,7 +283,7 @@ module bk_home_tt_entry
     for (int a = 0; a < AGENTS; a++) begin
       for (int s = 0; s < BKH_SECTORS; s++) begin
         todo[s] = sec_q[s].snp_out[a] && !sec_q[s].snp_sent[a] &&
-            (!sc_paid[s] || snoop_room[sec_q[s].rec[BKH_REC_W-1:BKH_TXN_W]]);
+            (sc_paid[s] ? snoop_room[sec_q[s].rec[BKH_REC_W-1:BKH_TXN_W]] : snoop_room[a]);
       end
       first = bkh_tt_first(todo);
       sc[a].op = sec_q[first].snp_op;
