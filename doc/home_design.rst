@@ -524,8 +524,9 @@ its data slots from its snoop's reservation and gives back the rest. Snoop respo
 therefore never wait for room.
 
 Data whose slot is freed only when an agent's grant reads it waits for as long as that
-agent holds its response channel, so such room is counted per agent
-(``bk_home_db_room``). The payer of a sector is the agent in the record of its transaction.
+agent holds its response channel, and a snoop's reservation waits for as long as the snooped
+agent holds its snoop channel, so such room is counted per agent (``bk_home_db_room``). The
+payer of a sector is the agent in the record of its transaction.
 
 .. list-table::
    :header-rows: 1
@@ -547,48 +548,64 @@ agent holds its response channel, so such room is counted per agent
        snoop crossing it, or from the last owner before the request
      - a slot per sector, a cycle after the command that hands it over
      - when the tables free the slot, or to the next payer that the slot is handed to
+   * - snoop of a sharer or for an eviction, charged to the snooped agent
+     - a slot per sector at the reservation
+     - at the response
 
 Write-back data that arrives for a transaction after ``wbpend``, or while the snoop of its
 writer is outstanding, serves the grant only while the payer has room for a snoop (the same
 flag). Otherwise it is only written to memory, its slot is freed by the B, and the grant
 reads memory after that B like any other read of the payer.
 
-Every agent is owed a minimum of 8 slots (8 × ⌊``db_slots`` / (16 × ``agents``)⌋ when that
-is more), less what it holds. An agent may start a read while it holds no more than its
-minimum less 8, or while the free slots not reserved for snoops cover what all agents are
-owed plus 8. The read that waits in the memory unit counts as taken. The 8 leave room for
-the read being admitted and for the one picked in the cycle before, which the registered
-flags have not yet seen. What all agents are owed is summed from each agent's shortfall
-below its minimum, which is registered with its count. The waiting read and the read
-charged in the cycle before are therefore taken off the free slots but not yet off their
-agents' shortfalls, which errs on the safe side by at most eight slots. With
-``BKH_CFG_SMALL`` the minimums take all 24 slots, so each agent has at most one memory read
-in flight.
-
 Snoops of sharers and of evictions have no payer, because their responses carry no data
-for a grant and their slots are freed by the memory write. Their reservations are counted
-per snooped agent instead. A snoop is reserved when every payer stays within its minimum
-and the snooped agent's unpaid reservations stay within four sectors, or when the free
-slots not reserved, less the snoop, cover what all agents are owed plus 26. The flags that
-decide this are registered, and a reservation, a settled snoop and the slots of a read reach
-the counts a cycle late. The owner of a freed or claimed slot is read from the slot owner
-table in a cycle of its own, so such a slot reaches its owner's count two cycles late. A
-snoop that shares a payer or the snooped agent's unpaid room with the snoop reserved in the
-cycle before therefore takes only the shared room, whose margin of 26 covers two reads (8),
-the reservation of the cycle before (4) and the slots that come back to their agents
-meanwhile (14, which are the four sectors of a settled snoop and two cycles of four claimed
-sectors and a freed slot). A snoop that gets no reservation is given back to its entry: its
-id is freed, the entry offers its sectors again, and the channel register is free for the
-next snoop of another payer. The entries offer a paid sector only while its payer has room
-for four more sectors, so given-back snoops are rare.
+for a grant and their slots are freed by the memory write. Their reservations are charged to
+the snooped agent instead, until the response. An agent's count therefore holds its grant
+data and the reservations of the snoops in its channel, and every agent is owed a minimum
+of 8 slots (8 × ⌊``db_slots`` / (16 × ``agents``)⌋ when that is more), less its count.
+
+An agent may start a read while its minimum, less its count and the read that waits in the
+memory unit, has room for four sectors, or while the free slots not reserved for snoops
+cover what all agents are owed plus 8. The flags are registered, so a read that an agent's
+own room admitted in the cycle before is not yet counted. Its own flag then needs room for
+eight sectors instead. The 8 of the shared rule leave room for the read being admitted and
+for the one picked in the cycle before. What all agents are owed is summed from each
+agent's shortfall below its minimum, which is registered with its count. The waiting read
+and the read charged in the cycle before are therefore taken off the free slots but not yet
+off their agents' shortfalls, which errs on the safe side by at most eight slots. An agent's
+own flag is held low while a snoop that would be charged to it waits in a channel register
+for its reservation, so that the read never takes the room that the snoop was offered for.
+
+A snoop is reserved when every agent that it charges stays within its minimum and the
+snooped agent's unpaid reservations stay within four sectors, or when the free slots not
+reserved, less the snoop, cover what all agents are owed plus 26. The flags that decide this
+are registered, and a reservation, a settled snoop and the slots of a read reach the counts
+a cycle late. The own room of these flags is what is left after the read waiting in the
+memory unit, the read that the agent's own flag admitted in the cycle before, and the one
+that it may admit in the cycle of the snoop. The owner of a freed or claimed slot is read
+from the slot owner table in a cycle of its own, so such a slot reaches its owner's count
+two cycles late. A snoop that charges an agent that the snoop reserved in the cycle before
+has charged as well therefore takes only the shared room, whose margin of 26 covers two
+reads (8), the reservation of the cycle before (4) and the slots that come back to their
+agents meanwhile (14, which are the four sectors of a settled snoop and two cycles of four
+claimed sectors and a freed slot). A snoop that would fit its agents' own room but for a
+read that their flags may have admitted stays in the channel register, and is reserved
+within two cycles, because the own read flags of those agents stay low while it waits. Any
+other snoop that gets no reservation is given back to its entry: its id is freed, the entry
+offers its sectors again, and the channel register is free for the next snoop of another
+payer. The entries offer a paid sector only while its payer has room for four more sectors,
+and any other sector only while the snooped agent has, so given-back snoops are rare.
 
 The tables offer a sector for a memory read only when its agent has room, so a read of an
-agent without room never waits in front of the others. Agents that hold their response
-channels therefore leave every other agent at least a four-sector read or snoop at a time,
-and write-backs take slots that AXI writes give back. A snoop that waits for a held
-``agt_snp_ready`` holds its reservation. Paid sectors count against their payer, and the
-unpaid sectors that come out of the other agents' minimums are at most four per held
-agent.
+agent without room never waits in front of the others, and write-backs take slots that AXI
+writes give back. An agent that holds its response channel keeps its grant data within its
+own minimum, or within the shared room, and an agent that holds its snoop channel keeps the
+reservation of the snoop waiting there within its own minimum as well. Room that waits for a
+held agent therefore never comes out of another agent's minimum, and every other agent keeps
+room for a four-sector read or snoop at a time. A snoop of an agent whose minimum is full of
+its own grant data waits in its entry until those grants leave. With ``BKH_CFG_SMALL`` the
+three minimums of 8 take all 24 slots, so an agent reads and is snooped within its own 8
+slots, except in the cycle or two after slots come back and before their agents' counts
+have seen them.
 
 The unit bench ``tb_home_room`` drives the data buffer alone. One agent's snoops return data
 that never leaves, and the bench checks that the agent is refused before it takes the other

@@ -253,11 +253,12 @@ of any agent, so it keeps the host's flow-control obligation of the cache specif
 
 An agent may hold ``agt_rsp_ready`` or ``agt_snp_ready`` low for any time. This delays that
 agent's grants and snoops and every transaction that waits for them. It never stops
-bk_home from taking messages of other agents. The data that its grants will carry takes at
-most the agent's share of the data buffer, so its later requests may wait for their memory
-reads and snoops until its grants leave. A request or write-back that waits for no
-transaction of a held agent keeps the completion bound (see `Completion bound`_), counted
-with the held agents left out.
+bk_home from taking messages of other agents. The data that its grants will carry and the
+room reserved for the snoops that it has not yet taken come out of the agent's share of the
+data buffer only, so its later requests may wait for their memory reads and snoops, and
+snoops of it may wait to be sent, until its grants leave. A request or write-back that waits
+for no transaction of a held agent keeps the completion bound (see `Completion bound`_),
+counted with the held agents left out.
 
 Messages
 --------

@@ -332,17 +332,20 @@ These items are open in release 1.0. Figures name the make target that measured 
      - The charge of a snoop of an exclusive holder ends at its ``wbpend`` response, and
        the write-back data that arrives later is charged only when the payer has room, so a
        transaction whose payer has none reads memory after the write instead of taking the
-       data, an extra memory read for each such sector. A snoop's charge is given back only when the tables take its response,
-       after the response has waited in ingress, which makes the count conservative. Unpaid
-       reservations of snoops that wait for a held ``agt_snp_ready`` may take up to four
-       sectors per held agent out of the other agents' minimums. In ``BKH_CFG_SMALL``, whose
-       minimums take every slot, an agent then has less than its minimum until the held
-       agent takes the snoop.
+       data, an extra memory read for each such sector. A snoop's charge is given back only
+       when the tables take its response, after the response has waited in ingress, which
+       makes the count conservative. A snoop's unpaid room is charged to the snooped agent,
+       so a sharer or eviction snoop of an agent whose minimum is full of its grant data waits
+       until those grants leave, even while that agent takes snoops. Memory data that a
+       transaction reads while its snoops of other agents are outstanding holds the
+       requester's room meanwhile. Two agents whose minimums are both full of such data, each
+       waiting for a snoop of the other, would therefore wait for each other. This was found by
+       reasoning and is not seen in any test.
    * - bk_home data buffer, room margins
      - The room counts see a slot that is freed or claimed two cycles late. The margin of the
-       read rule (8 slots) does not cover the slots on their way back that the counts have not
-       seen yet, up to 14, so for a few cycles another agent can find less than its minimum.
-       Only the margin of the snoop rule (26 slots) covers them. What each agent is owed is
+       shared read rule (8 slots) does not cover the slots on their way back that the counts
+       have not seen yet, up to 14, so for a few cycles another agent can find less than its
+       minimum. Only the margin of the snoop rule (26 slots) covers them. What each agent is owed is
        taken from registered shortfalls and refuses up to 8 slots early while reads are in
        flight. The tables' ``claim_valid`` is unknown in simulation in many cycles, because it
        reads a claim flag at an entry number registered from the command fields in every
