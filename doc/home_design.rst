@@ -1117,7 +1117,7 @@ Every group is a valid/ready handshake unless marked as a pulse.
        that gives a snoop without room back to its entry
    * - ``snoop_room``
      - data buffer, tables
-     - per agent, room for a snoop of four paid sectors, registered
+     - per agent, room for four more sectors charged to it by a snoop, registered
    * - ``settle_*``, ``claim_*``
      - tables, data buffer
      - a matched snoop response with the payers of its sectors and the slots of paid data,
