@@ -255,9 +255,9 @@ module bk_home_tt_entry
     rc.entry = ME;
     rc.line = line_q;
     for (int s = 0; s < BKH_SECTORS; s++) begin
-      // a read waits for every write of the sector and for its slot
+      // a read waits for every write and every snoop of the sector and for its slot
       rc.mask[s] = sec_q[s].rd_need && !sec_q[s].wr_need && !sec_q[s].wr_busy && !sec_q[s].wb2_valid &&
-          !sec_q[s].slot_valid;
+          !sec_q[s].slot_valid && (sec_q[s].snp_out == '0);
       need[s] = sec_q[s].wr_need;
     end
     // one write per write-back, so that its acknowledge follows a single B
