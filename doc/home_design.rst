@@ -602,10 +602,14 @@ own minimum, or within the shared room, and an agent that holds its snoop channe
 reservation of the snoop waiting there within its own minimum as well. Room that waits for a
 held agent therefore never comes out of another agent's minimum, and every other agent keeps
 room for a four-sector read or snoop at a time. A snoop of an agent whose minimum is full of
-its own grant data waits in its entry until those grants leave. With ``BKH_CFG_SMALL`` the
-three minimums of 8 take all 24 slots, so an agent reads and is snooped within its own 8
-slots, except in the cycle or two after slots come back and before their agents' counts
-have seen them.
+its own grant data waits in its entry until those grants leave. This never makes two agents
+wait for each other while every ready is high. A sector's memory read starts only after
+every snoop of the sector is answered, and the data of a paid snoop waits only for that
+snoop, whose room was reserved before it was sent. Grant data in an agent's count therefore
+never waits for a snoop of another agent, and leaves once the agent takes its grants. With
+``BKH_CFG_SMALL`` the three minimums of 8 take all 24 slots, so an agent reads and is
+snooped within its own 8 slots, except in the cycle or two after slots come back and before
+their agents' counts have seen them.
 
 The unit bench ``tb_home_room`` drives the data buffer alone. One agent's snoops return data
 that never leaves, and the bench checks that the agent is refused before it takes the other
@@ -822,9 +826,10 @@ sector is handed over only after the write's B. When the woken waiter is served 
 B, the write-back data serves its grant and no memory read is made. A write-back that finds
 the sector's own write still going is kept in the second write slot and written after that
 write's B, because AXI does not order two writes of one sector. A memory read of a sector
-waits until no write of it is left. A ``wait_sector`` sector whose entry ended after the
-pipe read the line match, with no open entry of the line left to take it, goes to a new
-write-back entry, and one write-back entry is left out of ``free_wbs`` for this.
+waits until no write of it is left and every snoop of it is answered. A ``wait_sector``
+sector whose entry ended after the pipe read the line match, with no open entry of the line
+left to take it, goes to a new write-back entry, and one write-back entry is left out of
+``free_wbs`` for this.
 
 The transaction entry of a served request is ``entry`` when ``use_existing`` is set and that
 entry still holds the line, else the entry that one of the last three served requests of the

@@ -336,11 +336,7 @@ These items are open in release 1.0. Figures name the make target that measured 
        when the tables take its response, after the response has waited in ingress, which
        makes the count conservative. A snoop's unpaid room is charged to the snooped agent,
        so a sharer or eviction snoop of an agent whose minimum is full of its grant data waits
-       until those grants leave, even while that agent takes snoops. Memory data that a
-       transaction reads while its snoops of other agents are outstanding holds the
-       requester's room meanwhile. Two agents whose minimums are both full of such data, each
-       waiting for a snoop of the other, would therefore wait for each other. This was found by
-       reasoning and is not seen in any test.
+       until those grants leave, even while that agent takes snoops.
    * - bk_home data buffer, room margins
      - The room counts see a slot that is freed or claimed two cycles late. The margin of the
        shared read rule (8 slots) does not cover the slots on their way back that the counts
