@@ -347,6 +347,12 @@ These items are open in release 1.0. Figures name the make target that measured 
        reads a claim flag at an entry number registered from the command fields in every
        cycle, command or not. A claim flag is set only by a command that claims, so the
        netlist reads 0 there, and the counts take the unknown as 0.
+   * - bk_home data buffer, charges found by reasoning
+     - A sector whose snoop was answered with ``wbpend`` can have its memory data charged
+       while it waits for the write-back, and that write-back needs free slots to be taken.
+       Data that the response to a sharer or eviction snoop brings for a grant is not charged
+       to the requester. Both were found by reading the RTL, and no test shows a wait that
+       either causes.
    * - bk_home wake unit, counts on the way back
      - A record counts its entry and way wakes on their way back through the pipe. A request
        of the same record woken for a sector or at once can lower the count before the entry
