@@ -54,6 +54,8 @@ typedef struct {
   int bad;
   int owner_at_release;
   int64_t accepted[SECTORS];
+  // number of the request message that asked for the sector
+  long message[SECTORS];
 } request_t;
 
 typedef struct {
@@ -82,6 +84,7 @@ static int snoop_limit;
 static int64_t bound;
 static int64_t now;
 static int64_t released;
+static long request_messages;
 
 // figures and counts
 static long checks, errors;
@@ -248,10 +251,12 @@ int bkh_ref_request(int agent, int txn, int op, int line, int mask, int nodata, 
   if (op == OP_UPGRADE && nodata) lines[(uint32_t)line & LINE_MASK].flipping |= 1u << agent;
   request->line = (uint32_t)line & LINE_MASK;
   request->remaining |= mask;
+  request_messages++;
   for (int sector = 0; sector < SECTORS; sector++)
     if (mask >> sector & 1) {
       request->op[sector] = op;
       request->accepted[sector] = now;
+      request->message[sector] = request_messages;
     }
   stat_requests++;
   return (int)(errors - before);
@@ -299,6 +304,14 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
   stat_grants++;
   check(granted != 0 && (granted & ~request->remaining) == 0,
         "agent %d txn %d grant of sectors %x, outstanding %x", agent, txn, granted, request->remaining);
+  // one grant answers the sectors of one request message
+  for (int sector = 0, first = -1; sector < SECTORS; sector++) {
+    if (!(granted >> sector & 1)) continue;
+    if (first < 0) first = sector;
+    check(request->message[sector] == request->message[first],
+          "agent %d txn %d grant %x answers sectors %d (op %d) and %d (op %d) of two requests", agent, txn,
+          granted, first, request->op[first], sector, request->op[sector]);
+  }
   if (status) {
     stat_error_grants++;
     check(excl == 0 && datamask == 0, "agent %d txn %d error grant with excl %x datamask %x", agent, txn,
@@ -347,6 +360,15 @@ int bkh_ref_grant(int agent, int txn, int granted, int excl, int datamask, int s
       if (op == OP_UPGRADE && !request->nodata && had == ST_I)
         check(datamask >> sector & 1, "agent %d txn %d line %05x sector %d: upgrade of a lost copy without data",
               agent, txn, request->line, sector);
+      // a copy still held in S was never snoop-invalidated, so the filter lists the requester
+      if (op == OP_UPGRADE && !request->nodata && had == ST_S)
+        check(!(datamask >> sector & 1), "agent %d txn %d line %05x sector %d: upgrade of a held copy granted with data",
+              agent, txn, request->line, sector);
+      if (op == OP_RD_OWN || (op == OP_UPGRADE && !request->nodata))
+        for (int other = 0; other < agent_count; other++)
+          check(other == agent || state_of(entry, other) == ST_I,
+                "agent %d txn %d line %05x sector %d of op %d granted while agent %d keeps it in %s", agent, txn,
+                request->line, sector, op, other, state_name(state_of(entry, other)));
       if (datamask >> sector & 1) {
         int good = version[sector] == (int)entry->latest ||
                    (entry->lost && version[sector] >= 0 && (uint32_t)version[sector] <= entry->latest);
