@@ -441,7 +441,7 @@ module bk_home_tb_agent
       index = k.line_base + sweep_next;
       sweep_next = (sweep_next + 1) % k.line_count;
     end else begin
-      index = k.line_base + $urandom_range(k.line_count - 1);
+      index = k.line_base + k.line_stride * $urandom_range(k.line_count - 1);
     end
     return window_line(index);
   endfunction
@@ -728,10 +728,16 @@ module bk_home_tb_agent
         flit.mask = 4'(ack_q[i].mask);
         flit.last = 1'b1;
         srsp_cur.flits = {};
-        srsp_cur.flits.push_back(flit);
         srsp_cur.snoop_id = -1;
         srsp_cur.ack_txn = ack_q[i].txn;
         ack_q.delete(i);
+        if (k.ack_merge)
+          for (int j = ack_q.size() - 1; j >= 0; j--)
+            if (ack_q[j].txn == srsp_cur.ack_txn && ack_q[j].due <= cycle) begin
+              flit.mask |= 4'(ack_q[j].mask);
+              ack_q.delete(j);
+            end
+        srsp_cur.flits.push_back(flit);
         return 1;
       end
     end

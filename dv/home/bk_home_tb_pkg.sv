@@ -133,6 +133,8 @@ package bk_home_tb_pkg;
     int      write_sectors;
     longint  line_base;
     int      line_count;
+    // distance between the lines of the range, in lines
+    longint  line_stride;
     bit      sweep;
     bit      single_sector;
     int      max_outstanding;
@@ -152,6 +154,8 @@ package bk_home_tb_pkg;
     int      ack_pass_txn;
     int      ack_pass_count;
     bit      ack_split;
+    // acknowledges of one txn that are due go in one message
+    bit      ack_merge;
     int      txn_limit;
     // request flits queued before the next directed command waits
     int      command_room;
@@ -267,6 +271,7 @@ package bk_home_tb_pkg;
     k.write_sectors = 1;
     k.line_base = 0;
     k.line_count = 64;
+    k.line_stride = 1;
     k.sweep = 0;
     k.single_sector = 0;
     k.max_outstanding = 16;
@@ -284,6 +289,7 @@ package bk_home_tb_pkg;
     k.ack_pass_txn = -1;
     k.ack_pass_count = 0;
     k.ack_split = 0;
+    k.ack_merge = 0;
     k.txn_limit = MSHRS;
     k.command_room = 8;
     return k;
