@@ -643,6 +643,7 @@
       "held_random": test_held_random(cycles);
       "b2b_line": test_b2b_line();
       "b2b_random": test_b2b_random(cycles);
+      "txn_mix": test_txn_mix(cycles);
       "small_full": test_small_full(cycles);
       "small_edges": test_small_edges();
       "release_answers": begin

@@ -195,5 +195,6 @@ module tb_home
   `include "bk_home_tb_tests_small.svh"
   `include "bk_home_tb_tests_v39.svh"
   `include "bk_home_tb_tests_v38.svh"
+  `include "bk_home_tb_tests_v37.svh"
 
 endmodule
