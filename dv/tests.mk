@@ -649,13 +649,13 @@ home_held_snp_room_TIMEOUT := 1800
 home_held_snp_room_SEED := 382
 
 # requests of every kind under one txn for the sectors of one line, woken together, then random
-# single-sector traffic of every agent on three lines
+# traffic of every agent on one more line than a filter set has ways
 HOME_TESTS += home_txn_mix
 home_txn_mix_TOP := tb_home
-home_txn_mix_ARGS := +test=txn_mix +cycles=10000
+home_txn_mix_ARGS := +test=txn_mix +cycles=20000
 home_txn_mix_SEED := 371
 
 HOME_TESTS += home_txn_mix_small
 home_txn_mix_small_TOP := tb_home_small
-home_txn_mix_small_ARGS := +test=txn_mix +cycles=10000
+home_txn_mix_small_ARGS := +test=txn_mix +cycles=20000
 home_txn_mix_small_SEED := 372

@@ -211,7 +211,8 @@
     expect_that(done, $sformatf("random phase: requests still open, busy agents%s", busy_agents()));
     if (!done) finish_stuck();
     figure("txn_mix_random_requests", real'(bkh_ref_stat("requests") - requests_before));
-    expect_that(bkh_ref_stat("requests") - requests_before > longint'(cycles) / 20,
+    // every new line of the set evicts one, so a request takes far longer than on lines that stay
+    expect_that(bkh_ref_stat("requests") - requests_before > longint'(cycles) / 50,
                 $sformatf("only %0d requests in the random phase", bkh_ref_stat("requests") - requests_before));
   endtask
 
