@@ -698,7 +698,8 @@
     figure("b2b_random_bench_ack_latency", real'(pipe_worst_ack));
     figure("b2b_random_bench_read_latency", real'(pipe_worst_read));
     expect_that(requests > longint'(cycles) / 10, $sformatf("only %0d requests in %0d cycles", requests, cycles));
-    expect_that(pipe_close_events > longint'(cycles) / 4,
+    // every agent adds its own same-line events
+    expect_that(pipe_close_events > longint'(cycles) * AGENTS / 36,
                 $sformatf("only %0d same-line events within 3 cycles of the previous one in %0d cycles", pipe_close_events,
                           cycles));
     expect_that(!flips_on || (flips > 0 && error_grants > 0), $sformatf("%0d flips and %0d error grants", flips,
