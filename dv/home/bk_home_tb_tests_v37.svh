@@ -96,7 +96,8 @@
     @(negedge clk);
     mix_hold(x, 1);
     mix_hold(y, 1);
-    knobs[x].ack_merge = 1;
+    // one acknowledge of X wakes its sectors in one cycle, separate ones a cycle apart
+    knobs[x].ack_merge = round % 2 == 0;
     knobs[y].ack_merge = 1;
     order(x, CMD_DROP, line, all);
     order(x, CMD_REQUEST, line, all, BKH_REQ_RD_SHARED);
