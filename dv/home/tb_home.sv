@@ -193,8 +193,8 @@ module tb_home
   `include "bk_home_tb_tests_stress.svh"
   `include "bk_home_tb_tests_pipe.svh"
   `include "bk_home_tb_tests_small.svh"
-  `include "bk_home_tb_tests_v39.svh"
-  `include "bk_home_tb_tests_v38.svh"
-  `include "bk_home_tb_tests_v37.svh"
+  `include "bk_home_tb_tests_malformed.svh"
+  `include "bk_home_tb_tests_room.svh"
+  `include "bk_home_tb_tests_txn.svh"
 
 endmodule
