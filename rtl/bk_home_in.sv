@@ -111,6 +111,7 @@ module bk_home_in
   logic      [              2:0]                 agent_rec_op        [ AGENTS];
   logic      [   BKH_LINE_W-1:0]                 agent_rec_line      [ AGENTS];
   logic      [       AGENTS-1:0]                 agent_rec_nodata;
+  logic      [  BKH_SECTORS-1:0]                 agent_rec_request   [ AGENTS];
   logic      [  AGENT_IDX_W-1:0]                 rec_agent;
   logic      [    BKH_TXN_W-1:0]                 rec_txn;
   logic      [  BKH_SECTORS-1:0]                 rec_sectors;
@@ -143,6 +144,7 @@ module bk_home_in
         .rec_op       (agent_rec_op[a]),
         .rec_line     (agent_rec_line[a]),
         .rec_nodata   (agent_rec_nodata[a]),
+        .rec_request  (agent_rec_request[a]),
         .alloc_valid  (writer_alloc_valid[a]),
         .alloc_mask   (writer_alloc_mask[a]),
         .alloc_ready  (writer_alloc_ready[a]),
@@ -230,7 +232,8 @@ module bk_home_in
     end
   end
 
-  // the request of the lowest woken sector
+  // The woken sectors all belong to one request of the record, so the lowest of them selects
+  // it. The rebuilt request keeps its own sectors, and the pipe decides the woken ones alone.
   always_comb begin
     rec_sector = 2'd0;
     for (int index = BKH_SECTORS - 1; index >= 0; index--) begin
@@ -246,11 +249,11 @@ module bk_home_in
         rec.op = bkh_req_op_e'(agent_rec_op[a]);
         rec.line = agent_rec_line[a];
         rec.nodata = agent_rec_nodata[a];
+        rec.mask = agent_rec_request[a];
       end
     end
     rec.agent = BKH_AGENT_W'(rec_agent);
     rec.txn   = rec_txn;
-    rec.mask  = rec_sectors;
   end
 
   // Slot allocation, one writer a cycle. Snoop responses draw on reserved room and go first,
@@ -506,6 +509,17 @@ module bk_home_in
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_read |-> 32'(rec_id[BKH_REC_W-1-:BKH_AGENT_W]) < AGENTS
           && 32'(rec_id[BKH_TXN_W-1:0]) < BKH_REQ_IDS);
+  // the sectors of a woken request belong to one request of the record
+  logic rec_read_past;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rec_read_past <= 1'b0;
+    else rec_read_past <= rec_read;
+  end
+
+  a_rec_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_read_past |-> (rec_sectors & ~rec.mask) == '0);
   a_alloc_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(writer_alloc_ready));
 `endif

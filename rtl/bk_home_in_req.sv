@@ -26,13 +26,14 @@ module bk_home_in_req
     input logic [BKH_SECTORS-1:0] ack_seen_mask,
 
     // record read for a woken request, data the cycle after; rec_sector selects the request
-    input  logic                  rec_read,
-    input  logic [ BKH_TXN_W-1:0] rec_txn,
-    input  logic [           1:0] rec_sector,
-    output logic                  rec_bad,
-    output logic [           2:0] rec_op,
-    output logic [BKH_LINE_W-1:0] rec_line,
-    output logic                  rec_nodata,
+    input  logic                   rec_read,
+    input  logic [  BKH_TXN_W-1:0] rec_txn,
+    input  logic [            1:0] rec_sector,
+    output logic                   rec_bad,
+    output logic [            2:0] rec_op,
+    output logic [ BKH_LINE_W-1:0] rec_line,
+    output logic                   rec_nodata,
+    output logic [BKH_SECTORS-1:0] rec_request,
 
     // write-back data
     output logic                                     alloc_valid,
@@ -80,12 +81,13 @@ module bk_home_in_req
     logic                   nodata;
   } header_t;
 
-  // a record: one line, and per sector the op and the error mark of its request
+  // a record: one line, and per sector the op, error mark, nodata and sectors of its request
   typedef struct packed {
-    logic [BKH_LINE_W-1:0]       line;
-    logic [BKH_SECTORS-1:0]      bad;
-    logic [BKH_SECTORS-1:0][2:0] op;
-    logic                        nodata;
+    logic [BKH_LINE_W-1:0]                   line;
+    logic [BKH_SECTORS-1:0]                  bad;
+    logic [BKH_SECTORS-1:0][2:0]             op;
+    logic [BKH_SECTORS-1:0]                  nodata;
+    logic [BKH_SECTORS-1:0][BKH_SECTORS-1:0] request;
   } record_t;
 
   // a request held behind a clash, with the error it is answered with when it leaves
@@ -229,11 +231,12 @@ module bk_home_in_req
     record_t result;
     result = open ? old : '0;
     result.line = line;
-    result.nodata = nodata;
     for (int index = 0; index < BKH_SECTORS; index++) begin
       if (mask[index]) begin
-        result.bad[index] = request_bad;
-        result.op[index]  = 3'(op);
+        result.bad[index]     = request_bad;
+        result.op[index]      = 3'(op);
+        result.nodata[index]  = nodata;
+        result.request[index] = mask;
       end
     end
     return result;
@@ -439,7 +442,8 @@ module bk_home_in_req
   assign rec_bad = rec_data.bad[rec_sector];
   assign rec_op = rec_data.op[rec_sector];
   assign rec_line = rec_data.line;
-  assign rec_nodata = rec_data.nodata;
+  assign rec_nodata = rec_data.nodata[rec_sector];
+  assign rec_request = rec_data.request[rec_sector];
 
   // write-back flits, two per sector in ascending order
   always_comb begin

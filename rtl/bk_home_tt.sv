@@ -870,6 +870,7 @@ module bk_home_tt
       .cmd_woken      (is_req && op.woken),
       .cmd_rec        (cmd_rec),
       .cmd_mask       (req_mask),
+      .cmd_req_mask   (op.req.mask),
       .cmd_direct_mask(immediate),
       .cmd_set        (cmd.set),
       .end_valid      (fr_valid),

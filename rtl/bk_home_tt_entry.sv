@@ -711,6 +711,25 @@ module bk_home_tt_entry
   end
   a_candidate_room :
   assert property (@(posedge clk) disable iff (!rst_n) gc_valid |-> grant_room[gc.agent]);
+  // a grant answers sectors of one request, and a served read-own or upgrade sector is exclusive
+  logic [BKH_SECTORS-1:0] owed_excl;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < BKH_SECTORS; s++) begin
+      if (req_here && (req_serve[s] || req_error[s])) begin
+        owed_excl[s] <= req_serve[s] && !cmd.op.req.bad &&
+            ((cmd.op.req.op == BKH_REQ_RD_OWN) || (cmd.op.req.op == BKH_REQ_UPGRADE));
+      end
+    end
+  end
+
+  a_grant_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_valid && (grant_go != '0) |-> (gc.granted & ~sec_q[bkh_tt_first(grant_go)].req_mask) == '0);
+  a_grant_own_excl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_valid && (grant_go != '0) && (gc.status == BKH_OK) |->
+      ((gc.granted & owed_excl) & ~gc.excl) == '0);
   for (genvar s = 0; s < BKH_SECTORS; s++) begin : g_claim_checks
     if (IS_TXN) begin : g_txn
       a_claim_slot :

@@ -40,6 +40,7 @@ module bk_home_tt_wake
     input logic                   cmd_woken,
     input logic [  BKH_REC_W-1:0] cmd_rec,
     input logic [BKH_SECTORS-1:0] cmd_mask,
+    input logic [BKH_SECTORS-1:0] cmd_req_mask,
     input logic [BKH_SECTORS-1:0] cmd_direct_mask,
     input logic [  BKH_SET_W-1:0] cmd_set,
 
@@ -87,10 +88,12 @@ module bk_home_tt_wake
     SRC_ENTRY  = 2'd3
   } src_e;
 
-  // a listed waiter with its record index, so that no list address is summed on a late net
+  // a listed waiter with the sectors of its request and its record index, so that no list
+  // address is summed on a late net
   typedef struct packed {
-    bkh_tt_waiter_t       waiter;
-    logic [REC_IDX_W-1:0] index;
+    bkh_tt_waiter_t         waiter;
+    logic [BKH_SECTORS-1:0] req_mask;
+    logic [REC_IDX_W-1:0]   index;
   } node_t;
 
   typedef struct packed {
@@ -120,6 +123,7 @@ module bk_home_tt_wake
   logic [BKH_REC_W-1:0] push_rec;
   logic [REC_IDX_W-1:0] push_index;
   logic [BKH_SECTORS-1:0] push_mask;
+  logic [BKH_SECTORS-1:0] push_req_mask;
   logic [BKH_SECTORS-1:0] direct_mask;
   logic [BKH_SET_W-1:0] push_set;
   logic [BKH_SET_W-1:0] ended_set;
@@ -151,6 +155,7 @@ module bk_home_tt_wake
     push_rec <= cmd_rec;
     push_index <= rec_index(cmd_rec);
     push_mask <= cmd_mask;
+    push_req_mask <= cmd_req_mask;
     direct_mask <= cmd_direct_mask;
     push_set <= cmd_set;
     ended_set <= end_set;
@@ -175,6 +180,8 @@ module bk_home_tt_wake
   logic [BKH_REC_W-1:0] stage_append_rec;
   logic stage_forward;
   logic [BKH_REC_W-1:0] stage_forward_rec;
+  logic stage_keep;
+  node_t stage_keep_node;
 
   // lists of whole requests
   logic ent_valid;
@@ -329,14 +336,18 @@ module bk_home_tt_wake
     end
   end
 
-  // a record is on the entry and way lists once; a second wait of it adds its sectors to a
-  // small table that is merged into its wake
+  // A record is on the entry and way lists once. Sectors of the record that wait while it is
+  // listed are kept in a small table, one place per record, with the sectors of the request
+  // that each of them belongs to. A launch of the node takes the sectors of the node's own
+  // request alone. When sectors of another request are left, the node stays at the head of
+  // its list as the next of those requests, so that every wake is one request.
   localparam int unsigned EXTRA = 16;
 
   typedef struct packed {
-    logic                   valid;
-    logic [BKH_REC_W-1:0]   rec;
-    logic [BKH_SECTORS-1:0] mask;
+    logic                                    valid;
+    logic [BKH_REC_W-1:0]                    rec;
+    logic [BKH_SECTORS-1:0]                  mask;
+    logic [BKH_SECTORS-1:0][BKH_SECTORS-1:0] req_mask;
   } extra_t;
 
   logic [RECS-1:0] in_list;
@@ -348,23 +359,53 @@ module bk_home_tt_wake
   logic [$clog2(EXTRA)-1:0] extra_hit_index;
   logic extra_room;
   logic [$clog2(EXTRA)-1:0] extra_free_index;
+  logic [$clog2(EXTRA)-1:0] extra_index;
 
-  // extra sectors of the two list heads that can launch, looked up before the launch pick
+  // places of the two list heads that can launch, looked up before the launch pick
   logic [EXTRA-1:0] way_extra_hits;
   logic [EXTRA-1:0] ent_extra_hits;
+  extra_t way_extra;
+  extra_t ent_extra;
   logic [BKH_SECTORS-1:0] way_extra_mask;
   logic [BKH_SECTORS-1:0] ent_extra_mask;
 
   always_comb begin
-    way_extra_mask = '0;
-    ent_extra_mask = '0;
+    way_extra = '0;
+    ent_extra = '0;
     for (int x = 0; x < EXTRA; x++) begin
       way_extra_hits[x] = extra_q[x].valid && (extra_q[x].rec == way_cand_head.waiter.rec);
       ent_extra_hits[x] = extra_q[x].valid && (extra_q[x].rec == ent_head.waiter.rec);
-      if (way_extra_hits[x]) way_extra_mask = way_extra_mask | extra_q[x].mask;
-      if (ent_extra_hits[x]) ent_extra_mask = ent_extra_mask | extra_q[x].mask;
+      if (way_extra_hits[x]) way_extra = way_extra | extra_q[x];
+      if (ent_extra_hits[x]) ent_extra = ent_extra | extra_q[x];
     end
   end
+
+  assign way_extra_mask = way_extra.mask & way_cand_head.req_mask;
+  assign ent_extra_mask = ent_extra.mask & ent_head.req_mask;
+
+  // the request that a kept node goes on with, and what its place still holds after it
+  function automatic node_t next_node(input logic [BKH_SECTORS-1:0] mask,
+                                      input logic [BKH_SECTORS-1:0][BKH_SECTORS-1:0] req_masks,
+                                      input node_t head);
+    node_t                   node;
+    logic  [BKH_SECTORS-1:0] rest;
+    rest = mask & ~head.req_mask;
+    node.waiter.rec = head.waiter.rec;
+    node.req_mask = req_masks[bkh_tt_first(rest)];
+    node.waiter.mask = rest & node.req_mask;
+    node.index = head.index;
+    return node;
+  endfunction
+
+  logic [BKH_SECTORS-1:0] way_rest;
+  logic [BKH_SECTORS-1:0] ent_rest;
+  node_t way_next_node;
+  node_t ent_next_node;
+
+  assign way_rest = way_extra.mask & ~way_cand_head.req_mask;
+  assign ent_rest = ent_extra.mask & ~ent_head.req_mask;
+  assign way_next_node = next_node(way_extra.mask, way_extra.req_mask, way_cand_head);
+  assign ent_next_node = next_node(ent_extra.mask, ent_extra.req_mask, ent_head);
 
   assign list_push_any = ent_push || way_push || direct_spill;
 
@@ -389,6 +430,8 @@ module bk_home_tt_wake
     end
   end
 
+  assign extra_index = extra_hit ? extra_hit_index : extra_free_index;
+
   // launch pick
   logic [3:0] src_req;
   logic [3:0] src_grant;
@@ -411,7 +454,8 @@ module bk_home_tt_wake
   assign src_req[SRC_DIRECT] = room && direct_out_valid;
   assign src_req[SRC_SECTOR] = room && hc_valid && !sector_blocked;
   assign src_req[SRC_WAY] = room && way_cand && !list_push_any;
-  assign src_req[SRC_ENTRY] = room && ent_valid && avail && !entry_pushing &&
+  // a launch changes the place of its record, so no list push may merge in that cycle
+  assign src_req[SRC_ENTRY] = room && ent_valid && avail && !list_push_any &&
       !(stage_valid && (stage_src == SRC_ENTRY));
   assign launch = src_req != '0;
 
@@ -451,12 +495,20 @@ module bk_home_tt_wake
     endcase
   end
 
-  // record index of a list pop
+  // record index of a list pop, and whether its node stays for another request
   logic list_pop_launch;
   logic [REC_IDX_W-1:0] launch_index;
+  logic [BKH_SECTORS-1:0] launch_rest;
+  node_t launch_next_node;
+  logic launch_keep;
+  logic [BKH_SECTORS-1:0] launch_left;
 
   assign list_pop_launch = src_grant[SRC_WAY] || src_grant[SRC_ENTRY];
   assign launch_index = src_grant[SRC_WAY] ? way_cand_head.index : ent_head.index;
+  assign launch_rest = src_grant[SRC_WAY] ? way_rest : ent_rest;
+  assign launch_next_node = src_grant[SRC_WAY] ? way_next_node : ent_next_node;
+  assign launch_keep = list_pop_launch && (launch_rest != '0);
+  assign launch_left = launch_rest & ~launch_next_node.req_mask;
 
   assign rec_read = launch;
   assign rec_id = launch_waiter.rec;
@@ -485,6 +537,8 @@ module bk_home_tt_wake
       stage_append_rec <= app_rec;
       stage_forward <= 1'b0;
       stage_forward_rec <= join_forward_rec;
+      stage_keep <= launch_keep;
+      stage_keep_node <= launch_next_node;
       if (src_grant[SRC_SECTOR]) begin
         stage_src <= SRC_SECTOR;
         stage_single <= hc_tail == hc_head;
@@ -506,10 +560,11 @@ module bk_home_tt_wake
       for (int x = 0; x < EXTRA; x++) extra_q[x].valid <= 1'b0;
     end else begin
       if (list_pop_launch) begin
-        in_list[launch_index] <= 1'b0;
+        if (!launch_keep) in_list[launch_index] <= 1'b0;
         for (int x = 0; x < EXTRA; x++) begin
           if ((src_grant[SRC_WAY] && way_extra_hits[x]) || (src_grant[SRC_ENTRY] && ent_extra_hits[x])) begin
-            extra_q[x].valid <= 1'b0;
+            extra_q[x].mask <= launch_left;
+            if (launch_left == '0) extra_q[x].valid <= 1'b0;
           end
         end
       end
@@ -523,6 +578,11 @@ module bk_home_tt_wake
           extra_q[extra_free_index].valid <= 1'b1;
           extra_q[extra_free_index].rec   <= push_request.rec;
           extra_q[extra_free_index].mask  <= push_request.mask;
+        end
+        for (int s = 0; s < BKH_SECTORS; s++) begin
+          if (push_request.mask[s]) begin
+            extra_q[extra_index].req_mask[s] <= push_req_mask;
+          end
         end
       end
     end
@@ -577,6 +637,8 @@ module bk_home_tt_wake
   // entry and way lists: pop completion, then this cycle's push
   logic ent_pop;
   logic way_pop;
+  logic ent_keep;
+  logic way_keep;
   logic list_front;
   logic [REC_IDX_W-1:0] list_tail_index;
   logic list_empty_after;
@@ -589,8 +651,10 @@ module bk_home_tt_wake
   logic [REC_IDX_W-1:0] push_way_tail_index;
   node_t push_way_head;
 
-  assign ent_pop = stage_valid && (stage_src == SRC_ENTRY);
-  assign way_pop = stage_valid && (stage_src == SRC_WAY);
+  assign ent_pop = stage_valid && (stage_src == SRC_ENTRY) && !stage_keep;
+  assign way_pop = stage_valid && (stage_src == SRC_WAY) && !stage_keep;
+  assign ent_keep = stage_valid && (stage_src == SRC_ENTRY) && stage_keep;
+  assign way_keep = stage_valid && (stage_src == SRC_WAY) && stage_keep;
   assign push_entry = entry_pushing && !merge;
   assign push_way = way_push && (way_hit || way_room) && !merge;
 
@@ -611,7 +675,7 @@ module bk_home_tt_wake
   end
 
   always_comb begin
-    push_node  = '{waiter: ent_waiter, index: push_index};
+    push_node  = '{waiter: ent_waiter, req_mask: push_req_mask, index: push_index};
     list_front = ent_push && ent_front;
     if (direct_spill) begin
       push_node.waiter = direct_waiter;
@@ -624,13 +688,14 @@ module bk_home_tt_wake
 
     // state of the list pushed to, after a pop completing in this cycle
     if (push_entry) begin
-      list_tail_index  = ent_tail_index;
+      list_tail_index = ent_tail_index;
       list_empty_after = !ent_valid || (ent_pop && stage_single);
-      list_head_after  = (ent_pop && !stage_single) ? list_next : ent_head;
+      list_head_after  = ent_keep ? stage_keep_node : (ent_pop && !stage_single) ? list_next : ent_head;
     end else begin
       list_tail_index = push_way_tail_index;
       list_empty_after = !way_hit || !push_way_listed || (way_pop && push_way_popped && stage_single);
-      list_head_after = (way_pop && push_way_popped && !stage_single) ? list_next : push_way_head;
+      list_head_after = (way_keep && push_way_popped) ? stage_keep_node
+          : (way_pop && push_way_popped && !stage_single) ? list_next : push_way_head;
     end
 
     list_write = (push_entry || push_way) && !list_empty_after;
@@ -733,6 +798,7 @@ module bk_home_tt_wake
           ent_head <= list_next;
         end
       end
+      if (ent_keep) ent_head <= stage_keep_node;
       if (way_pop) begin
         if (stage_single) begin
           way_q[stage_way].listed <= 1'b0;
@@ -740,6 +806,7 @@ module bk_home_tt_wake
           way_q[stage_way].head <= list_next;
         end
       end
+      if (way_keep) way_q[stage_way].head <= stage_keep_node;
       for (int w = 0; w < WAY_SLOTS; w++) begin
         way_q[w].credit   <= credit_next[w];
         way_q[w].inflight <= inflight_next[w];
@@ -866,6 +933,19 @@ module bk_home_tt_wake
         way_q[w].tail
     )));
   end
+  // every wake is the sectors of one request of its record
+  a_launch_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_pop_launch |-> (launch_waiter.mask & ~(src_grant[SRC_WAY] ? way_cand_head.req_mask : ent_head.req_mask)) == '0);
+  a_stage_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid |-> (stage_waiter.mask & ~rec.mask) == '0);
+  a_keep_sectors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_keep |-> (launch_next_node.waiter.mask != '0) && (launch_next_node.waiter.mask == (launch_rest & launch_next_node.req_mask)));
+  a_push_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_push_any |-> (push_request.mask & ~push_req_mask) == '0);
   a_extra_room :
   assert property (@(posedge clk) disable iff (!rst_n) merge |-> extra_hit || extra_room);
   a_one_list_push :
