@@ -434,8 +434,8 @@ A request without data is checked and written to the request table and to the ag
 arrival queue in one cycle. The queue (``bk_home_in_queue``) holds up to 144 requests in a
 RAM behind a two-entry stage, and a request goes straight to the stage while the RAM is
 empty, so it reaches the pipe on ``new_valid`` the cycle after its flit was taken. The
-request table holds one record per transaction id: the line, and per sector the op and
-whether the request was bad. The table is kept twice. One copy is read as the flit is
+request table holds one record per transaction id: the line, and per sector the op, the
+``bad`` flag, ``nodata`` and the sectors of the request that opened it. The table is kept twice. One copy is read as the flit is
 taken, to check the id against the open record, and the other serves ``rec_read``. A
 one-deep bypass covers a record written in the cycle of that read. The open sectors of
 every record are kept in flops, set by a request and cleared one cycle after an
@@ -866,10 +866,15 @@ registers, and a take in that cycle that reads the link being written takes the 
 record from the registered write instead.
 
 Requests that wait for a transaction entry or for a way are kept on one entry list and on
-per-set way lists, linked through a fifth link array. A record is on these lists at most
-once. When a second woken request of the same record is told to wait, its sectors are kept
-in a table of 16 and added to the wake mask of the record's node. A woken request that is told to wait
-again goes back to the front of its list. A way list is opened for a set on its first
+per-set way lists, linked through a fifth link array. Every waiter on them is one request:
+its record, its waiting sectors and the sectors of its request. A record is on these lists
+at most once. Sectors of the record that are told to wait while it is listed are kept in a
+table of 16 places, one per record, each sector with the sectors of its request. A launch of
+the record's node wakes the node's waiting sectors together with the table's sectors of the
+same request. When the table still holds sectors of another request of the record, the node
+stays at the head of its list as that request and is launched again for it, one pipe
+operation per request. A woken request that is told to wait again goes back to the front of
+its list. A way list is opened for a set on its first
 waiter. There are at most (``txns`` + ``evicts`` + ``wbs``) / ``sf_ways`` of them, because
 every way of such a set holds an entry. Every entry that ends in the set gives the head of
 the list one wake-up.
@@ -879,7 +884,10 @@ woken while more transaction and eviction entries are free than entry waiters ar
 way back through the pipe, and ``entry_waiting`` is set while the list is not empty or such
 a waiter is on its way, so the pipe makes new requests join the list behind it. The record
 and sectors of every woken request are read from the request table with ``rec_id`` and
-``rec_mask``.
+``rec_mask``. The woken sectors all belong to one request, so the lowest of them gives the
+op, ``bad`` and ``nodata`` of the woken request, and the sectors of its request become its
+mask. The pipe decides the woken sectors alone, and the tables group its grants with the
+other sectors of the same request.
 
 The entry list, the way lists and the direct wakes take a command one cycle after the
 tables carry it out, and the ends of entries reach the way lists' wake-ups one cycle late
@@ -1037,9 +1045,9 @@ Every group is a valid/ready handshake unless marked as a pulse.
    * - ``rec_read``, ``rec_id``, ``rec_mask``, ``rec``
      - tables, ingress
      - request table read for a woken record (``rec_id`` = ``{agent, txn}``), a pulse, data
-       one cycle later. ``rec_mask`` is the waiter's ``wake_mask`` and selects which
-       request of the record is returned, because requests under one id may differ in op
-       per sector.
+       one cycle later. ``rec_mask`` is the waiter's ``wake_mask``, sectors of one
+       request of the record, and its lowest sector selects the request returned, because
+       requests under one id may differ in op per sector.
    * - ``wake_valid/ready/wake``
      - tables, pipe
      - ``bkh_op_t`` of a woken request (``woken`` set, ``wake_mask``)
