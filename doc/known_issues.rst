@@ -406,12 +406,3 @@ These items are open in release 1.0. Figures name the make target that measured 
        from the planned ones. The test cannot see a transaction's decision, so the PLRU
        victim it aims at is taken to be the first line filled in the set, which held in 4 of
        its 7 rounds that ask for another line of the set.
-   * - ``home_b2b_random_small`` fails
-     - ``make test TESTS=home_b2b_random_small`` runs three agents of ``BKH_CFG_SMALL`` on
-       four lines of one page with four txns each, where an agent may send a read-own of some
-       sectors of a line and then a read-shared of others under the same txn. The
-       Messages section requires every read-own sector to be granted E. At cycle 3,018 a
-       read-own sector of agent 2 (txn 2, sector 3) is granted without ``excl``, the sector is
-       then held by a writer and a reader at once, and a write-back of it is acknowledged
-       before memory holds its data. The default configuration (``home_b2b_random``) passes. The cause is not
-       known. The test is listed in ``dv/known_failing.txt``.

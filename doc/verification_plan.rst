@@ -1073,8 +1073,7 @@ Tests
    * - ``home_b2b_random_small``
      - ``tb_home_small``
      - the same with the three agents of ``BKH_CFG_SMALL``, whose eight transaction entries
-       and two ways per set are far fewer than the agents' open requests and lines (fails, see
-       the known issues)
+       and two ways per set are far fewer than the agents' open requests and lines
    * - ``home_small_full``
      - ``tb_home_small``
      - 40,000 cycles of random traffic of the three agents on 48 lines, three to a filter set,
