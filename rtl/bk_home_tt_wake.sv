@@ -380,20 +380,28 @@ module bk_home_tt_wake
     end
   end
 
-  assign way_extra_mask = way_extra.mask & way_cand_head.req_mask;
-  assign ent_extra_mask = ent_extra.mask & ent_head.req_mask;
+  // Sectors of one request are told apart by equal request masks. Two open requests of a
+  // record never have equal masks, but their masks can overlap once sectors have closed.
+  function automatic logic [BKH_SECTORS-1:0] same_request(
+      input logic [BKH_SECTORS-1:0] mask, input logic [BKH_SECTORS-1:0][BKH_SECTORS-1:0] req_masks,
+      input logic [BKH_SECTORS-1:0] req_mask);
+    logic [BKH_SECTORS-1:0] sectors;
+    for (int s = 0; s < BKH_SECTORS; s++) sectors[s] = mask[s] && (req_masks[s] == req_mask);
+    return sectors;
+  endfunction
 
-  // the request that a kept node goes on with, and what its place still holds after it
-  function automatic node_t next_node(input logic [BKH_SECTORS-1:0] mask,
-                                      input logic [BKH_SECTORS-1:0][BKH_SECTORS-1:0] req_masks,
-                                      input node_t head);
-    node_t                   node;
-    logic  [BKH_SECTORS-1:0] rest;
-    rest = mask & ~head.req_mask;
-    node.waiter.rec = head.waiter.rec;
+  assign way_extra_mask = same_request(way_extra.mask, way_extra.req_mask, way_cand_head.req_mask);
+  assign ent_extra_mask = same_request(ent_extra.mask, ent_extra.req_mask, ent_head.req_mask);
+
+  // the request that a kept node goes on with
+  function automatic node_t next_node(
+      input logic [BKH_SECTORS-1:0] rest, input logic [BKH_SECTORS-1:0][BKH_SECTORS-1:0] req_masks,
+      input logic [BKH_REC_W-1:0] record, input logic [REC_IDX_W-1:0] index);
+    node_t node;
+    node.waiter.rec = record;
     node.req_mask = req_masks[bkh_tt_first(rest)];
-    node.waiter.mask = rest & node.req_mask;
-    node.index = head.index;
+    node.waiter.mask = same_request(rest, req_masks, node.req_mask);
+    node.index = index;
     return node;
   endfunction
 
@@ -402,10 +410,14 @@ module bk_home_tt_wake
   node_t way_next_node;
   node_t ent_next_node;
 
-  assign way_rest = way_extra.mask & ~way_cand_head.req_mask;
-  assign ent_rest = ent_extra.mask & ~ent_head.req_mask;
-  assign way_next_node = next_node(way_extra.mask, way_extra.req_mask, way_cand_head);
-  assign ent_next_node = next_node(ent_extra.mask, ent_extra.req_mask, ent_head);
+  assign way_rest = way_extra.mask & ~way_extra_mask;
+  assign ent_rest = ent_extra.mask & ~ent_extra_mask;
+  assign way_next_node = next_node(
+      way_rest, way_extra.req_mask, way_cand_head.waiter.rec, way_cand_head.index
+  );
+  assign ent_next_node = next_node(
+      ent_rest, ent_extra.req_mask, ent_head.waiter.rec, ent_head.index
+  );
 
   assign list_push_any = ent_push || way_push || direct_spill;
 
@@ -454,8 +466,9 @@ module bk_home_tt_wake
   assign src_req[SRC_DIRECT] = room && direct_out_valid;
   assign src_req[SRC_SECTOR] = room && hc_valid && !sector_blocked;
   assign src_req[SRC_WAY] = room && way_cand && !list_push_any;
-  // a launch changes the place of its record, so no list push may merge in that cycle
-  assign src_req[SRC_ENTRY] = room && ent_valid && avail && !list_push_any &&
+  // a launch changes the place of its record, so a way push of the same record holds it
+  assign src_req[SRC_ENTRY] = room && ent_valid && avail && !entry_pushing &&
+      !(way_push && (push_index == ent_head.index)) &&
       !(stage_valid && (stage_src == SRC_ENTRY));
   assign launch = src_req != '0;
 
@@ -508,7 +521,7 @@ module bk_home_tt_wake
   assign launch_rest = src_grant[SRC_WAY] ? way_rest : ent_rest;
   assign launch_next_node = src_grant[SRC_WAY] ? way_next_node : ent_next_node;
   assign launch_keep = list_pop_launch && (launch_rest != '0);
-  assign launch_left = launch_rest & ~launch_next_node.req_mask;
+  assign launch_left = launch_rest & ~launch_next_node.waiter.mask;
 
   assign rec_read = launch;
   assign rec_id = launch_waiter.rec;
@@ -942,7 +955,7 @@ module bk_home_tt_wake
       stage_valid |-> (stage_waiter.mask & ~rec.mask) == '0);
   a_keep_sectors :
   assert property (@(posedge clk) disable iff (!rst_n)
-      launch_keep |-> (launch_next_node.waiter.mask != '0) && (launch_next_node.waiter.mask == (launch_rest & launch_next_node.req_mask)));
+      launch_keep |-> (launch_next_node.waiter.mask != '0) && ((launch_next_node.waiter.mask & ~launch_rest) == '0));
   a_push_one_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       list_push_any |-> (push_request.mask & ~push_req_mask) == '0);
