@@ -1109,6 +1109,53 @@ Tests
        and 2 hold ``agt_rsp_ready`` with snoop data owed and agent 2 ``agt_snp_ready`` with
        snoops owed, write-backs fill the rest of the buffer, and agent 2's answers with data
        arrive -6 to 6 cycles from agent 0's release.
+   * - ``home_txn_mix``, ``home_txn_mix_small``
+     - ``tb_home``, ``tb_home_small``
+     - one agent's read-shared, read-own and upgrades of a held and of a lost copy under one
+       txn, in all 24 placements on the four sectors, while other agents hold those sectors
+       (in some rounds also every transaction entry) and release them together or a few
+       cycles apart, so that the waiting requests of the txn are woken together. Then 20,000
+       cycles of random traffic in which every agent shares its txns across request kinds on
+       one more line than a filter set has ways. The reference model checks that every grant
+       answers the sectors of one request, that ``excl`` equals ``granted`` for a read-own or
+       upgrade and no other agent still holds such a sector, and that an upgrade of a copy
+       still held comes without data. The random phase must reach one request per 50 cycles
+   * - ``home_held_snp_room_small``, ``home_held_snp_room``
+     - ``tb_home_small``, ``tb_home``
+     - all agents but one (the probe) hold ``agt_rsp_ready`` and ``agt_snp_ready`` with
+       snoops, memory reads and snoop data owed to them: the probe read-owns lines that they
+       share, they read lines from memory and read-own the probe's dirty lines, and in one
+       round the probe's reads evict lines that they hold. The probe's read-shared of a line
+       that nobody holds, and its write-back, must be granted and acknowledged within the
+       completion bound counted with the held agents left out (61,876 cycles in the small
+       configuration, 95,696 with evictions, 770,320 in the default one). Once the readies
+       rise every request must complete, the held agents get exactly the grants they are
+       owed, and the reference model checks every grant
+   * - ``home_axi_id_repeat``
+     - ``tb_home``
+     - random traffic for 20,000 cycles with memory latencies of 10 to 40 cycles, in which
+       the memory follows 30 B responses and 30 last R beats, in the next cycle, with a
+       second one of the same id while no transfer of that id is open. Each must be recorded
+       as error 9 with address 0 and dropped: ERR_COUNT equals the number sent, ERR_STATUS
+       shows code 9 alone, and the reference model and the counters hold
+   * - ``home_snp_err``
+     - ``tb_home``
+     - snoop responses with ``error`` set: with ``kept_s`` to a snoop-shared, with data to
+       a snoop-invalidate of a dirty line, with ``wbpend`` and no write-back, to a
+       back-invalidation of a filter victim (alone, with ``wbpend`` and with data), with
+       another ``mask`` than the snoop's, and with ``kept_s`` after a snoop-invalidate. Each
+       case runs with the answer after 0 and after 12 cycles. Exactly one error must be
+       recorded (11, or 3 or 6 where the precedence rule says so) with the agent and the
+       address of the table, the response taken as I without data (the next request is
+       granted memory's data without waiting, no memory write of the line, the agent not
+       snooped again)
+   * - ``home_ack_err_addr``, ``home_ack_err_waiting``
+     - ``tb_home``
+     - acknowledges with sectors that were never granted under their txn, in four agent,
+       txn and mask cases, and of a finished and a never-used txn: error 4 must record the
+       line of the txn, or 0 where the txn names no line, and the matching sectors must be
+       acknowledged. ``home_ack_err_waiting`` sends such an acknowledge while every sector of
+       the txn's request still waits for another transaction (it fails, see the known issues)
    * - ``home_system``
      - ``tb_top``
      - two ``bk_cache`` instances with bk_home as the home of the window lines (a router per
