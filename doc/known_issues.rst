@@ -357,6 +357,12 @@ These items are open in release 1.0. Figures name the make target that measured 
      - A record counts its entry and way wakes on their way back through the pipe. A request
        of the same record woken for a sector or at once can lower the count before the entry
        wake returns. What follows from that has not been worked out or tested.
+   * - bk_home wake unit, table of further sectors
+     - The sectors that a listed record is told to wait for later are kept in a table of 16
+       places. No bound shows that 16 places are always enough; only an assertion checks it
+       in simulation. A record with waiting requests of several kinds takes one way wake-up
+       for each request, so such requests wait longer for a way than one request of the same
+       sectors would.
    * - bk_home flow-control and error tests
      - ``home_ready_under_load`` reports but does not fail waits under a write-back, because
        the bench cannot tell a wait for data-buffer room from another wait there (the longest
