@@ -188,7 +188,12 @@ These items are open in release 1.0. Figures name the make target that measured 
      - The specification gives no clock latency and no input or output delay budget for the
        ports (the constraints assume 20 % of the period and a neighbour on the same clock
        tree). It does not say whether a store that changes no byte of a covered sector makes
-       it dirty.
+       it dirty. The home interface specification does not say whether a request of an agent
+       that is not held keeps the completion bound counted without the held agents when it
+       waits for an eviction entry, or for data-buffer room that its own agent's transactions
+       hold while they wait for a held agent. ``home_held_snp_room`` avoids both cases, and it
+       checks the probe's read against that bound (61,876 cycles or more) although it is
+       served in 40 to 60 cycles.
    * - bench limits of the new tests
      - The engine watchdog of the small configuration, (2 · 8 + 44) · 200 = 12,000 cycles, is
        below its completion bound of 12,400 cycles, so ``merge_bound`` and
