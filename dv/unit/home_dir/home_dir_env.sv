@@ -555,9 +555,7 @@ module home_dir_env
 
     if (op.kind == BKH_OP_SNPRES) begin
       want.action = BKH_DO_SNPRES;
-      // a response recorded before the pipe is not recorded again
-      err_want = op.snp.error && !op.snp.recorded;
-      err_code = BKH_ERR_SNP_DEVICE;
+      // every error of a snoop response is recorded before the pipe
       count_device_errors += int'(op.snp.error);
       count_device_recorded += int'(op.snp.error && op.snp.recorded);
     end else if (op.kind == BKH_OP_WB && op.wb.bad) begin
@@ -1029,10 +1027,13 @@ module home_dir_env
               outcome.snp.entry = BKH_ENTRY_W'(txn_entry);
               outcome.snp.line = op.req.line;
               outcome.snp.mask = snooped;
-              outcome.snp.kept_s = cmd.snoop_op == BKH_SNP_SHARED ? snooped & mask_t'(rnd(16)) : '0;
-              outcome.snp.wbpend = chance(10) ? snooped & ~outcome.snp.kept_s : '0;
+              // the snoop sender records a response with error set and hands it on as I
+              // without data
               outcome.snp.error = chance(2);
-              outcome.snp.recorded = txn_entry[0];
+              outcome.snp.kept_s = cmd.snoop_op == BKH_SNP_SHARED && !outcome.snp.error ?
+                  snooped & mask_t'(rnd(16)) : '0;
+              outcome.snp.wbpend = chance(10) && !outcome.snp.error ? snooped & ~outcome.snp.kept_s : '0;
+              outcome.snp.recorded = outcome.snp.error || txn_entry[0];
               snpres_q.push_back(outcome);
               snpres_due.push_back(cycle + 3 + int'(rnd(30)));
             end

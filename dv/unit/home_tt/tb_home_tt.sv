@@ -1581,8 +1581,8 @@ module tb_home_tt;
     check(errs.size() == 0 && outcomes.size() == 0,
           $sformatf("%0d errors recorded again for a stray response and acknowledge", errs.size()));
 
-    // answers with error set: recorded with another mask, another mask, kept_s after an
-    // invalidate, and a clean one that is left to the pipe
+    // answers with error set: recorded by ingress with another mask, another mask, kept_s
+    // after an invalidate, and a clean one, each recorded once before the pipe
     for (int i = 0; i < 4; i++) begin
       r = make_req(1, 50 + i, BKH_REQ_RD_OWN, BASE + 16 * 15 + i, 4'b0001);
       c = req_cmd(r);
@@ -1609,11 +1609,12 @@ module tb_home_tt;
       c.action = BKH_DO_SNPRES;
       c.op = outcomes.pop_front();
       check(c.op.snp.mask == 4'b0001 && c.op.snp.kept_s == '0 && c.op.snp.error &&
-              c.op.snp.recorded == (i != 3), $sformatf(
+              c.op.snp.recorded, $sformatf(
             "answer %0d passed on with mask %b kept %b error %b recorded %b", i, c.op.snp.mask,
             c.op.snp.kept_s, c.op.snp.error, c.op.snp.recorded));
-      if (i == 1 || i == 2) begin
-        check(errs.size() == 1 && errs[0].code == ((i == 1) ? BKH_ERR_SNP_MATCH : BKH_ERR_FLIT),
+      if (i != 0) begin
+        check(errs.size() == 1 && errs[0].code == ((i == 1) ? BKH_ERR_SNP_MATCH :
+                                                   (i == 2) ? BKH_ERR_FLIT : BKH_ERR_SNP_DEVICE),
               $sformatf("answer %0d recorded %0d times", i, errs.size()));
       end else begin
         check(errs.size() == 0, $sformatf("answer %0d recorded %0d times by the tables", i, errs.size()));
