@@ -969,9 +969,9 @@ Synthesis
 ---------
 
 bk_home is synthesized at the default configuration with the same script and constraints
-as bk_cache (``make synth-home``). The netlist has 1,729,608 cells and 214,764 registers,
-with 40 SRAM and 217 register-file macros, and it misses the 1876 ps clock before any
-repair. The tables hold 166,818 of the registers, because every entry keeps its four
+as bk_cache (``make synth-home``). The netlist has 1,719,248 cells and 216,502 registers,
+with 40 SRAM and 253 register-file macros, and it misses the 1876 ps clock before any
+repair. The tables hold 167,461 of the registers, because every entry keeps its four
 sectors' state in flops and most of its per-sector fields are read through wide indexed
 selects. Figures of identical RTL move by up to about 250 ps from one run to the next.
 
@@ -983,39 +983,40 @@ selects. Figures of identical RTL move by up to about 250 ps from one run to the
      - Slack (ps)
      - Worst path
    * - ``u_tt``
-     - -1,556
+     - -1,283
      - from the memory unit's registered B id (``done_id``) into an entry's sector state
        (``sec_q``)
-   * - ``pick_to_match``
-     - -1,141
-     - from the pipe's D3 command valid into an entry's sector state (``sec_q``)
-   * - ``u_db``
-     - -977
-     - from a write-back flit held in ingress through the write port pick into a slot's
-       array flag (``from_memory``)
    * - ``u_in``
-     - -917
-     - from the window base register through the window check and the data-buffer slot
-       allocation into a snoop response's registered record (``u_srsp.current``)
+     - -1,261
+     - from the tables' registered handed entry (``hand_entry``) through the wake unit's
+       launch pick into the woken record's registered txn (``rec_txn``), most of it on one
+       unbuffered net of 37 loads
+   * - ``pick_to_match``
+     - -1,212
+     - from the pipe's D3 command into an entry's sector state (``sec_q``)
+   * - ``u_db``
+     - -965
+     - from the head of a response channel's data queue through the room counts into the
+       read flag (``read_memory``)
    * - ``u_mem``
-     - -880
-     - from the window base register into the write data of the read path's burst table
+     - -651
+     - from a request held in ingress into the write data of the read path's burst table
        macro
    * - ``u_regs``
-     - -805
-     - from the window base register into a counter increment register
+     - -635
+     - from a request held in ingress into a counter increment register
    * - ``u_dir``
-     - -350
-     - from the D4 valid through the forwarding of D3's row into the registered filter row
-       (``d3_row``)
+     - -362
+     - from the flip unit's refuse flag (``pending_refuse``) through the forwarding of D3's
+       row into the registered filter row (``d3_row``)
    * - ``u_rsp``
-     - -58
+     - -1
      - from the head of a channel's data queue into its final-flit flag (``pending_final``)
 
-Every unit has paths to pipeline. The window check from the registered window base reaches
-ingress, the memory unit and the registers, the tables still update each entry's sector
-state from the B and the command in one cycle, and the data buffer's array flag is written
-in the cycle of the write port pick.
+Every unit has paths to pipeline. The wake unit's launch pick reaches ingress's woken record
+register in one cycle, the tables still update each entry's sector state from the B and the
+command in one cycle, the room counts follow a response channel's queue head in one cycle,
+and a request held in ingress reaches the memory unit and the registers in one cycle.
 
 Interfaces between units
 ------------------------
