@@ -877,7 +877,10 @@ operation per request. A woken request that is told to wait again goes back to t
 its list. A way list is opened for a set on its first
 waiter. There are at most (``txns`` + ``evicts`` + ``wbs``) / ``sf_ways`` of them, because
 every way of such a set holds an entry. Every entry that ends in the set gives the head of
-the list one wake-up.
+the list one wake-up. A node that stays at the head of a way list for another request of its
+record is marked paid and is launched again without a wake-up, because the wake-up that
+launched the record covers all of its requests. The table can hold sectors that wait for an
+entry under a record listed for a way, and these must not wait for an entry of the set to end.
 
 A freed transaction entry goes to the oldest entry waiter. The head of the entry list is
 woken while more transaction and eviction entries are free than entry waiters are on their

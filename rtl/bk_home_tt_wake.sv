@@ -88,12 +88,14 @@ module bk_home_tt_wake
     SRC_ENTRY  = 2'd3
   } src_e;
 
-  // a listed waiter with the sectors of its request and its record index, so that no list
-  // address is summed on a late net
+  // A listed waiter with the sectors of its request and its record index, so that no list
+  // address is summed on a late net. A node kept for the next request of a record that a way
+  // credit has woken is paid, and launches from its way list without another credit.
   typedef struct packed {
     bkh_tt_waiter_t         waiter;
     logic [BKH_SECTORS-1:0] req_mask;
     logic [REC_IDX_W-1:0]   index;
+    logic                   paid;
   } node_t;
 
   typedef struct packed {
@@ -310,7 +312,7 @@ module bk_home_tt_wake
     for (int w = 0; w < WAY_SLOTS; w++) begin
       way_valid[w] = way_q[w].valid;
       way_hits[w] = way_q[w].valid && set_match[w];
-      way_cands[w] = way_q[w].listed && (way_q[w].credit != '0) &&
+      way_cands[w] = way_q[w].listed && ((way_q[w].credit != '0) || way_q[w].head.paid) &&
           !(stage_valid && (stage_src == SRC_WAY) && stage_way_onehot[w]) &&
           !(way_push && way_hits[w]);
     end
@@ -402,6 +404,7 @@ module bk_home_tt_wake
     node.req_mask = req_masks[bkh_tt_first(rest)];
     node.waiter.mask = same_request(rest, req_masks, node.req_mask);
     node.index = index;
+    node.paid = 1'b1;
     return node;
   endfunction
 
@@ -688,7 +691,7 @@ module bk_home_tt_wake
   end
 
   always_comb begin
-    push_node  = '{waiter: ent_waiter, req_mask: push_req_mask, index: push_index};
+    push_node  = '{waiter: ent_waiter, req_mask: push_req_mask, index: push_index, paid: 1'b0};
     list_front = ent_push && ent_front;
     if (direct_spill) begin
       push_node.waiter = direct_waiter;
@@ -779,7 +782,7 @@ module bk_home_tt_wake
   always_comb begin
     for (int w = 0; w < WAY_SLOTS; w++) begin
       credit_next[w] = way_q[w].credit;
-      if (src_grant[SRC_WAY] && way_cand_first[w]) begin
+      if (src_grant[SRC_WAY] && way_cand_first[w] && !way_q[w].head.paid) begin
         credit_next[w] = credit_next[w] - CREDIT_W'(1);
       end
       if (ended && way_q[w].listed && (way_q[w].set == ended_set[SET_BITS-1:0]) &&
@@ -936,9 +939,15 @@ module bk_home_tt_wake
   )) && (ent_tail_index == rec_index(
       ent_tail
   )));
+  localparam int unsigned PAID_BOUND = 256;
+
   for (genvar w = 0; w < WAY_SLOTS; w++) begin : g_way_checks
     a_set_match :
     assert property (@(posedge clk) disable iff (!rst_n) way_q[w].valid |-> set_match[w] == (way_q[w].set == push_set[SET_BITS-1:0]));
+    // a request kept at the head of a way list is woken soon, whatever the set's credit
+    a_way_paid_launch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        way_q[w].listed && way_q[w].head.paid |-> ##[0:PAID_BOUND] !(way_q[w].listed && way_q[w].head.paid));
     a_way_index :
     assert property (@(posedge clk) disable iff (!rst_n) way_q[w].listed |-> (way_q[w].head.index == rec_index(
         way_q[w].head.waiter.rec
