@@ -367,7 +367,12 @@ These items are open in release 1.0. Figures name the make target that measured 
        places. No bound shows that 16 places are always enough; only an assertion checks it
        in simulation. A record with waiting requests of several kinds takes one way wake-up
        for each request, so such requests wait longer for a way than one request of the same
-       sectors would.
+       sectors would. A request that waits for an entry while its record sits on a way list is
+       kept under the way list's node and is woken only with the record, so it would wait for
+       ever where no entry of that set ends again. Two requests of one record that come back
+       before each other's launch could in principle pass the head of a way list to each other
+       without end, which only an assertion (256 cycles at the head) would show. Both were found
+       by reasoning and no test shows them.
    * - bk_home flow-control and error tests
      - ``home_ready_under_load`` reports but does not fail waits under a write-back, because
        the bench cannot tell a wait for data-buffer room from another wait there (the longest
