@@ -135,7 +135,7 @@ These items are open in release 1.0. Figures name the make target that measured 
    * - CI run time
      - ``make lint test elab`` aims at ten minutes and took about 50, run by ``.ci/run`` with
        five tests at a time on an eight-core machine. Lint takes about 5 minutes and nearly
-       all of the rest is the 145 tests, mostly the random and performance tests of the two
+       all of the rest is the 153 tests, mostly the random and performance tests of the two
        benches, each of which also runs several threads.
    * - coverage in CI
      - CI does not run coverage yet. Running every test once in the coverage build was tried,

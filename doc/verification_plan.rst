@@ -1214,11 +1214,11 @@ targets are those of the bk_home interface specification, Performance section.
      - ``home_perf_rd``
    * - back-invalidations per read, filter full
      - 1 (every miss evicts)
-     - 1.00 (default), 0.996 (small)
+     - 1.00 (default), 1.00 (small)
      - ``home_perf_rd``, ``home_h3``
    * - snoops per request, sharing
      - reported
-     - 1.30
+     - 1.29
      - ``home_basic``
    * - snoops open at one agent at most
      - at most 8
@@ -1226,10 +1226,10 @@ targets are those of the bk_home interface specification, Performance section.
      - ``home_h2``
    * - flips done, error grants to other agents
      - reported
-     - 17 flips, 1,992 error grants
+     - 16 flips, 1,808 error grants
      - ``home_flip``
    * - worst request latency
-     - bound 4,075,336
-     - 754 cycles (``home_basic``), 1,042 (``home_h4``)
+     - bound 25,311,628
+     - 719 cycles (``home_basic``), 1,055 (``home_h4``)
      - ``home_basic``, ``home_h4``
 
