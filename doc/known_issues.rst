@@ -133,10 +133,11 @@ These items are open in release 1.0. Figures name the make target that measured 
        passes the same test. It has not been run under Verilator on this RTL, and the cause is
        not known.
    * - CI run time
-     - ``make lint test elab`` aims at ten minutes and took about 50, run by ``.ci/run`` with
-       five tests at a time on an eight-core machine. Lint takes about 5 minutes and nearly
-       all of the rest is the 153 tests, mostly the random and performance tests of the two
-       benches, each of which also runs several threads.
+     - ``make lint test elab`` aims at ten minutes and took about 24, together with the smoke
+       test under Verilator, run by ``.ci/run`` with five tests at a time on an otherwise idle
+       eight-core machine (the whole script took 32 minutes). Lint takes about 5 minutes and
+       nearly all of the rest is the 153 tests, mostly the random and performance tests of the
+       two benches, each of which also runs several threads.
    * - coverage in CI
      - CI does not run coverage yet. Running every test once in the coverage build was tried,
        but on the shared machine the top-level bench took 18 to 30 minutes to build and two
