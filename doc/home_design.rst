@@ -972,11 +972,12 @@ Synthesis
 ---------
 
 bk_home is synthesized at the default configuration with the same script and constraints
-as bk_cache (``make synth-home``). The netlist has 1,719,248 cells and 216,502 registers,
+as bk_cache (``make synth-home``). The netlist has 1,714,243 cells and 216,577 registers,
 with 40 SRAM and 253 register-file macros, and it misses the 1876 ps clock before any
-repair. The tables hold 167,461 of the registers, because every entry keeps its four
+repair. The tables hold 167,516 of the registers, because every entry keeps its four
 sectors' state in flops and most of its per-sector fields are read through wide indexed
-selects. Figures of identical RTL move by up to about 250 ps from one run to the next.
+selects. Figures of identical RTL move by up to about 250 ps from one run to the next, and
+more where one unbuffered net of many loads carries most of a path.
 
 .. list-table:: Worst setup slack per unit, slow corner, before repair
    :header-rows: 1
@@ -986,39 +987,39 @@ selects. Figures of identical RTL move by up to about 250 ps from one run to the
      - Slack (ps)
      - Worst path
    * - ``u_tt``
-     - -1,283
-     - from the memory unit's registered B id (``done_id``) into an entry's sector state
-       (``sec_q``)
+     - -2,104
+     - from the level of an acknowledge queue in ingress into the tables' registered
+       acknowledge error (``ack_q_err``), most of it on one full-adder output of 17 loads
    * - ``u_in``
-     - -1,261
+     - -1,303
      - from the tables' registered handed entry (``hand_entry``) through the wake unit's
        launch pick into the woken record's registered txn (``rec_txn``), most of it on one
-       unbuffered net of 37 loads
+       net of 37 loads
    * - ``pick_to_match``
-     - -1,212
+     - -1,296
      - from the pipe's D3 command into an entry's sector state (``sec_q``)
    * - ``u_db``
-     - -965
+     - -926
      - from the head of a response channel's data queue through the room counts into the
        read flag (``read_memory``)
    * - ``u_mem``
-     - -651
+     - -676
      - from a request held in ingress into the write data of the read path's burst table
        macro
    * - ``u_regs``
-     - -635
+     - -588
      - from a request held in ingress into a counter increment register
    * - ``u_dir``
-     - -362
+     - -472
      - from the flip unit's refuse flag (``pending_refuse``) through the forwarding of D3's
        row into the registered filter row (``d3_row``)
    * - ``u_rsp``
-     - -1
+     - -5
      - from the head of a channel's data queue into its final-flit flag (``pending_final``)
 
 Every unit has paths to pipeline. The wake unit's launch pick reaches ingress's woken record
-register in one cycle, the tables still update each entry's sector state from the B and the
-command in one cycle, the room counts follow a response channel's queue head in one cycle,
+register in one cycle, the tables check an acknowledge against ingress's queue and update
+each entry's sector state from the B and the command in one cycle, the room counts follow a response channel's queue head in one cycle,
 and a request held in ingress reaches the memory unit and the registers in one cycle.
 
 Interfaces between units

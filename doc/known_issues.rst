@@ -244,14 +244,15 @@ These items are open in release 1.0. Figures name the make target that measured 
        shown either way (``a_wb_one_holder`` would fire).
    * - bk_home timing
      - ``make synth-home`` (default configuration) misses the 1876 ps clock before repair in
-       every unit, the response unit by 1 ps. The data buffer is also short of the slack that
-       the logic of the write-back, acknowledge, response, flow-control and data-buffer repairs
-       must keep, at -965 ps against -932 ps (-945 ps at best, in an earlier run), after two
-       rounds of pipelining. The other groups keep theirs: the tables at -1,283 ps against
-       -2,729 ps, pick to match at -1,212 ps against -1,582 ps, ingress at -1,261 ps against
-       -2,189 ps and the directory pipe at -362 ps against -972 ps. The design notes list the
-       worst path of each unit. The netlist has 1,719,248 cells, 167,461 of its registers in
-       the tables.
+       every unit, the response unit by 5 ps. The data buffer is at -926 ps against the
+       -932 ps that the logic of the write-back, acknowledge, response, flow-control and
+       data-buffer repairs must keep, but at -965 ps in another run of the same data-buffer
+       RTL, so it is not safely inside. The other groups keep theirs: the tables at -2,104 ps
+       against -2,729 ps, pick to match at -1,296 ps against -1,582 ps, ingress at -1,303 ps
+       against -2,189 ps and the directory pipe at -472 ps against -972 ps. The worst paths of
+       the tables and of ingress each spend most of their delay on one unbuffered net. The
+       design notes list the worst path of each unit. The netlist has 1,714,243 cells, 167,516
+       of its registers in the tables.
    * - bk_home out-of-range read
      - The synthesis lint (``make elab``) warns of reads whose index can pass the end of an
        array that is not a power of two long: the tables' 1,296-entry record flags and 1,152
