@@ -39,6 +39,40 @@ if {!$whole_block && [llength $block_outputs]} {
   set_output_delay -max $block_max -clock clk_ports $block_outputs
 }
 
+# Some wires between units are short on one side: they leave a register, or reach a register or macro pin
+# through a select at most. The short side is held to a fifth of the cycle, by a delay of 80 % on its own
+# port, and the unit on the long side gets the same wire at the block's 20 %. Both units are laid out with
+# these figures, so the two sides of each such wire add up to one cycle. The names hold for both units, and
+# the direction of the port tells the sides apart.
+set short_max [expr {0.8 * $clock_period}]
+# leave a register of the sending unit: the fill booking of the MSHR file and the bank command of the tag pipe
+set short_at_sender {fill_book fill_book_valid bank_cmd bank_cmd_valid}
+# reach a register or macro pin of the receiving unit: the pick and tag RAM read into the tag pipe, and the
+# bias table read address into the memory unit
+set short_at_receiver {pick_valid pick_op lookup_enable lookup_set bias_line}
+if {!$whole_block} {
+  foreach name $short_at_sender {
+    set outputs [get_ports -quiet $name -filter "direction == output"]
+    set inputs [get_ports -quiet $name -filter "direction == input"]
+    if {[llength $outputs]} {
+      set_output_delay -max $short_max -clock clk_ports $outputs
+    }
+    if {[llength $inputs]} {
+      set_input_delay -max $block_max -clock clk_ports $inputs
+    }
+  }
+  foreach name $short_at_receiver {
+    set inputs [get_ports -quiet $name -filter "direction == input"]
+    set outputs [get_ports -quiet $name -filter "direction == output"]
+    if {[llength $inputs]} {
+      set_input_delay -max $short_max -clock clk_ports $inputs
+    }
+    if {[llength $outputs]} {
+      set_output_delay -max $block_max -clock clk_ports $outputs
+    }
+  }
+}
+
 # The block's reset input, and the input of the reset synchronizer laid out alone, reach only the asynchronous
 # clear of the synchronizer, whose two stages release the reset on the clock, so no timing check applies to
 # them. In every other unit the reset comes straight from the last synchronizer stage with no logic between,
