@@ -20,6 +20,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# The port unit has more pins than every second track of its die edge holds, so its pins take every track.
+ifeq ($(DESIGN_NAME),bk_port)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # The port clock takes each corner's tree arrival once the tree is built, and the timing is repaired after
 # that (layout_cts.tcl). The flow's own repair after the tree is skipped, because it would pad hold on every
 # input against a port clock that is still ideal.
