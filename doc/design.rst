@@ -861,11 +861,27 @@ tree.
    * - reset input of a unit other than the synchronizer
      - 188 (10 % of the cycle)
      - 40
+   * - short side of a short wire between units
+     - 1,501 (80 % of the cycle)
+     - 40
+   * - long side of a short wire between units
+     - 375 (20 % of the cycle)
+     - 40
 
-The budget between units is a rule, not a figure taken from the boundary slacks of ``make
-synth``. Two units that both spend their whole share leave 375 ps too little, so the unit
-layouts alone do not prove the paths between units. Those paths are timed whole by ``make
-synth`` and by the reduced layout.
+Some wires between units are short on one side: they leave a register of the sending unit
+with little or no logic, or reach a register or macro pin of the receiving unit through a
+select at most. The short side is held to a fifth of the cycle by a delay of 80 % on its own
+port, and the long side gets the wire at 20 %, as at the block's edge. Both sides are laid
+out with these figures, so they add up to one cycle. The short wires are the fill booking of
+the MSHR file (``fill_book``, ``fill_book_valid``) and the bank command of the tag pipes
+(``bank_cmd``, ``bank_cmd_valid``), which leave registers, and the pick into the tag pipes
+(``pick_valid``, ``pick_op``, ``lookup_enable``, ``lookup_set``) and the bias table read
+address into the memory unit (``bias_line``), which reach registers and macro pins.
+
+The budget between other units is a rule, not a figure taken from the boundary slacks of
+``make synth``. Two units that both spend their whole share leave 375 ps too little, so the
+unit layouts alone do not prove those paths. They are timed whole by ``make synth`` and by
+the reduced layout.
 
 Until the clock tree is built, the virtual clock is ideal like the block's own clock. Once
 the tree is built, the virtual clock takes the tree's arrival at the registers as its
