@@ -34,7 +34,13 @@ module bk_mem_axi_rd
 
   logic [1:0]            first_sector;
   logic [1:0]            last_sector;
+  logic                  skid_valid;
+  bk_mem_rd_t            skid;
+  logic                  skid_load;
+  logic                  source_valid;
+  bk_mem_rd_t            source;
   logic                  ar_load;
+  logic [IDS-1:0]        push;
   logic                  r_take;
   logic                  hold_valid;
   logic                  hold_wanted;
@@ -44,6 +50,7 @@ module bk_mem_axi_rd
   logic [1:0]            queue_head  [IDS];
   logic [1:0]            queue_tail  [IDS];
   logic [2:0]            queue_count [IDS];
+  logic [IDS-1:0]        queue_full;
   logic [1:0]            beat        [IDS];
   logic [BK_LINE_W-1:0]  id_line     [IDS];
 
@@ -53,28 +60,53 @@ module bk_mem_axi_rd
   logic [1:0]            r_sector;
   logic                  r_wanted;
 
+  // The MSHR file's request register drives AR directly, to keep a cycle off every miss. A request
+  // that AR does not take at once waits in the skid place, which keeps mrd_ready a register output.
+  // Only this id's own push can take the room away, so AR stays valid until its handshake.
+  assign mrd_ready = enable && !skid_valid;
+  assign skid_load = mrd_valid && mrd_ready && !ar_load;
+  assign source_valid = skid_valid || mrd_valid;
+  assign source = skid_valid ? skid : mrd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (skid_load) begin
+      skid_valid <= 1'b1;
+    end else if (ar_load) begin
+      skid_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_load) skid <= mrd;
+  end
+
   // one burst from the lowest to the highest requested sector
   always_comb begin
     first_sector = 2'd0;
     last_sector = 2'd0;
     for (int sector = BK_SECTORS - 1; sector >= 0; sector--) begin
-      if (mrd.mask[sector]) first_sector = 2'(sector);
+      if (source.mask[sector]) first_sector = 2'(sector);
     end
     for (int sector = 0; sector < BK_SECTORS; sector++) begin
-      if (mrd.mask[sector]) last_sector = 2'(sector);
+      if (source.mask[sector]) last_sector = 2'(sector);
     end
   end
 
-  // the MSHR file's request register drives AR directly, to keep a cycle off every miss. Only
-  // this id's own push can take the room away, so AR stays valid until its handshake.
-  assign ar_id = ID_W'(mrd.txn);
-  assign axi_ar_valid = enable && mrd_valid && (queue_count[ar_id] != 3'(BURSTS));
+  assign ar_id = ID_W'(source.txn);
+  assign axi_ar_valid = enable && source_valid && !queue_full[ar_id];
   assign ar_load = axi_ar_valid && axi_ar_ready;
-  assign mrd_ready = ar_load;
 
   always_comb begin
-    axi_ar.id = BK_AXI_ID_W'(mrd.txn);
-    axi_ar.addr = {mrd.line, first_sector, 6'd0};
+    for (int id = 0; id < IDS; id++) begin
+      push[id] = ar_load && (ar_id == ID_W'(id));
+    end
+  end
+
+  always_comb begin
+    axi_ar.id = BK_AXI_ID_W'(source.txn);
+    axi_ar.addr = {source.line, first_sector, 6'd0};
     axi_ar.len = 8'(last_sector - first_sector);
     axi_ar.size = BK_AXI_SIZE_64B;
     axi_ar.burst = BK_AXI_BURST_INCR;
@@ -88,34 +120,42 @@ module bk_mem_axi_rd
   assign axi_r_ready = enable && err_room && (!hold_valid || mfill_ready);
   assign r_take = axi_r_valid && axi_r_ready;
 
-  // burst bookkeeping per id
+  // Burst bookkeeping per id. The full flag is kept beside the count so that the room check of AR
+  // is a single bit per id, and each id decodes its own tail to keep the late push off a wide select.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int id = 0; id < IDS; id++) begin
         queue_head[id] <= '0;
         queue_tail[id] <= '0;
         queue_count[id] <= '0;
+        queue_full[id] <= 1'b0;
         beat[id] <= '0;
       end
     end else begin
       for (int id = 0; id < IDS; id++) begin
-        logic push;
         logic pop;
-        push = ar_load && (ar_id == ID_W'(id));
         pop = r_take && r_known && (r_id == ID_W'(id)) && axi_r.last;
-        if (push) queue_tail[id] <= queue_tail[id] + 2'd1;
+        if (push[id]) queue_tail[id] <= queue_tail[id] + 2'd1;
         if (pop) queue_head[id] <= queue_head[id] + 2'd1;
-        queue_count[id] <= queue_count[id] + 3'(push) - 3'(pop);
+        if (push[id] && !pop) begin
+          queue_count[id] <= queue_count[id] + 3'd1;
+          queue_full[id] <= queue_count[id] == 3'(BURSTS - 1);
+        end else if (pop && !push[id]) begin
+          queue_count[id] <= queue_count[id] - 3'd1;
+          queue_full[id] <= 1'b0;
+        end
         if (r_take && r_known && (r_id == ID_W'(id))) beat[id] <= axi_r.last ? 2'd0 : beat[id] + 2'd1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ar_load) begin
-      burst_first[ar_id][queue_tail[ar_id]] <= first_sector;
-      burst_mask[ar_id][queue_tail[ar_id]] <= mrd.mask;
-      id_line[ar_id] <= mrd.line;
+    for (int id = 0; id < IDS; id++) begin
+      if (push[id]) begin
+        burst_first[id][queue_tail[id]] <= first_sector;
+        burst_mask[id][queue_tail[id]] <= source.mask;
+        id_line[id] <= source.line;
+      end
     end
   end
 
@@ -164,6 +204,16 @@ module bk_mem_axi_rd
                    < BK_SECTORS);
   request_has_sectors :
   assert property (@(posedge clk) disable iff (!rst_n) mrd_valid |-> mrd.mask != '0);
+  skid_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid && !ar_load |=> skid_valid && $stable(
+      skid
+  ));
+  for (genvar id = 0; id < IDS; id++) begin : g_queue
+    queue_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_count[id] <= 3'(BURSTS));
+    full_follows_count :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_full[id] == (queue_count[id] == 3'(BURSTS)));
+  end
   closed_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !axi_r_ready && !mrd_ready);
 `endif

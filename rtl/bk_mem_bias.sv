@@ -8,7 +8,7 @@ module bk_mem_bias
     input logic clk,
     input logic rst_n,
 
-    // row bits only in the arbitration cycle, column and window bits of the same line in T1
+    // line in the arbitration cycle, the same line again in T1
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [BK_LINE_W-1:0]  bias_line  [BK_PIPES],
     input  logic [BK_LINE_W-1:0]  bias_t1_line[BK_PIPES],
@@ -68,13 +68,15 @@ module bk_mem_bias
   end
 
   for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_copy
-    logic [ROW_W-1:0]     row;
-    logic [ROW_W-1:0]     write_row;
-    logic [COL_W-1:0]     column;
-    logic                 in_window;
-    logic                 write;
-    logic                 write_q;
-    logic [ROW_BITS-1:0]  rdata;
+    logic [ROW_W-1:0]      row;
+    logic [ROW_W-1:0]      write_row;
+    logic [ROW_W-1:0]      other_row;
+    logic [COL_W-1:0]      column;
+    logic [BK_LINE_W-1:20] window_bits;
+    logic                  in_window;
+    logic                  write;
+    logic                  write_q;
+    logic [ROW_BITS-1:0]   rdata;
 
     if (ROWS > 1) begin : g_rows
       assign row = bias_line[pipe][4+COL_W+:ROW_W];
@@ -86,6 +88,9 @@ module bk_mem_bias
 
     assign write = init_active || table_write[pipe];
 
+    // the lookup row passes a single select on its way to the macro
+    assign other_row = init_active ? ROW_W'(init_count) : write_row;
+
     bk_ram_sp #(
         .DEPTH(DEPTH),
         .WIDTH(ROW_BITS)
@@ -93,7 +98,7 @@ module bk_mem_bias
         .clk  (clk),
         .ce   (1'b1),
         .we   (write),
-        .addr (init_active ? ROW_W'(init_count) : (table_write[pipe] ? write_row : row)),
+        .addr (write ? other_row : row),
         .wdata(init_active ? '0 : table_data),
         .rdata(rdata)
     );
@@ -106,10 +111,15 @@ module bk_mem_bias
       end
     end
 
-    // Column and window are taken from the T1 line rather than registered from the pick, which keeps
-    // them off the arbitration path. A reduced table aliases the pages of the window.
-    assign column = bias_t1_line[pipe][4+:COL_W];
-    assign in_window = window_en_q && (bias_t1_line[pipe][BK_LINE_W-1:20] == window_base_q);
+    // Column and window bits are registered here straight from the lookup line rather than taken from
+    // the T1 line, so the answer is formed from registers and the macro alone. The T1 line is the same
+    // line a cycle later. A reduced table aliases the pages of the window.
+    always_ff @(posedge clk) begin
+      column <= bias_line[pipe][4+:COL_W];
+      window_bits <= bias_line[pipe][BK_LINE_W-1:20];
+    end
+
+    assign in_window = window_en_q && (window_bits == window_base_q);
 
     assign bias_device[pipe] = in_window && !write_q && rdata[column];
     assign row_data[pipe] = rdata;
@@ -118,6 +128,16 @@ module bk_mem_bias
 `ifndef SYNTHESIS
   no_write_during_init :
   assert property (@(posedge clk) disable iff (!rst_n) init_active |-> table_write == '0);
+  for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_t1_line
+    logic [BK_LINE_W-1:0] lookup_line;
+    logic [BK_LINE_W-1:0] t1_line;
+
+    assign lookup_line = bias_line[pipe];
+    assign t1_line = bias_t1_line[pipe];
+
+    t1_line_follows :
+    assert property (@(posedge clk) disable iff (!rst_n) t1_line === $past(lookup_line));
+  end
 `endif
 
 endmodule
