@@ -49,7 +49,7 @@ module bk_mem_axi_rd
   logic [BK_SECTORS-1:0] burst_mask  [IDS][BURSTS];
   logic [1:0]            queue_head  [IDS];
   logic [1:0]            queue_tail  [IDS];
-  logic [2:0]            queue_count [IDS];
+  logic [BURSTS-1:0]     queue_used  [IDS];
   logic [IDS-1:0]        queue_full;
   logic [1:0]            beat        [IDS];
   logic [BK_LINE_W-1:0]  id_line     [IDS];
@@ -98,9 +98,10 @@ module bk_mem_axi_rd
   assign axi_ar_valid = enable && source_valid && !queue_full[ar_id];
   assign ar_load = axi_ar_valid && axi_ar_ready;
 
+  // each id checks its own full flag, which keeps the id select of AR valid off the push
   always_comb begin
     for (int id = 0; id < IDS; id++) begin
-      push[id] = ar_load && (ar_id == ID_W'(id));
+      push[id] = enable && source_valid && axi_ar_ready && (ar_id == ID_W'(id)) && !queue_full[id];
     end
   end
 
@@ -114,21 +115,20 @@ module bk_mem_axi_rd
 
   // read data, beats of unrequested sectors inside a burst are dropped
   assign r_id = ID_W'(axi_r.id);
-  assign r_known = (32'(axi_r.id) < IDS) && (queue_count[r_id] != 3'd0);
+  assign r_known = (32'(axi_r.id) < IDS) && queue_used[r_id][0];
   assign r_sector = burst_first[r_id][queue_head[r_id]] + beat[r_id];
   assign r_wanted = r_known && burst_mask[r_id][queue_head[r_id]][r_sector];
   assign axi_r_ready = enable && err_room && (!hold_valid || mfill_ready);
   assign r_take = axi_r_valid && axi_r_ready;
 
-  // Burst bookkeeping per id. The full flag is kept beside the count so that the room check of AR
-  // is a single bit per id, and each id decodes its own tail to keep the late push off a wide select.
+  // Burst bookkeeping per id. The open bursts of an id are counted as a thermometer code, so that
+  // its top bit is the full flag and no adder follows the late push, and each id decodes its own tail.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int id = 0; id < IDS; id++) begin
         queue_head[id] <= '0;
         queue_tail[id] <= '0;
-        queue_count[id] <= '0;
-        queue_full[id] <= 1'b0;
+        queue_used[id] <= '0;
         beat[id] <= '0;
       end
     end else begin
@@ -137,15 +137,16 @@ module bk_mem_axi_rd
         pop = r_take && r_known && (r_id == ID_W'(id)) && axi_r.last;
         if (push[id]) queue_tail[id] <= queue_tail[id] + 2'd1;
         if (pop) queue_head[id] <= queue_head[id] + 2'd1;
-        if (push[id] && !pop) begin
-          queue_count[id] <= queue_count[id] + 3'd1;
-          queue_full[id] <= queue_count[id] == 3'(BURSTS - 1);
-        end else if (pop && !push[id]) begin
-          queue_count[id] <= queue_count[id] - 3'd1;
-          queue_full[id] <= 1'b0;
-        end
+        if (push[id] && !pop) queue_used[id] <= {queue_used[id][BURSTS-2:0], 1'b1};
+        else if (pop && !push[id]) queue_used[id] <= {1'b0, queue_used[id][BURSTS-1:1]};
         if (r_take && r_known && (r_id == ID_W'(id))) beat[id] <= axi_r.last ? 2'd0 : beat[id] + 2'd1;
       end
+    end
+  end
+
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      queue_full[id] = queue_used[id][BURSTS-1];
     end
   end
 
@@ -209,11 +210,11 @@ module bk_mem_axi_rd
       skid
   ));
   for (genvar id = 0; id < IDS; id++) begin : g_queue
-    queue_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) queue_count[id] <= 3'(BURSTS));
-    full_follows_count :
-    assert property (@(posedge clk) disable iff (!rst_n) queue_full[id] == (queue_count[id] == 3'(BURSTS)));
+    queue_thermometer :
+    assert property (@(posedge clk) disable iff (!rst_n) (queue_used[id] & (queue_used[id] + 1'b1)) == '0);
   end
+  push_matches_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) push == (ar_load ? (IDS'(1) << ar_id) : '0));
   closed_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !axi_r_ready && !mrd_ready);
 `endif

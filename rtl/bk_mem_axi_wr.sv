@@ -66,7 +66,8 @@ module bk_mem_axi_wr
   assign w_hole = busy && !mask[current];
   assign w_next = busy && w_free && (w_hole || mwb_valid);
   assign w_load = start || w_next;
-  assign mwb_ready = start || (w_next && !w_hole);
+  // ready leaves out the valid of the same message, so the two do not form a path through the unit
+  assign mwb_ready = enable && (busy ? (w_free && !w_hole) : (aw_free && w_free));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
