@@ -120,6 +120,22 @@ module bk_tag_pipe
     return (line >= low) && (line <= high);
   endfunction
 
+  // maintenance range, a cycle late
+  // Software writes the range only while maintenance is idle, and probes and held sets read it only during
+  // a walk, so the copy is current wherever it is read. It keeps the range compares off the unit's inputs.
+  logic [BK_LINE_W-1:0] range_lo;
+  logic [BK_LINE_W-1:0] range_hi;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_lo <= '0;
+      range_hi <= '0;
+    end else begin
+      range_lo <= maint_lo;
+      range_hi <= maint_hi;
+    end
+  end
+
   // arbitration cycle
   logic [WAYS*TAG_W-1:0] tag_row;
   logic tag_write_valid;
@@ -185,7 +201,7 @@ module bk_tag_pipe
     t1_tags = tag_row;
     for (int w = 0; w < WAYS; w++) begin
       t1_tag_equal[w] = (t1_tags[w] == t1_tag);
-      t1_in_range[w]  = in_maint_range({t1_tags[w], t1_op.line[SET_BITS-1:0]}, maint_lo, maint_hi);
+      t1_in_range[w]  = in_maint_range({t1_tags[w], t1_op.line[SET_BITS-1:0]}, range_lo, range_hi);
     end
     if (tag_write_prev_valid && tag_write_prev.set == t1_set) begin
       t1_tags[tag_write_prev.way]      = tag_write_prev.tag;
@@ -367,7 +383,7 @@ module bk_tag_pipe
   logic hold_match;
 
   always_ff @(posedge clk) begin
-    t2_line_in_range <= in_maint_range(t1_op.line, maint_lo, maint_hi);
+    t2_line_in_range <= in_maint_range(t1_op.line, range_lo, range_hi);
   end
 
   // fills in flight of the op's line, compared in T1
@@ -483,11 +499,13 @@ module bk_tag_pipe
   assign d_line_write.set = t2_set;
   assign d_tag_write.set = t2_set;
   assign d_tag_write.tag = t2_tag;
-  assign d_tag_write.in_range = in_maint_range(t2_op.line, maint_lo, maint_hi);
+  assign d_tag_write.in_range = in_maint_range(t2_op.line, range_lo, range_hi);
 
   // T3
-  logic t3_bank_cmd_valid;
-  bk_bank_cmd_t t3_bank_cmd;
+  // The bank command leaves the unit straight from registers of its own, not joined with the equal set and
+  // line fields of the other outputs.
+  (* keep *) logic t3_bank_cmd_valid;
+  (* keep *) bk_bank_cmd_t t3_bank_cmd;
   logic t3_miss_valid;
   bk_miss_t t3_miss;
   logic t3_snp_res_valid;
@@ -599,6 +617,15 @@ module bk_tag_pipe
   assert property (@(posedge clk) disable iff (!rst_n)
       park_valid && park.park |-> !(miss_valid && miss.alloc) && !victim_alloc_valid &&
       (bank_cmd.hit & ~park.op.served) == '0 && (miss_valid ? miss.target_mask & ~park.op.served : '0) == '0);
+  a_range_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t1_valid && (t1_op.kind == BK_KIND_MAINT || hold_valid) |->
+      range_lo == maint_lo && range_hi == maint_hi);
+  a_range_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t1_valid && t1_op.kind == BK_KIND_MAINT && (tag_write_valid || tag_write_prev_valid) |->
+      $stable(range_lo) && $stable(range_hi) && $past(range_lo, 2) == range_lo &&
+      $past(range_hi, 2) == range_hi);
   a_held_same_set :
   assert property (@(posedge clk) disable iff (!rst_n)
       t2_valid && vb_look.held != '0 |-> vb_look.set == BK_SET_W'(t2_full_set));
