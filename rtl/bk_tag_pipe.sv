@@ -617,10 +617,12 @@ module bk_tag_pipe
   assert property (@(posedge clk) disable iff (!rst_n)
       park_valid && park.park |-> !(miss_valid && miss.alloc) && !victim_alloc_valid &&
       (bank_cmd.hit & ~park.op.served) == '0 && (miss_valid ? miss.target_mask & ~park.op.served : '0) == '0);
-  a_range_current :
+  a_range_probe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      t1_valid && (t1_op.kind == BK_KIND_MAINT || hold_valid) |->
-      range_lo == maint_lo && range_hi == maint_hi);
+      t1_valid && t1_op.kind == BK_KIND_MAINT |-> range_lo == maint_lo && range_hi == maint_hi);
+  a_range_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t2_valid && (hold_valid || t3_probe_hold) |-> $past(range_lo == maint_lo && range_hi == maint_hi));
   a_range_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
       t1_valid && t1_op.kind == BK_KIND_MAINT && (tag_write_valid || tag_write_prev_valid) |->
