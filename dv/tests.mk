@@ -240,6 +240,52 @@ TOP_TESTS += error_count_burst
 error_count_burst_ARGS := +test=error_count_burst
 error_count_burst_SEED := 106
 
+# requests, snoops and bias flips swept one cycle a round across the eviction of a dirty line
+TOP_TESTS += edge_evict_host
+edge_evict_host_ARGS := +test=edge_evict_host
+edge_evict_host_SEED := 411
+
+TOP_TESTS += edge_evict_host_small
+edge_evict_host_small_ARGS := +test=edge_evict_host
+edge_evict_host_small_SEED := 412
+edge_evict_host_small_LIST := dv/tb/tb_small.f
+
+TOP_TESTS += edge_evict_device
+edge_evict_device_ARGS := +test=edge_evict_device
+edge_evict_device_SEED := 413
+
+TOP_TESTS += edge_evict_device_small
+edge_evict_device_small_ARGS := +test=edge_evict_device
+edge_evict_device_small_SEED := 414
+edge_evict_device_small_LIST := dv/tb/tb_small.f
+
+TOP_TESTS += edge_snoop
+edge_snoop_ARGS := +test=edge_snoop
+edge_snoop_SEED := 415
+
+TOP_TESTS += edge_snoop_small
+edge_snoop_small_ARGS := +test=edge_snoop
+edge_snoop_small_SEED := 416
+edge_snoop_small_LIST := dv/tb/tb_small.f
+
+TOP_TESTS += edge_stream_snoop
+edge_stream_snoop_ARGS := +test=edge_stream_snoop
+edge_stream_snoop_SEED := 417
+
+TOP_TESTS += edge_stream_snoop_small
+edge_stream_snoop_small_ARGS := +test=edge_stream_snoop
+edge_stream_snoop_small_SEED := 418
+edge_stream_snoop_small_LIST := dv/tb/tb_small.f
+
+TOP_TESTS += edge_flip
+edge_flip_ARGS := +test=edge_flip
+edge_flip_SEED := 419
+
+TOP_TESTS += edge_flip_small
+edge_flip_small_ARGS := +test=edge_flip
+edge_flip_small_SEED := 420
+edge_flip_small_LIST := dv/tb/tb_small.f
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000

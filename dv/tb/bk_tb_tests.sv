@@ -939,6 +939,7 @@ module bk_tb_tests
   `include "bk_tb_tests_cover.svh"
   `include "bk_tb_tests_bound.svh"
   `include "bk_tb_tests_evict.svh"
+  `include "bk_tb_tests_edge.svh"
 `ifdef BK_TB_HOME
   `include "bk_home_tb_system.svh"
 `endif
@@ -1252,6 +1253,26 @@ module bk_tb_tests
     static task error_count_burst();
       test_error_count_burst();
     endtask
+
+    static task edge_evict_host();
+      test_edge_evict(0);
+    endtask
+
+    static task edge_evict_device();
+      test_edge_evict(1);
+    endtask
+
+    static task edge_snoop();
+      test_edge_snoop(0);
+    endtask
+
+    static task edge_stream_snoop();
+      test_edge_snoop(1);
+    endtask
+
+    static task edge_flip();
+      test_edge_flip();
+    endtask
   endclass
 
   // test selection
@@ -1366,6 +1387,11 @@ module bk_tb_tests
       "victim_offer_random": test_list::victim_offer_random();
       "fill_count_dropped": test_list::fill_count_dropped();
       "error_count_burst": test_list::error_count_burst();
+      "edge_evict_host": test_list::edge_evict_host();
+      "edge_evict_device": test_list::edge_evict_device();
+      "edge_snoop": test_list::edge_snoop();
+      "edge_stream_snoop": test_list::edge_stream_snoop();
+      "edge_flip": test_list::edge_flip();
 `ifdef BK_TB_HOME
       "home_system": test_home_system();
 `endif
