@@ -57,6 +57,8 @@
     longint event_at;
   } edge_times_t;
 
+  // the log is kept only in these tests, so that long runs of other tests do not grow it
+  bit edge_watch;
   edge_event_t edge_log[$];
   int edge_flits_left[BK_PORTS];
   bit edge_hreq_open;
@@ -102,7 +104,7 @@
       for (int port = 0; port < BK_PORTS; port++) edge_flits_left[port] = 0;
       edge_hreq_open = 0;
       edge_srsp_open = 0;
-    end else begin
+    end else if (edge_watch) begin
       edge_event_t item;
       for (int port = 0; port < BK_PORTS; port++) begin
         if (tb_top.g_inst[0].eng_req_valid[port] && tb_top.g_inst[0].eng_req_ready[port]) begin
@@ -264,6 +266,7 @@
 
   // every port sends back to back and takes every beat at once; the host and memory answer quickly
   task automatic edge_begin(input int sets_first, input int sets_count);
+    edge_watch = 1;
     evict_ports();
     host_rt = EDGE_RT;
     host_split_pct = 0;
