@@ -29,6 +29,10 @@ module bk_tag_pipe
     input logic                      hold_valid,
     input logic [bk_clog2(CFG.sets)-1:0] hold_set,
 
+    // op in T1, for the wait buffer lookup a cycle ahead
+    output logic        wo_t1_valid,
+    output bk_pipe_op_t wo_t1_op,
+
     // lookups at T2
     output logic        [BK_LINE_W-1:0] vb_look_line,
     input  bk_vb_look_t                 vb_look,
@@ -192,6 +196,8 @@ module bk_tag_pipe
     t1_op <= pick_op;
   end
 
+  assign wo_t1_valid = t1_valid;
+  assign wo_t1_op = t1_op;
   assign t1_set = t1_op.line[SET_BITS-1:1];
   assign bias_t1_line = t1_op.line;
   assign t1_tag = t1_op.line[BK_LINE_W-1:SET_BITS];
