@@ -95,6 +95,8 @@ module bk_cache
   logic             [BK_PIPES-1:0]  bias_device;
   logic             [BK_LINE_W-1:0] vb_look_line       [BK_PIPES];
   bk_vb_look_t                      vb_look            [BK_PIPES];
+  logic             [BK_PIPES-1:0]  wo_t1_valid;
+  bk_pipe_op_t                      wo_t1_op           [BK_PIPES];
   logic             [BK_PIPES-1:0]  wo_look_valid;
   bk_pipe_op_t                      wo_look_op         [BK_PIPES];
   logic             [BK_PIPES-1:0]  wo_conflict;
@@ -298,6 +300,8 @@ module bk_cache
         .hold_set          (maint_hold_set[pipe]),
         .vb_look_line      (vb_look_line[pipe]),
         .vb_look           (vb_look[pipe]),
+        .wo_t1_valid       (wo_t1_valid[pipe]),
+        .wo_t1_op          (wo_t1_op[pipe]),
         .wo_look_valid     (wo_look_valid[pipe]),
         .wo_look_op        (wo_look_op[pipe]),
         .wo_conflict       (wo_conflict[pipe]),
@@ -371,6 +375,8 @@ module bk_cache
       .park             (park),
       .mshr_avail_new   (mshr_avail_new),
       .mshr_avail_replay(mshr_avail_replay),
+      .wo_t1_valid      (wo_t1_valid),
+      .wo_t1_op         (wo_t1_op),
       .wo_look_valid    (wo_look_valid),
       .wo_look_op       (wo_look_op),
       .wo_conflict      (wo_conflict),

@@ -14,7 +14,9 @@ module bk_mshr
     output logic     [BK_PIPES-1:0] mshr_avail_new,
     output logic     [BK_PIPES-1:0] mshr_avail_replay,
 
-    // wait buffers
+    // wait buffers, looked up by the op in T1 and answered in its T2
+    input  logic        [BK_PIPES-1:0] wo_t1_valid,
+    input  bk_pipe_op_t                wo_t1_op    [BK_PIPES],
     input  logic        [BK_PIPES-1:0] wo_look_valid,
     input  bk_pipe_op_t                wo_look_op  [BK_PIPES],
     output logic        [BK_PIPES-1:0] wo_conflict,
@@ -622,6 +624,8 @@ module bk_mshr
       .entries_next       (entries_next),
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),
+      .wo_t1_valid        (wo_t1_valid),
+      .wo_t1_op           (wo_t1_op),
       .wo_look_valid      (wo_look_valid),
       .wo_look_op         (wo_look_op),
       .wo_conflict        (wo_conflict),
@@ -813,6 +817,39 @@ module bk_mshr
   end
   a_entries_counted :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(entries_q) == $countones(entry_valid));
+
+  // The page check is registered, so it reports an entry or a fill in flight of the page a cycle late. A
+  // flip that has been active for a cycle takes no new entry of its page, so the check misses none.
+  logic page_entry;
+  logic page_fill;
+
+  always_comb begin
+    page_entry = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      if (entry_valid[i] && entry_line[i][BK_LINE_W-1:4] == flip_page) page_entry = 1'b1;
+    end
+    page_fill = 1'b0;
+    for (int k = 0; k < BK_FILL_FLIGHT; k++) begin
+      if (fit_valid[k] && fit_line[k][BK_LINE_W-1:4] == flip_page) page_fill = 1'b1;
+    end
+  end
+
+  a_page_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_active && $past(
+      flip_active
+  ) && $stable(
+      flip_page
+  ) && $past(
+      page_entry || page_fill
+  ) |-> flip_page_busy);
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_page
+    a_page_no_alloc :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc[p] && flip_active && $past(
+        flip_active
+    ) && $stable(
+        flip_page
+    ) |-> miss[p].line[BK_LINE_W-1:4] != flip_page);
+  end
 `endif
 
 endmodule

@@ -32,6 +32,8 @@ module bk_mshr_replay
     output logic       [BK_PIPES-1:0] mshr_avail_replay,
 
     // order lookup and replays towards the arbiter
+    input  logic        [BK_PIPES-1:0] wo_t1_valid,
+    input  bk_pipe_op_t                wo_t1_op    [BK_PIPES],
     input  logic        [BK_PIPES-1:0] wo_look_valid,
     input  bk_pipe_op_t                wo_look_op  [BK_PIPES],
     output logic        [BK_PIPES-1:0] wo_conflict,
@@ -151,6 +153,42 @@ module bk_mshr_replay
   logic [BUFFERS-1:0] look_ways;
   logic [BUFFERS-1:0] look_exempt;
   logic [BUFFERS-1:0] look_way_turn;
+  logic [CFG.wait_depth-1:0] early_order[BUFFERS];
+  logic [BK_SECTORS-1:0] early_failed[BUFFERS];
+  logic [CFG.wait_depth-1:0] early_ways[BUFFERS];
+  logic [BUFFERS-1:0] early_exempt;
+  logic [BUFFERS-1:0] early_way_turn;
+
+  // The op in T1 is matched against the wait buffers a cycle ahead, so that the answers in T2 come from
+  // registers and the T3 park alone. Its fields reach T2 unchanged, because the pipes never stall.
+  localparam int unsigned WAIT_INDEX_W = bk_clog2(CFG.wait_depth);
+  localparam int unsigned BUFFERS_PIPE = BK_PORTS << WAIT_INDEX_W;
+  localparam int unsigned PARK_SLOT_W = 2 + WAIT_INDEX_W;
+
+  logic [BK_PIPES-1:0] early_valid;
+  logic [BK_SECTORS-1:0] early_mask[BK_PIPES];
+  logic [BK_PIPES-1:0] early_replay;
+  logic [1:0] early_port[BK_PIPES];
+  logic [WAIT_INDEX_W-1:0] early_wait_idx[BK_PIPES];
+  logic [SET_BITS-1:0] early_set[BK_PIPES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_valid <= '0;
+    end else begin
+      for (int p = 0; p < BK_PIPES; p++) early_valid[p] <= wo_t1_valid[p] && (wo_t1_op[p].kind == BK_KIND_REQ);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < BK_PIPES; p++) begin
+      early_mask[p]     <= wo_t1_op[p].mask & ~wo_t1_op[p].served;
+      early_replay[p]   <= wo_t1_op[p].replay;
+      early_port[p]     <= wo_t1_op[p].port;
+      early_wait_idx[p] <= wo_t1_op[p].wait_idx[WAIT_INDEX_W-1:0];
+      early_set[p]      <= wo_t1_op[p].line[SET_BITS-1:0];
+    end
+  end
 
   // way events, way wake-ups and ways passed on
   logic [BK_PIPES-1:0] ways_event;
@@ -188,45 +226,54 @@ module bk_mshr_replay
       bk_mshr_wait #(
           .CFG(CFG)
       ) u_wait (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .park_valid   (buffer_park[B]),
-          .park         (park[p]),
-          .install_valid(install_valid[p] && !install[p].hold_pending),
-          .install_line (install[p].line),
-          .install_mask (install[p].mask),
-          .install_error(install[p].error),
-          .done_valid   (primary_done[p]),
-          .done_line    (primary_flight_line[p][PRIMARY_STAGES-1]),
-          .done_mask    (sector_bit(primary_flight_sector[p][PRIMARY_STAGES-1])),
-          .entry_freed  (|release_sent),
-          .release_valid(ways_event[p]),
-          .release_set  (ways_event_set[p]),
-          .ways_free    (ways_free[p]),
-          .ways_wake    (ways_wake[B]),
-          .ways_waiting (ways_waiting[B]),
-          .ways_pass    (ways_pass[B]),
-          .ways_pass_set(ways_pass_set[B]),
-          .victim_free  (vb_free[p]),
-          .flip_active  (flip_active),
-          .hold_wait    (hold_wait),
-          .mshr_wake    (mshr_wake[B]),
-          .mshr_waiting (mshr_waiting[B]),
-          .mshr_count   (mshr_count[B]),
-          .cand_valid   (cand_valid[B]),
-          .cand_op      (cand_op[B]),
-          .grant        (buffer_grant[B]),
-          .grant_index  (slot_op[p][q].wait_idx[bk_clog2(CFG.wait_depth)-1:0]),
-          .free_count   (wait_free[p][q]),
-          .look_line    (wo_look_op[p].line),
-          .look_mask    (wo_look_op[p].mask & ~wo_look_op[p].served),
-          .look_replay  (wo_look_op[p].replay),
-          .look_wait_idx(wo_look_op[p].wait_idx[bk_clog2(CFG.wait_depth)-1:0]),
-          .look_conflict(look_conflict[B]),
-          .look_failed  (look_failed[B]),
-          .look_ways    (look_ways[B]),
-          .look_exempt  (look_exempt[B]),
-          .look_way_turn(look_way_turn[B])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .park_valid    (buffer_park[B]),
+          .park          (park[p]),
+          .install_valid (install_valid[p] && !install[p].hold_pending),
+          .install_line  (install[p].line),
+          .install_mask  (install[p].mask),
+          .install_error (install[p].error),
+          .done_valid    (primary_done[p]),
+          .done_line     (primary_flight_line[p][PRIMARY_STAGES-1]),
+          .done_mask     (sector_bit(primary_flight_sector[p][PRIMARY_STAGES-1])),
+          .entry_freed   (|release_sent),
+          .release_valid (ways_event[p]),
+          .release_set   (ways_event_set[p]),
+          .ways_free     (ways_free[p]),
+          .ways_wake     (ways_wake[B]),
+          .ways_waiting  (ways_waiting[B]),
+          .ways_pass     (ways_pass[B]),
+          .ways_pass_set (ways_pass_set[B]),
+          .victim_free   (vb_free[p]),
+          .flip_active   (flip_active),
+          .hold_wait     (hold_wait),
+          .mshr_wake     (mshr_wake[B]),
+          .mshr_waiting  (mshr_waiting[B]),
+          .mshr_count    (mshr_count[B]),
+          .cand_valid    (cand_valid[B]),
+          .cand_op       (cand_op[B]),
+          .grant         (buffer_grant[B]),
+          .grant_index   (slot_op[p][q].wait_idx[bk_clog2(CFG.wait_depth)-1:0]),
+          .free_count    (wait_free[p][q]),
+          .look_line     (wo_look_op[p].line),
+          .look_mask     (wo_look_op[p].mask & ~wo_look_op[p].served),
+          .look_replay   (wo_look_op[p].replay),
+          .look_wait_idx (wo_look_op[p].wait_idx[bk_clog2(CFG.wait_depth)-1:0]),
+          .look_conflict (look_conflict[B]),
+          .look_failed   (look_failed[B]),
+          .look_ways     (look_ways[B]),
+          .look_exempt   (look_exempt[B]),
+          .look_way_turn (look_way_turn[B]),
+          .early_line    (wo_t1_op[p].line),
+          .early_mask    (early_mask[p]),
+          .early_replay  (early_replay[p]),
+          .early_wait_idx(early_wait_idx[p]),
+          .early_order   (early_order[B]),
+          .early_failed  (early_failed[B]),
+          .early_ways    (early_ways[B]),
+          .early_exempt  (early_exempt[B]),
+          .early_way_turn(early_way_turn[B])
       );
 
       assign mshr_wake_req[B] = mshr_waiting[B] && avail[p];
@@ -235,23 +282,92 @@ module bk_mshr_replay
     // A way park in T3 reaches the buffers only at the end of the cycle, so the op in T2 is matched against
     // it here.
     assign park_ways_now[p] = park_valid[p] && park[p].park && (park[p].op.kind == BK_KIND_REQ) &&
-        (park[p].reason == BK_WAIT_WAYS) && (park[p].op.line[SET_BITS-1:0] == wo_look_op[p].line[SET_BITS-1:0]);
+        (park[p].reason == BK_WAIT_WAYS) && (park[p].op.line[SET_BITS-1:0] == early_set[p]);
+
+    // The answers come from registers, but for the replay that the T3 park ends in this cycle. Its entry
+    // no longer counts, so each answer is formed with every entry left out in turn and picked by the park.
+    logic [CFG.wait_depth-1:0] order_entries;
+    logic order_any;
+    logic [CFG.wait_depth-1:0] order_others;
+    logic [BUFFERS_PIPE-1:0] way_entries;
+    logic way_any;
+    logic [BUFFERS_PIPE-1:0] way_others;
+    logic [BK_PORTS-1:0] exempt;
+    logic [BK_PORTS-1:0] way_turn;
+    logic park_removes;
+    logic [PARK_SLOT_W-1:0] park_slot;
+    logic order_removed;
 
     always_comb begin
-      wo_conflict[p] = 1'b0;
+      order_entries = '0;
+      way_entries = '0;
       wo_failed[p] = '0;
-      wo_ways[p] = 1'b0;
-      wo_entries[p] = 1'b0;
+      for (int q = 0; q < BK_PORTS; q++) begin
+        way_entries[(q<<WAIT_INDEX_W)+:CFG.wait_depth] = early_ways[p*BK_PORTS+q];
+        exempt[q] = early_exempt[p*BK_PORTS+q];
+        way_turn[q] = early_way_turn[p*BK_PORTS+q];
+        if (early_port[p] == 2'(q)) begin
+          order_entries = early_order[p*BK_PORTS+q];
+          if (early_valid[p]) wo_failed[p] = early_failed[p*BK_PORTS+q];
+        end
+      end
+      order_any = |order_entries;
+      for (int i = 0; i < CFG.wait_depth; i++) begin
+        order_others[i] = |(order_entries & ~(CFG.wait_depth'(1) << i));
+      end
+      way_any = |way_entries;
+      for (int k = 0; k < BUFFERS_PIPE; k++) way_others[k] = |(way_entries & ~(BUFFERS_PIPE'(1) << k));
+    end
+
+    assign park_removes = park_valid[p] && park[p].done && park[p].op.replay && (park[p].op.kind == BK_KIND_REQ);
+    assign park_slot = {park[p].op.port, park[p].op.wait_idx[WAIT_INDEX_W-1:0]};
+    assign order_removed = park_removes && (park[p].op.port == early_port[p]);
+
+    assign wo_entries[p] = early_valid[p] && entry_waiters_q && !exempt[early_port[p]];
+    assign wo_conflict[p] = early_valid[p] &&
+        (order_removed ? order_others[park[p].op.wait_idx[WAIT_INDEX_W-1:0]] : order_any);
+    assign wo_ways[p] = early_valid[p] && !way_turn[early_port[p]] &&
+        ((park_removes ? way_others[park_slot] : way_any) || park_ways_now[p]);
+
+`ifndef SYNTHESIS
+    // the same answers looked up directly with the op in T2
+    logic direct_park_ways;
+    logic direct_conflict;
+    logic [BK_SECTORS-1:0] direct_failed;
+    logic direct_ways;
+    logic direct_entries;
+
+    always_comb begin
+      direct_park_ways = park_valid[p] && park[p].park && (park[p].op.kind == BK_KIND_REQ) &&
+          (park[p].reason == BK_WAIT_WAYS) &&
+          (park[p].op.line[SET_BITS-1:0] == wo_look_op[p].line[SET_BITS-1:0]);
+      direct_conflict = 1'b0;
+      direct_failed = '0;
+      direct_ways = 1'b0;
+      direct_entries = 1'b0;
       for (int q = 0; q < BK_PORTS; q++) begin
         if (wo_look_op[p].port == 2'(q)) begin
-          wo_entries[p] = wo_look_valid[p] && entry_waiters_q && !look_exempt[p*BK_PORTS+q];
-          wo_conflict[p] = wo_look_valid[p] && look_conflict[p*BK_PORTS+q];
-          if (wo_look_valid[p]) wo_failed[p] = look_failed[p*BK_PORTS+q];
-          wo_ways[p] = wo_look_valid[p] && ((|look_ways[p*BK_PORTS+:BK_PORTS]) || park_ways_now[p]) &&
+          direct_entries  = wo_look_valid[p] && entry_waiters_q && !look_exempt[p*BK_PORTS+q];
+          direct_conflict = wo_look_valid[p] && look_conflict[p*BK_PORTS+q];
+          if (wo_look_valid[p]) direct_failed = look_failed[p*BK_PORTS+q];
+          direct_ways = wo_look_valid[p] && ((|look_ways[p*BK_PORTS+:BK_PORTS]) || direct_park_ways) &&
               !look_way_turn[p*BK_PORTS+q];
         end
       end
     end
+
+    a_early_op :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wo_look_valid[p] == early_valid[p] && (!wo_look_valid[p] ||
+        (wo_look_op[p].port == early_port[p] && wo_look_op[p].replay == early_replay[p] &&
+        (wo_look_op[p].mask & ~wo_look_op[p].served) == early_mask[p] &&
+        wo_look_op[p].wait_idx[WAIT_INDEX_W-1:0] == early_wait_idx[p] &&
+        wo_look_op[p].line[SET_BITS-1:0] == early_set[p])));
+    a_early_answer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wo_conflict[p] == direct_conflict && wo_failed[p] == direct_failed && wo_ways[p] == direct_ways &&
+        wo_entries[p] == direct_entries);
+`endif
 
     // A line release of the set, or else a way that a woken waiter passed on, wakes the oldest way waiter
     // of one buffer, taking the ports in turn. Passes wait in a set mask behind releases.

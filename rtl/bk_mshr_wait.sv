@@ -49,7 +49,20 @@ module bk_mshr_wait
     output logic [              BK_SECTORS-1:0] look_failed,
     output logic                                look_ways,
     output logic                                look_exempt,
-    output logic                                look_way_turn
+    output logic                                look_way_turn,
+
+    // The same lookup matched a cycle ahead: the line of the op in T1, and its other fields registered for
+    // T2. The entries that order the op and the way waiters of its set leave out the removal of this cycle,
+    // which the replay unit takes from the park.
+    input  logic [               BK_LINE_W-1:0] early_line,
+    input  logic [              BK_SECTORS-1:0] early_mask,
+    input  logic                                early_replay,
+    input  logic [bk_clog2(CFG.wait_depth)-1:0] early_wait_idx,
+    output logic [          CFG.wait_depth-1:0] early_order,
+    output logic [              BK_SECTORS-1:0] early_failed,
+    output logic [          CFG.wait_depth-1:0] early_ways,
+    output logic                                early_exempt,
+    output logic                                early_way_turn
 );
 
   localparam int unsigned DEPTH = CFG.wait_depth;
@@ -464,6 +477,45 @@ module bk_mshr_wait
         look_conflict = 1'b1;
       end
     end
+  end
+
+  // Lines of the entries as they stand after this cycle's insert, against the op in T1. Served sectors,
+  // reasons, order and removals are taken in T2 from the state as it stands then.
+  logic park_line_match;
+  logic park_set_match;
+  logic [DEPTH-1:0] line_match_q;
+  logic [DEPTH-1:0] set_match_q;
+
+  assign park_line_match = park.op.line == early_line;
+  assign park_set_match  = park.op.line[SET_BITS-1:0] == early_line[SET_BITS-1:0];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (insert && insert_room && insert_index == index_t'(i)) begin
+        line_match_q[i] <= park_line_match;
+        set_match_q[i]  <= park_set_match;
+      end else begin
+        line_match_q[i] <= op_q[i].line == early_line;
+        set_match_q[i]  <= op_q[i].line[SET_BITS-1:0] == early_line[SET_BITS-1:0];
+      end
+    end
+  end
+
+  // lookup in T2 from the registered match
+  index_t early_index;
+
+  assign early_index = early_wait_idx;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      early_order[i] = valid_q[i] && line_match_q[i] && ((open_mask[i] & early_mask) != '0) &&
+          (!early_replay || older_q[i][early_index]);
+      early_ways[i] = valid_q[i] && (reason_q[i] == BK_WAIT_WAYS) && set_match_q[i];
+    end
+    early_exempt = early_replay && ((reason_q[early_index] == BK_WAIT_WAYS) || (reason_q[early_index] == BK_WAIT_MSHR));
+    early_way_turn = early_replay && (reason_q[early_index] == BK_WAIT_WAYS);
+    early_failed = '0;
+    if (early_replay) early_failed = (failed_q[early_index] | error_hit[early_index]) & early_mask;
   end
 
 `ifndef SYNTHESIS

@@ -24,8 +24,8 @@ module replay_order_formal
     input logic                                      hold_wait,
     input logic        [BK_PIPES-1:0]                avail,
     input logic        [                1:0]         entries_next,
-    input logic        [BK_PIPES-1:0]                wo_look_valid,
-    input bk_pipe_op_t [BK_PIPES-1:0]                wo_look_op,
+    input logic        [BK_PIPES-1:0]                wo_t1_valid,
+    input bk_pipe_op_t [BK_PIPES-1:0]                wo_t1_op,
     input logic        [BK_PIPES-1:0][BK_PORTS-1:0]  rep_grant
 );
 
@@ -51,6 +51,20 @@ module replay_order_formal
     if (first) assume (!rst_n);
   end
 
+  // the op in T1 reaches T2 unchanged a cycle later, and is looked up there if it is a request
+  logic [BK_PIPES-1:0] wo_look_valid;
+  bk_pipe_op_t [BK_PIPES-1:0] wo_look_op;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wo_look_valid <= '0;
+    end else begin
+      for (int p = 0; p < BK_PIPES; p++) wo_look_valid[p] <= wo_t1_valid[p] && (wo_t1_op[p].kind == BK_KIND_REQ);
+    end
+  end
+
+  always_ff @(posedge clk) wo_look_op <= wo_t1_op;
+
   // unpacked views
   logic [BK_LINE_W-1:0] entry_line_u[2];
   logic [BK_WAY_W-1:0] entry_way_u[2];
@@ -59,6 +73,7 @@ module replay_order_formal
   bk_target_t entry_target_u[2][BK_SECTORS];
   bk_park_t park_u[BK_PIPES];
   bk_install_t install_u[BK_PIPES];
+  bk_pipe_op_t wo_t1_op_u[BK_PIPES];
   bk_pipe_op_t wo_look_op_u[BK_PIPES];
   logic [BK_PORTS-1:0] rep_grant_u[BK_PIPES];
 
@@ -73,6 +88,7 @@ module replay_order_formal
     for (int p = 0; p < BK_PIPES; p++) begin
       park_u[p] = park[p];
       install_u[p] = install[p];
+      wo_t1_op_u[p] = wo_t1_op[p];
       wo_look_op_u[p] = wo_look_op[p];
       rep_grant_u[p] = rep_grant[p];
     end
@@ -120,6 +136,8 @@ module replay_order_formal
       .entries_next       (entries_next),
       .mshr_avail_new     (mshr_avail_new),
       .mshr_avail_replay  (mshr_avail_replay),
+      .wo_t1_valid        (wo_t1_valid),
+      .wo_t1_op           (wo_t1_op_u),
       .wo_look_valid      (wo_look_valid),
       .wo_look_op         (wo_look_op_u),
       .wo_conflict        (wo_conflict),

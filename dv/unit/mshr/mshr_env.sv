@@ -33,6 +33,8 @@ module mshr_env
   bk_park_t                           park              [BK_PIPES];
   logic          [      BK_PIPES-1:0] mshr_avail_new;
   logic          [      BK_PIPES-1:0] mshr_avail_replay;
+  logic          [      BK_PIPES-1:0] wo_t1_valid;
+  bk_pipe_op_t                        wo_t1_op          [BK_PIPES];
   logic          [      BK_PIPES-1:0] wo_look_valid;
   bk_pipe_op_t                        wo_look_op        [BK_PIPES];
   logic          [      BK_PIPES-1:0] wo_conflict;
@@ -89,6 +91,8 @@ module mshr_env
       .park             (park),
       .mshr_avail_new   (mshr_avail_new),
       .mshr_avail_replay(mshr_avail_replay),
+      .wo_t1_valid      (wo_t1_valid),
+      .wo_t1_op         (wo_t1_op),
       .wo_look_valid    (wo_look_valid),
       .wo_look_op       (wo_look_op),
       .wo_conflict      (wo_conflict),
@@ -1432,9 +1436,11 @@ module mshr_env
     fill_book_ready = fill_book_valid && chance(70);
     fill_ret_ok = fill_book_valid && fill_book_ready && fill_book.need_ret && credit[fill_book.target.port];
 
-    // T2 decisions see the bench's buffers without this cycle's parks, as the wait buffers do
+    // T2 decisions see the bench's buffers without this cycle's parks, as the wait buffers do; every
+    // request in T2 is looked up, as the tag pipe does
     for (int p = 0; p < BK_PIPES; p++) begin
-      wo_look_valid[p] = 1'b0;
+      wo_look_valid[p] = t2[p].valid && (t2[p].op.kind == BK_KIND_REQ);
+      wo_look_op[p] = t2[p].op;
       n3_miss_valid[p] = 1'b0;
       n3_park_valid[p] = 1'b0;
       n3_rid[p] = -1;
@@ -1513,6 +1519,9 @@ module mshr_env
       if (t1[p].valid && t1[p].filling) count_filling++;
       t2[p] = t1[p];
       arbitrate(p);
+      // the op picked last cycle is in T1 now, and is looked up in the wait buffers a cycle ahead of its T2
+      wo_t1_valid[p] = t2[p].valid;
+      wo_t1_op[p] = t2[p].op;
     end
     #1;
 
@@ -1589,6 +1598,7 @@ module mshr_env
     rst_n = 1'b0;
     miss_valid = '0;
     park_valid = '0;
+    wo_t1_valid = '0;
     wo_look_valid = '0;
     own_ready = 1'b0;
     ack_ready = 1'b0;
@@ -1615,6 +1625,7 @@ module mshr_env
     for (int p = 0; p < BK_PIPES; p++) begin
       miss[p] = '0;
       park[p] = '0;
+      wo_t1_op[p] = '0;
       wo_look_op[p] = '0;
       rep_grant[p] = '0;
       t1[p] = '{valid: 1'b0, rid: -1, primary: 1'b0, key: -1, sector: 0, op: '0, filling: 1'b0};
