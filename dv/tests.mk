@@ -286,6 +286,34 @@ edge_flip_small_ARGS := +test=edge_flip
 edge_flip_small_SEED := 420
 edge_flip_small_LIST := dv/tb/tb_small.f
 
+# two events swept against each other cycle by cycle: requests of one port around the fill of
+# their sector, with and without the port's responses held, a new miss around the first MSHR entry
+# to retire while the file is full, device-bias misses around a held read address channel, fills
+# under full-line streaming, and bias flips around misses of their page
+TOP_TESTS += order_fill_sweep
+order_fill_sweep_ARGS := +test=order_fill_sweep
+order_fill_sweep_SEED := 611
+
+TOP_TESTS += order_hold_sweep
+order_hold_sweep_ARGS := +test=order_hold_sweep
+order_hold_sweep_SEED := 612
+
+TOP_TESTS += order_mshr_sweep
+order_mshr_sweep_ARGS := +test=order_mshr_sweep
+order_mshr_sweep_SEED := 613
+
+TOP_TESTS += order_ar_sweep
+order_ar_sweep_ARGS := +test=order_ar_sweep
+order_ar_sweep_SEED := 614
+
+TOP_TESTS += order_stream_sweep
+order_stream_sweep_ARGS := +test=order_stream_sweep
+order_stream_sweep_SEED := 615
+
+TOP_TESTS += order_flip_sweep
+order_flip_sweep_ARGS := +test=order_flip_sweep
+order_flip_sweep_SEED := 616
+
 # long random mixes
 TOP_TESTS += rand_long
 rand_long_ARGS := +test=rand_long +cycles=60000

@@ -940,6 +940,7 @@ module bk_tb_tests
   `include "bk_tb_tests_bound.svh"
   `include "bk_tb_tests_evict.svh"
   `include "bk_tb_tests_edge.svh"
+  `include "bk_tb_tests_order.svh"
 `ifdef BK_TB_HOME
   `include "bk_home_tb_system.svh"
 `endif
@@ -1273,6 +1274,30 @@ module bk_tb_tests
     static task edge_flip();
       test_edge_flip();
     endtask
+
+    static task order_fill_sweep();
+      test_order_fill_sweep(0, -8, 24);
+    endtask
+
+    static task order_hold_sweep();
+      test_order_fill_sweep(1, -8, 24);
+    endtask
+
+    static task order_mshr_sweep();
+      test_order_mshr_sweep(-2, 12);
+    endtask
+
+    static task order_ar_sweep();
+      test_order_ar_sweep(-2, 24);
+    endtask
+
+    static task order_stream_sweep();
+      test_order_stream_sweep(24);
+    endtask
+
+    static task order_flip_sweep();
+      test_order_flip_sweep(-4, 56);
+    endtask
   endclass
 
   // test selection
@@ -1392,6 +1417,12 @@ module bk_tb_tests
       "edge_snoop": test_list::edge_snoop();
       "edge_stream_snoop": test_list::edge_stream_snoop();
       "edge_flip": test_list::edge_flip();
+      "order_fill_sweep": test_list::order_fill_sweep();
+      "order_hold_sweep": test_list::order_hold_sweep();
+      "order_mshr_sweep": test_list::order_mshr_sweep();
+      "order_ar_sweep": test_list::order_ar_sweep();
+      "order_stream_sweep": test_list::order_stream_sweep();
+      "order_flip_sweep": test_list::order_flip_sweep();
 `ifdef BK_TB_HOME
       "home_system": test_home_system();
 `endif
