@@ -3,15 +3,20 @@
   localparam int ORDER_GRANT = 0;
   localparam int ORDER_R = 1;
   localparam int ORDER_AR = 2;
+  localparam int ORDER_GRANT_VALID = 3;
   localparam int ORDER_FILL_LINE = BASE_LINE + 32'h1_0000;
   localparam int ORDER_MSHR_LINE = BASE_LINE + 32'h2_0000;
   localparam int ORDER_STREAM_LINE = BASE_LINE + 32'h3_0000;
   localparam int ORDER_DEV_PAGE = 64;
   localparam int ORDER_FLIP_PAGE = 200;
   localparam int ORDER_LEAD_LIMIT = 40;
+  // offsets from the first grant from which the MSHR sweep waits for that grant before it aims
+  localparam int ORDER_NEAR = 3;
 
   // events of instance 0 that the sweeps are timed against
   longint order_grant_at[$];
+  longint order_grant_valid_at[$];
+  bit order_rsp_shown;
   longint order_r_at[$];
   longint order_ar_at[$];
   longint order_accept_at[BK_PORTS][$];
@@ -30,16 +35,22 @@
   always @(posedge clk) begin
     if (!rst_n) begin
       order_rsp_open = 0;
-      order_r_open   = 0;
-      order_ar_was   = 0;
+      order_rsp_shown = 0;
+      order_r_open = 0;
+      order_ar_was = 0;
       for (int port = 0; port < BK_PORTS; port++) begin
         order_flits_left[port] = 0;
         order_presented[port]  = 0;
       end
     end else begin
+      if (tb_top.host_rsp_valid[0] && !order_rsp_open && !order_rsp_shown) begin
+        if (tb_top.host_rsp[0].op == BK_HRSP_GRANT) order_grant_valid_at.push_back(cycle);
+        order_rsp_shown = 1;
+      end
       if (tb_top.host_rsp_valid[0] && tb_top.host_rsp_ready[0]) begin
         if (!order_rsp_open && tb_top.host_rsp[0].op == BK_HRSP_GRANT) order_grant_at.push_back(cycle);
-        order_rsp_open = !tb_top.host_rsp[0].last;
+        order_rsp_open  = !tb_top.host_rsp[0].last;
+        order_rsp_shown = 0;
       end
       if (tb_top.g_inst[0].axi_r_valid && tb_top.g_inst[0].axi_r_ready) begin
         if (!order_r_open) order_r_at.push_back(cycle);
@@ -79,6 +90,9 @@
       ORDER_GRANT:
       for (int i = order_grant_at.size() - 1; i >= 0 && order_grant_at[i] >= from; i--) found = order_grant_at[i];
       ORDER_R: for (int i = order_r_at.size() - 1; i >= 0 && order_r_at[i] >= from; i--) found = order_r_at[i];
+      ORDER_GRANT_VALID:
+      for (int i = order_grant_valid_at.size() - 1; i >= 0 && order_grant_valid_at[i] >= from; i--)
+      found = order_grant_valid_at[i];
       default: for (int i = order_ar_at.size() - 1; i >= 0 && order_ar_at[i] >= from; i--) found = order_ar_at[i];
     endcase
     return found;
@@ -96,6 +110,7 @@
   endtask
 
   // cycle of the host request of this agent for the line, sent at or after a trace position
+  // a negative line stands for any line
   task automatic order_host_request(input int line, input int from, output longint at);
     longint start;
     int index;
@@ -106,7 +121,7 @@
     at = -1;
     while (at < 0 && cycle - start <= wd_bound) begin
       for (; index < host_req_trace.size() && at < 0; index++)
-      if (host_req_trace[index].agent == 0 && host_req_trace[index].line == wanted &&
+      if (host_req_trace[index].agent == 0 && (line < 0 || host_req_trace[index].line == wanted) &&
           host_req_trace[index].op inside {BK_HREQ_RD_SHARED, BK_HREQ_RD_OWN, BK_HREQ_UPGRADE})
         at = host_req_trace[index].cycle;
       if (at < 0) @(posedge clk);
@@ -298,7 +313,7 @@
 
   // the MSHR file full while all four ports replay, and an entry freeing at each cycle around a new miss
 
-  task automatic order_mshr_round(input int round, input int target, inout int lead[BK_PORTS]);
+  task automatic order_mshr_round(input int round, input int target, inout int lead[BK_PORTS], inout int near_lead);
     int pushed_before;
     int accepted_before;
     int base;
@@ -325,11 +340,18 @@
         order_push(i % BK_PORTS, request(BK_OP_READ, base + i, 64 * ((i / BK_PORTS) % 4), 64));
       end
     end
-    order_host_request(base, trace_from, host_at);
+    // the first request of the round is the first to be granted
+    order_host_request(-1, trace_from, host_at);
 
     // a new miss, and a store then a read of its sector, presented at the target offset from the first
-    // grant, since the port's ready decides when it is taken
-    order_wait_until(host_at + longint'(host_rt) + longint'(target - lead[key]));
+    // cycle of the first grant's valid (the port's ready decides when it is taken); a late target waits
+    // for that grant before it aims
+    if (target >= ORDER_NEAR) begin
+      order_await(ORDER_GRANT_VALID, host_at, grant_at);
+      order_wait_until(grant_at + longint'(target - near_lead));
+    end else begin
+      order_wait_until(host_at + longint'(host_rt) + longint'(target - lead[key]));
+    end
     accept_index  = order_accept_at[key].size();
     present_index = order_present_at[key].size();
     if (order_pushed[key] - pushed_before == accept_index - accepted_before) begin
@@ -338,9 +360,10 @@
       order_push(key, request(BK_OP_READ, base + misses + 1, 64 * (round % 4), 64));
       order_presented_at(key, present_index, miss_at);
       order_accepted(key, accept_index, accepted_at);
-      order_await(ORDER_GRANT, host_at, grant_at);
+      order_await(ORDER_GRANT_VALID, host_at, grant_at);
       order_note(miss_at - grant_at);
-      lead[key] = order_steer(lead[key], miss_at - grant_at, target);
+      if (target >= ORDER_NEAR) near_lead = order_steer(near_lead, miss_at - grant_at, target);
+      else lead[key] = order_steer(lead[key], miss_at - grant_at, target);
       if (tb_trace)
         $display(
             "[%0d] sweep round %0d: new miss presented %0d and accepted %0d cycles from the grant",
@@ -357,23 +380,25 @@
     wait_idle(wd_bound);
   endtask
 
-  // each port steers its own aim, because the ports park different numbers of misses
+  // each port steers its own early aim, because the ports park different numbers of misses
   task automatic test_order_mshr_sweep(input int first, input int last);
-    int lead  [BK_PORTS];
+    int lead[BK_PORTS];
+    int near_lead;
     int round;
     host_rt = 240;
+    near_lead = 1;
     latency_rt = host_rt;
     order_reach.delete();
     for (int port = 0; port < BK_PORTS; port++) lead[port] = 0;
     round = 0;
     for (int target = first; target <= last; target++) begin
-      order_mshr_round(round, target, lead);
+      order_mshr_round(round, target, lead, near_lead);
       round++;
     end
     for (int pass = 0; pass < 3; pass++)
       for (int target = first; target <= last; target++) begin
         if (!order_missing(target)) continue;
-        order_mshr_round(round, target, lead);
+        order_mshr_round(round, target, lead, near_lead);
         round++;
       end
     order_check_reach("order_mshr_sweep", first, last);
@@ -381,10 +406,15 @@
 
   // device-bias misses with the read address channel held and released at each offset
 
+  // the memory model drives its ready with a nonblocking assignment, which Verilator cannot force
   task automatic order_ar_hold(input bit low);
     @(negedge clk);
+`ifdef VERILATOR
+    if (low) tb_error("order_ar_sweep: the read address ready cannot be held under Verilator");
+`else
     if (low) force tb_top.g_inst[0].u_mem.ar_ready = 1'b0;
     else release tb_top.g_inst[0].u_mem.ar_ready;
+`endif
   endtask
 
   task automatic order_dev_pages(input int first, input int count);
@@ -433,7 +463,7 @@
       order_push(port, request(order_add(line), line, 64 * (round % 4), 64));
       order_push(port, request(BK_OP_READ, line, 0, 256));
     end
-    order_wait_until(start + longint'(target + lead));
+    order_wait_until(start + longint'(target - lead));
     order_ar_hold(0);
     release_at = cycle;
     order_await(ORDER_AR, start, valid_at);
@@ -461,7 +491,7 @@
     int round;
     order_dev_pages(ORDER_DEV_PAGE, 16);
     order_reach.delete();
-    lead  = 4;
+    lead  = -6;
     round = 0;
     for (int target = first; target <= last; target++) begin
       order_ar_round(round, target, lead);
