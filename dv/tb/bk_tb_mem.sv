@@ -45,6 +45,8 @@ module bk_tb_mem
   mem_trace_t b_record;
   longint reads_done;
   longint writes_done;
+  // set by a test to hold the read address channel
+  bit ar_hold = 1'b0;
 
   function automatic logic [3:0] sectors_of(input bk_axi_ax_t ax);
     logic [3:0] mask;
@@ -350,7 +352,7 @@ module bk_tb_mem
           b_valid <= 1'b0;
         end
       end
-      ar_ready <= 1'b1;
+      ar_ready <= !ar_hold;
       aw_ready <= 1'b1;
       w_ready  <= 1'b1;
     end

@@ -406,15 +406,9 @@
 
   // device-bias misses with the read address channel held and released at each offset
 
-  // the memory model drives its ready with a nonblocking assignment, which Verilator cannot force
   task automatic order_ar_hold(input bit low);
     @(negedge clk);
-`ifdef VERILATOR
-    if (low) tb_error("order_ar_sweep: the read address ready cannot be held under Verilator");
-`else
-    if (low) force tb_top.g_inst[0].u_mem.ar_ready = 1'b0;
-    else release tb_top.g_inst[0].u_mem.ar_ready;
-`endif
+    tb_top.g_inst[0].u_mem.ar_hold = low;
   endtask
 
   task automatic order_dev_pages(input int first, input int count);
