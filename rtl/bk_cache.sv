@@ -94,6 +94,7 @@ module bk_cache
   logic             [BK_LINE_W-1:0] bias_t1_line       [BK_PIPES];
   logic             [BK_PIPES-1:0]  bias_device;
   logic             [BK_LINE_W-1:0] vb_look_line       [BK_PIPES];
+  logic             [BK_LINE_W-1:0] vb_look_t1_line    [BK_PIPES];
   bk_vb_look_t                      vb_look            [BK_PIPES];
   logic             [BK_PIPES-1:0]  wo_t1_valid;
   bk_pipe_op_t                      wo_t1_op           [BK_PIPES];
@@ -299,6 +300,7 @@ module bk_cache
         .hold_valid        (maint_hold_valid[pipe]),
         .hold_set          (maint_hold_set[pipe]),
         .vb_look_line      (vb_look_line[pipe]),
+        .vb_look_t1_line   (vb_look_t1_line[pipe]),
         .vb_look           (vb_look[pipe]),
         .wo_t1_valid       (wo_t1_valid[pipe]),
         .wo_t1_op          (wo_t1_op[pipe]),
@@ -490,6 +492,7 @@ module bk_cache
       .vb_avail          (vb_avail),
       .vb_spare          (vb_spare),
       .vb_alloc_idx      (vb_alloc_idx),
+      .vb_look_t1_line   (vb_look_t1_line),
       .vb_look_line      (vb_look_line),
       .vb_look           (vb_look),
       .victim_take_valid (victim_take_valid),

@@ -12,6 +12,7 @@ module bk_evict
     output logic             [   BK_PIPES-1:0] vb_avail,
     output logic                               vb_spare,
     output logic             [BK_VICTIM_W-1:0] vb_alloc_idx      [BK_PIPES],
+    input  logic             [  BK_LINE_W-1:0] vb_look_t1_line   [BK_PIPES],
     input  logic             [  BK_LINE_W-1:0] vb_look_line      [BK_PIPES],
     output bk_vb_look_t                        vb_look           [BK_PIPES],
     input  logic             [   BK_PIPES-1:0] victim_take_valid,
@@ -77,6 +78,7 @@ module bk_evict
   logic [       VICTIMS-1:0] vb_busy;
   logic [  VICTIM_IDX_W-1:0] cap_tag         [BK_SECTORS];
   logic                      victim_busy;
+  logic                      page_formed;
   logic [       VICTIMS-1:0] busy_seen;
 
   // snoop jobs
@@ -141,6 +143,7 @@ module bk_evict
       .victim_alloc      (victim_alloc),
       .vb_avail          (vb_avail),
       .vb_alloc_idx      (vb_alloc_idx),
+      .vb_look_t1_line   (vb_look_t1_line),
       .vb_look_line      (vb_look_line),
       .vb_look           (vb_look),
       .tracked           (tracked),
@@ -343,9 +346,8 @@ module bk_evict
       .wback         (wback),
       .mwb_done_valid(mwb_done_valid),
       .mwb_done      (mwb_done),
-      .look_line     (vb_look_line),
+      .look_t1_line  (vb_look_t1_line),
       .tracked       (tracked),
-      .flip_active   (flip_active),
       .flip_page     (flip_page),
       .page_busy     (tracker_busy),
       .freed         (tracker_freed),
@@ -354,8 +356,14 @@ module bk_evict
       .err           (err)
   );
 
-  // flip drain
-  assign flip_page_busy = flip_active && (victim_busy || tracker_busy);
+  // flip drain. The flags of the buffer and the trackers are registered, so a flip reads as busy
+  // in its first cycle, before a flag formed for its page exists.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) page_formed <= 1'b0;
+    else page_formed <= flip_active;
+  end
+
+  assign flip_page_busy = flip_active && (victim_busy || tracker_busy || !page_formed);
   assign busy_entries   = {tracker_entries, vb_busy};
 
   // the victim buffer is shared, so a victim entry coming free wakes the waiters of both pipes.
@@ -399,6 +407,14 @@ module bk_evict
   assert property (@(posedge clk) disable iff (!rst_n) wbf_hold |-> wbf_valid && wbf == wbf_prev);
   a_mwb_stable :
   assert property (@(posedge clk) disable iff (!rst_n) mwb_hold |-> mwb_valid && mwb == mwb_prev);
+
+  // the flip sequencer holds its page from the cycle it starts to the cycle it ends
+  logic [BK_PAGE_LINE_W-1:0] flip_page_seen;
+
+  always_ff @(posedge clk) flip_page_seen <= flip_page;
+
+  a_flip_page_held :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_active && page_formed |-> flip_page == flip_page_seen);
 
   // senders
   a_one_settle :

@@ -38,10 +38,9 @@ module bk_evict_track
     input logic        mwb_done_valid,
     input bk_wb_done_t mwb_done,
 
-    input  logic [ BK_LINE_W-1:0] look_line[BK_PIPES],
-    output logic [BK_SECTORS-1:0] tracked  [BK_PIPES],
+    input  logic [ BK_LINE_W-1:0] look_t1_line[BK_PIPES],
+    output logic [BK_SECTORS-1:0] tracked     [BK_PIPES],
 
-    input  logic                      flip_active,
     input  logic [BK_PAGE_LINE_W-1:0] flip_page,
     output logic                      page_busy,
 
@@ -168,25 +167,47 @@ module bk_evict_track
     end
   end
 
-  // lookups per pipe
+  // lookups per pipe, compared in T1 against the lines the entries will hold in T2. An entry
+  // allocated in the T1 cycle takes the compare of its new line.
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_look
+    logic            alloc_same;
+    logic [HALF-1:0] match_next;
+    logic [HALF-1:0] look_match;
+
+    always_comb begin
+      alloc_same = alloc_line == look_t1_line[p];
+      for (int i = 0; i < HALF; i++) begin
+        match_next[i] = entry_line[p*HALF+i] == look_t1_line[p];
+        if (alloc_valid && alloc_index == TRACKER_IDX_W'(p * HALF + i)) match_next[i] = alloc_same;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) look_match <= '0;
+      else look_match <= match_next;
+    end
+
     always_comb begin
       tracked[p] = '0;
       for (int i = 0; i < HALF; i++) begin
-        if (entry_valid[p*HALF+i] && entry_line[p*HALF+i] == look_line[p]) begin
-          tracked[p] |= entry_mask[p*HALF+i];
-        end
+        if (entry_valid[p*HALF+i] && look_match[i]) tracked[p] |= entry_mask[p*HALF+i];
       end
     end
   end
 
-  // flip drain
+  // flip drain, registered with the allocation of the cycle so that a new entry counts at once
+  logic page_hit;
+
   always_comb begin
-    page_busy = 1'b0;
+    page_hit = alloc_valid && alloc_line[BK_LINE_W-1:4] == flip_page;
     for (int i = 0; i < TRACKERS; i++) begin
-      if (entry_valid[i] && entry_line[i][BK_LINE_W-1:4] == flip_page) page_busy = 1'b1;
+      if (entry_valid[i] && entry_line[i][BK_LINE_W-1:4] == flip_page) page_hit = 1'b1;
     end
-    page_busy = page_busy && flip_active;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) page_busy <= 1'b0;
+    else page_busy <= page_hit;
   end
 
   // release wake-ups
@@ -304,6 +325,38 @@ module bk_evict_track
       err_valid && err.code == BK_ERR_WB_ACK |-> $past(ack_out));
   a_ack_waiting_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ack_waiting) <= ACK_WAIT_MAX);
+
+  // registered lookups and flip flag against direct compares on the lines of the last cycle
+  logic [     BK_LINE_W-1:0] look_line_seen[BK_PIPES];
+  logic [BK_PAGE_LINE_W-1:0] page_seen;
+  logic [    BK_SECTORS-1:0] tracked_direct[BK_PIPES];
+  logic                      page_direct;
+
+  always_ff @(posedge clk) begin
+    look_line_seen <= look_t1_line;
+    page_seen <= flip_page;
+  end
+
+  always_comb begin
+    page_direct = 1'b0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (entry_valid[i] && entry_line[i][BK_LINE_W-1:4] == page_seen) page_direct = 1'b1;
+    end
+    for (int p = 0; p < BK_PIPES; p++) begin
+      tracked_direct[p] = '0;
+      for (int i = 0; i < HALF; i++) begin
+        if (entry_valid[p*HALF+i] && entry_line[p*HALF+i] == look_line_seen[p])
+          tracked_direct[p] |= entry_mask[p*HALF+i];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_check_look
+    a_look_registered :
+    assert property (@(posedge clk) disable iff (!rst_n) tracked[p] == tracked_direct[p]);
+  end
+  a_page_busy_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) page_direct |-> page_busy);
 `endif
 
 endmodule

@@ -12,6 +12,7 @@ module bk_evict_vb
     input  bk_victim_alloc_t                   victim_alloc      [BK_PIPES],
     output logic             [   BK_PIPES-1:0] vb_avail,
     output logic             [BK_VICTIM_W-1:0] vb_alloc_idx      [BK_PIPES],
+    input  logic             [  BK_LINE_W-1:0] vb_look_t1_line   [BK_PIPES],
     input  logic             [  BK_LINE_W-1:0] vb_look_line      [BK_PIPES],
     output bk_vb_look_t                        vb_look           [BK_PIPES],
     input  logic             [ BK_SECTORS-1:0] tracked           [BK_PIPES],
@@ -143,12 +144,33 @@ module bk_evict_vb
 
   // the lookup answers from the state at the start of the cycle. The tag pipe forwards the
   // allocation of its own op in T3.
+  //
+  // The line is compared in T1, a cycle ahead, against the lines the entries will hold in T2, so
+  // an entry allocated in the T1 cycle is compared against its new line. T2 then only combines the
+  // registered match with the entry state.
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_look
-    logic [VICTIMS-1:0] match;
+    logic [BK_PIPES-1:0] alloc_same;
+    logic [ VICTIMS-1:0] match_next;
+    logic [ VICTIMS-1:0] look_match;
+    logic [ VICTIMS-1:0] match;
 
     always_comb begin
-      for (int e = 0; e < VICTIMS; e++) match[e] = vb_listed[e] && vb_line[e] == vb_look_line[p];
+      for (int q = 0; q < BK_PIPES; q++) alloc_same[q] = victim_alloc[q].line == vb_look_t1_line[p];
+      for (int e = 0; e < VICTIMS; e++) begin
+        match_next[e] = vb_line[e] == vb_look_t1_line[p];
+        for (int q = 0; q < BK_PIPES; q++) begin
+          if (victim_alloc_valid[q] && last_offer_index[q] == VICTIM_IDX_W'(e))
+            match_next[e] = alloc_same[q];
+        end
+      end
     end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) look_match <= '0;
+      else look_match <= match_next;
+    end
+
+    assign match = vb_listed & look_match;
 
     always_comb begin
       vb_look[p] = '0;
@@ -477,12 +499,23 @@ module bk_evict_vb
     assign vb_alloc_idx[p] = BK_VICTIM_W'(offer_index[p]);
   end
 
-  // flip drain
+  // flip drain, registered with the allocations of the cycle so that a new entry counts at once
+  logic page_hit;
+
   always_comb begin
-    page_busy = 1'b0;
+    page_hit = 1'b0;
     for (int e = 0; e < VICTIMS; e++) begin
-      if (vb_valid[e] && vb_line[e][BK_LINE_W-1:4] == flip_page) page_busy = 1'b1;
+      if (vb_valid[e] && vb_line[e][BK_LINE_W-1:4] == flip_page) page_hit = 1'b1;
     end
+    for (int p = 0; p < BK_PIPES; p++) begin
+      if (victim_alloc_valid[p] && victim_alloc[p].line[BK_LINE_W-1:4] == flip_page)
+        page_hit = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) page_busy <= 1'b0;
+    else page_busy <= page_hit;
   end
 
 `ifndef SYNTHESIS
@@ -506,6 +539,9 @@ module bk_evict_vb
     logic                         cap_hold;
     bk_pipe_op_t                  cap_prev;
     logic        [BK_SECTORS-1:0] take_found;
+    logic        [ BK_LINE_W-1:0] t1_line_seen;
+    logic        [   VICTIMS-1:0] look_direct;
+    bk_vb_look_t                  look_expect;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) cap_hold <= 1'b0;
@@ -543,7 +579,49 @@ module bk_evict_vb
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
         g_look[p].match & vb_report
     ) && (g_look[p].match == '0 || (g_look[p].match & vb_report) != '0));
+
+    // the registered lookup against a compare of the T2 line with the entries as they stand
+    always_ff @(posedge clk) t1_line_seen <= vb_look_t1_line[p];
+
+    always_comb begin
+      look_expect = '0;
+      for (int e = 0; e < VICTIMS; e++) begin
+        look_direct[e] = vb_listed[e] && vb_line[e] == vb_look_line[p];
+        if (look_direct[e]) begin
+          look_expect.held |= vb_held[e];
+          look_expect.captured |= vb_held[e] & vb_captured[e];
+        end
+        if (look_direct[e] && vb_report[e]) begin
+          look_expect.victim |= BK_VICTIM_W'(e);
+          look_expect.set |= vb_set[e];
+          look_expect.way |= vb_way[e];
+        end
+      end
+      look_expect.tracked = tracked[p];
+    end
+
+    a_look_line_moved :
+    assert property (@(posedge clk) disable iff (!rst_n) vb_look_line[p] == t1_line_seen);
+    a_look_registered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_look[p].match == look_direct && vb_look[p] == look_expect);
   end
+
+  // the registered flip flag covers every entry of the page it was formed for
+  logic [BK_PAGE_LINE_W-1:0] page_seen;
+  logic                      page_direct;
+
+  always_ff @(posedge clk) page_seen <= flip_page;
+
+  always_comb begin
+    page_direct = 1'b0;
+    for (int e = 0; e < VICTIMS; e++) begin
+      if (vb_valid[e] && vb_line[e][BK_LINE_W-1:4] == page_seen) page_direct = 1'b1;
+    end
+  end
+
+  a_page_busy_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) page_direct |-> page_busy);
 
   // entry bookkeeping, also proved on the unit
   logic [BK_SECTORS-1:0] cap_owed      [VICTIMS];

@@ -35,6 +35,7 @@ module bk_tag_pipe
 
     // lookups at T2
     output logic        [BK_LINE_W-1:0] vb_look_line,
+    output logic        [BK_LINE_W-1:0] vb_look_t1_line,
     input  bk_vb_look_t                 vb_look,
     output logic                        wo_look_valid,
     output bk_pipe_op_t                 wo_look_op,
@@ -358,6 +359,7 @@ module bk_tag_pipe
   logic flip_match;
 
   assign vb_look_line = t2_op.line;
+  assign vb_look_t1_line = t1_op.line;
   assign wo_look_valid = t2_valid && (t2_op.kind == BK_KIND_REQ);
   assign wo_look_op = t2_op;
 

@@ -26,7 +26,6 @@ module evict_track_formal
     input logic                                  mwb_done_valid,
     input bk_wb_done_t                           mwb_done,
     input logic        [     BK_LINE_W-1:0]      look_line,
-    input logic                                  flip_active,
     input logic        [BK_PAGE_LINE_W-1:0]      flip_page
 );
 
@@ -96,9 +95,8 @@ module evict_track_formal
       .wback         (wback),
       .mwb_done_valid(mwb_done_valid),
       .mwb_done      (mwb_done),
-      .look_line     (look_list),
+      .look_t1_line  (look_list),
       .tracked       (tracked),
-      .flip_active   (flip_active),
       .flip_page     (flip_page),
       .page_busy     (page_busy),
       .freed         (freed),

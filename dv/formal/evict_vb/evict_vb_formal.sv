@@ -131,6 +131,7 @@ module evict_vb_formal
       .victim_alloc      (victim_alloc),
       .vb_avail          (vb_avail),
       .vb_alloc_idx      (vb_alloc_idx),
+      .vb_look_t1_line   (vb_look_line),
       .vb_look_line      (vb_look_line),
       .vb_look           (vb_look),
       .tracked           (tracked),

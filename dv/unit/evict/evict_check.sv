@@ -32,6 +32,7 @@ module evict_check
   logic             [      BK_PIPES-1:0] vb_avail;
   logic                                  vb_spare;
   logic             [   BK_VICTIM_W-1:0] vb_alloc_idx       [  BK_PIPES];
+  logic             [     BK_LINE_W-1:0] vb_look_t1_line    [  BK_PIPES];
   logic             [     BK_LINE_W-1:0] vb_look_line       [  BK_PIPES];
   bk_vb_look_t                           vb_look            [  BK_PIPES];
   logic             [      BK_PIPES-1:0] victim_take_valid;
@@ -57,6 +58,7 @@ module evict_check
   bk_sector_data_t                       vsnp_data;
   logic                                  vsnp_data_ready;
   logic                                  flip_active;
+  logic                                  flip_was_active;
   logic             [BK_PAGE_LINE_W-1:0] flip_page;
   logic                                  flip_page_busy;
   logic             [      BK_PIPES-1:0] vb_free;
@@ -74,6 +76,7 @@ module evict_check
       .vb_avail          (vb_avail),
       .vb_spare          (vb_spare),
       .vb_alloc_idx      (vb_alloc_idx),
+      .vb_look_t1_line   (vb_look_t1_line),
       .vb_look_line      (vb_look_line),
       .vb_look           (vb_look),
       .victim_take_valid (victim_take_valid),
@@ -129,6 +132,7 @@ module evict_check
   bit                        t_busy      [CFG.trackers];
   bit                        t_acked_ok  [CFG.trackers];
   logic [     BK_LINE_W-1:0] t_line      [CFG.trackers];
+  int                        t_dead_at   [CFG.trackers];
   logic [    BK_SECTORS-1:0] t_mask      [CFG.trackers];
   bit                        t_device    [CFG.trackers];
   bit                        t_complete  [CFG.trackers];
@@ -286,11 +290,14 @@ module evict_check
     return 0;
   endfunction
 
+  // the busy flag is formed a cycle ahead, so it may outlast an entry by one more cycle
   function automatic bit page_may(logic [BK_PAGE_LINE_W-1:0] page);
     for (int e = 0; e < VICTIMS; e++) begin
-      if ((m_alive[e] || cycle - m_dead_at[e] <= 3) && m_line[e][BK_LINE_W-1:4] == page) return 1;
+      if ((m_alive[e] || cycle - m_dead_at[e] <= 4) && m_line[e][BK_LINE_W-1:4] == page) return 1;
     end
-    for (int t = 0; t < CFG.trackers; t++) if (t_busy[t] && t_line[t][BK_LINE_W-1:4] == page) return 1;
+    for (int t = 0; t < CFG.trackers; t++) begin
+      if ((t_busy[t] || cycle - t_dead_at[t] <= 1) && t_line[t][BK_LINE_W-1:4] == page) return 1;
+    end
     return 0;
   endfunction
 
@@ -314,7 +321,10 @@ module evict_check
       m_started[e] = 0;
       m_completed[e] = 0;
     end
-    for (int t = 0; t < CFG.trackers; t++) t_busy[t] = 0;
+    for (int t = 0; t < CFG.trackers; t++) begin
+      t_busy[t] = 0;
+      t_dead_at[t] = -100;
+    end
     for (int i = 0; i < 256; i++) s_left[i] = '0;
     // two pages, each line of a pool shares one of them
     for (int p = 0; p < BK_PIPES; p++) begin
@@ -336,11 +346,13 @@ module evict_check
     wback = '0;
     mwb_done = '0;
     flip_active = 1'b0;
+    flip_was_active = 1'b0;
     flip_page = '0;
     free_due = '0;
     for (int p = 0; p < BK_PIPES; p++) begin
       victim_alloc[p] = '0;
       victim_take[p] = '0;
+      vb_look_t1_line[p] = pool[p][0];
       vb_look_line[p] = pool[p][0];
       next_alloc_valid[p] = 0;
       next_take_valid[p] = 0;
@@ -429,8 +441,14 @@ module evict_check
       m_started[e] = 0;
       m_dead_at[e] = -100;
     end
-    for (int t = 0; t < CFG.trackers; t++) t_busy[t] = 0;
+    for (int t = 0; t < CFG.trackers; t++) begin
+      t_busy[t] = 0;
+      t_dead_at[t] = -100;
+    end
     for (int i = 0; i < 256; i++) s_left[i] = '0;
+    flip_active = 1'b0;
+    // the tag pipe moves its T1 line on through reset
+    for (int p = 0; p < BK_PIPES; p++) vb_look_line[p] = vb_look_t1_line[p];
     ack_queue.delete();
     cap_returns.delete();
     burst_hold = 0;
@@ -626,15 +644,22 @@ module evict_check
       end
     end
 
-    flip_active = rand_below(100) < 70;
-    flip_page   = pool[rand_below(BK_PIPES)][rand_below(POOL)][BK_LINE_W-1:4];
-    if (rand_below(100) < 10) flip_page = {$urandom, $urandom};
+    // a flip keeps its page from its first cycle to its last, as the flip sequencer does
+    flip_was_active = flip_active;
+    flip_active = flip_active ? rand_below(100) < 85 : rand_below(100) < 60;
+    if (!flip_was_active) begin
+      flip_page = pool[rand_below(BK_PIPES)][rand_below(POOL)][BK_LINE_W-1:4];
+      if (rand_below(100) < 10) flip_page = {$urandom, $urandom};
+    end
 
+    // the T1 line of a cycle is the T2 line of the next
     for (int p = 0; p < BK_PIPES; p++) begin
-      vb_look_line[p] = (rand_below(100) < 90) ?
+      vb_look_line[p] = vb_look_t1_line[p];
+      vb_look_t1_line[p] = (rand_below(100) < 90) ?
           pool[p][rand_below(POOL)] : {$urandom, 7'(rand_below(128)), 1'(p)};
     end
-    if (phase == 1 && dr4_state == 2) vb_look_line[dr4_pipe] = m_line[dr4_entry];
+    if (phase == 1 && dr4_state == 1) vb_look_t1_line[dr4_pipe] = victim_alloc[dr4_pipe].line;
+    if (phase == 1 && dr4_state == 2) vb_look_t1_line[dr4_pipe] = m_line[dr4_entry];
   endtask
 
   // failed write responses in consecutive cycles, met by two or three acknowledges for free
@@ -734,7 +759,8 @@ module evict_check
     must = page_must(flip_page);
     may  = page_may(flip_page);
     if (flip_active && must && !flip_page_busy) fail("flip page busy missing");
-    if (flip_page_busy && !(flip_active && may)) fail("flip page busy without an entry of the page");
+    if (flip_page_busy && !(flip_active && (may || !flip_was_active)))
+      fail("flip page busy without an entry of the page");
 
     // captures on offer
     for (int p = 0; p < BK_PIPES; p++) begin
@@ -982,6 +1008,7 @@ module evict_check
       t = int'(wback.txn);
       if (t < CFG.trackers && t_busy[t] && t_complete[t] && !t_device[t]) begin
         t_busy[t] = 0;
+        t_dead_at[t] = cycle;
         free_due[t/HALF] = 1'b1;
       end else begin
         err_code_q.push_back(BK_ERR_WB_ACK);
@@ -994,6 +1021,7 @@ module evict_check
       int t;
       t = int'(mwb_done.txn);
       t_busy[t] = 0;
+      t_dead_at[t] = cycle;
       free_due[t/HALF] = 1'b1;
       if (mwb_done.status == BK_STATUS_ERR) begin
         // a write error leaves first, so it can hold back each acknowledge error by a cycle
