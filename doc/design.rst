@@ -873,8 +873,8 @@ with little or no logic, or reach a register or macro pin of the receiving unit 
 select at most. The short side is held to a fifth of the cycle by a delay of 80 % on its own
 port, and the long side gets the wire at 20 %, as at the block's edge. Both sides are laid
 out with these figures, so they add up to one cycle. The short wires are the fill booking of
-the MSHR file (``fill_book``, ``fill_book_valid``), the bank command of the tag pipes
-(``bank_cmd``, ``bank_cmd_valid``) and the T1 operation that the tag pipes give the victim
+the MSHR file (``fill_book``, ``fill_book_valid``), the bank command and the miss of the tag
+pipes (``bank_cmd``, ``bank_cmd_valid``, ``miss``, ``miss_valid``) and the T1 operation that the tag pipes give the victim
 buffer and the wait buffers (``vb_look_t1_line``, ``wo_t1_valid``, ``wo_t1_op``), which leave
 registers, and the pick into the tag pipes
 (``pick_valid``, ``pick_op``, ``lookup_enable``, ``lookup_set``) and the bias table read

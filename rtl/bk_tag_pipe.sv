@@ -184,21 +184,28 @@ module bk_tag_pipe
   logic [WAYS-1:0] t1_active;
   logic [WAYS-1:0] t1_device;
   logic [WAYS-2:0] t1_plru;
+  // The lookups a cycle ahead take the T1 operation from copies of their own, because the pipe's T1
+  // register has hundreds of readers and these outputs must leave the unit early.
+  (* keep *) logic t1_look_valid;
+  (* keep *) bk_pipe_op_t t1_look_op;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t1_valid <= 1'b0;
+      t1_look_valid <= 1'b0;
     end else begin
       t1_valid <= pick_valid;
+      t1_look_valid <= pick_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     t1_op <= pick_op;
+    t1_look_op <= pick_op;
   end
 
-  assign wo_t1_valid = t1_valid;
-  assign wo_t1_op = t1_op;
+  assign wo_t1_valid = t1_look_valid;
+  assign wo_t1_op = t1_look_op;
   assign t1_set = t1_op.line[SET_BITS-1:1];
   assign bias_t1_line = t1_op.line;
   assign t1_tag = t1_op.line[BK_LINE_W-1:SET_BITS];
@@ -359,7 +366,7 @@ module bk_tag_pipe
   logic flip_match;
 
   assign vb_look_line = t2_op.line;
-  assign vb_look_t1_line = t1_op.line;
+  assign vb_look_t1_line = t1_look_op.line;
   assign wo_look_valid = t2_valid && (t2_op.kind == BK_KIND_REQ);
   assign wo_look_op = t2_op;
 
@@ -510,12 +517,12 @@ module bk_tag_pipe
   assign d_tag_write.in_range = in_maint_range(t2_op.line, range_lo, range_hi);
 
   // T3
-  // The bank command leaves the unit straight from registers of its own, not joined with the equal set and
-  // line fields of the other outputs.
+  // The bank command and the miss leave the unit straight from registers of their own, not joined with the
+  // equal set and line fields of the other outputs.
   (* keep *) logic t3_bank_cmd_valid;
   (* keep *) bk_bank_cmd_t t3_bank_cmd;
-  logic t3_miss_valid;
-  bk_miss_t t3_miss;
+  (* keep *) logic t3_miss_valid;
+  (* keep *) bk_miss_t t3_miss;
   logic t3_snp_res_valid;
   bk_snp_res_t t3_snp_res;
   logic t3_probe_res_valid;
@@ -619,6 +626,9 @@ module bk_tag_pipe
   a_fix_write_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       fix_write_valid == line_write_valid && (!line_write_valid || fix_write_ways == line_write.ways));
+  a_look_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t1_look_valid == t1_valid && (!t1_valid || t1_look_op == t1_op));
   a_pick_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick_op.line[0] == 1'(PIPE));
   a_park_alone :

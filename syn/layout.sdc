@@ -45,9 +45,10 @@ if {!$whole_block && [llength $block_outputs]} {
 # these figures, so the two sides of each such wire add up to one cycle. The names hold for both units, and
 # the direction of the port tells the sides apart.
 set short_max [expr {0.8 * $clock_period}]
-# leave a register of the sending unit: the fill booking of the MSHR file, and the bank command and the T1
-# operation of the tag pipe that the victim buffer and the wait buffers match a cycle ahead
-set short_at_sender {fill_book fill_book_valid bank_cmd bank_cmd_valid vb_look_t1_line wo_t1_valid wo_t1_op}
+# leave a register of the sending unit: the fill booking of the MSHR file, and the bank command, the miss and
+# the T1 operation of the tag pipe that the victim buffer and the wait buffers match a cycle ahead
+set short_at_sender {fill_book fill_book_valid bank_cmd bank_cmd_valid miss miss_valid vb_look_t1_line wo_t1_valid
+  wo_t1_op}
 # reach a register or macro pin of the receiving unit: the pick and tag RAM read into the tag pipe, and the
 # bias table read address into the memory unit
 set short_at_receiver {pick_valid pick_op lookup_enable lookup_set bias_line}
