@@ -42,6 +42,7 @@ module bk_port
     output bk_pipe_op_t                                        pick_op      [BK_PIPES],
     output logic        [          BK_PIPES-1:0]               lookup_enable,
     output logic        [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set   [BK_PIPES],
+    output logic        [         BK_LINE_W-1:0]               bias_line    [BK_PIPES],
 
     // fill pass booking
     input  logic          fill_book_valid,
@@ -188,6 +189,7 @@ module bk_port
       .pick_op         (pick_op),
       .lookup_enable   (lookup_enable),
       .lookup_set      (lookup_set),
+      .bias_line       (bias_line),
       .picked_valid    (picked_valid),
       .picked_op       (picked_op),
       .credit          (credit),

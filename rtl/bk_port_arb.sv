@@ -38,6 +38,7 @@ module bk_port_arb
     output bk_pipe_op_t                pick_op     [BK_PIPES],
     output logic        [BK_PIPES-1:0] lookup_enable,
     output logic        [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set[BK_PIPES],
+    output logic        [BK_LINE_W-1:0] bias_line[BK_PIPES],
     output logic        [BK_PIPES-1:0] picked_valid,
     output bk_pipe_op_t                picked_op   [BK_PIPES],
 
@@ -188,6 +189,7 @@ module bk_port_arb
       .pick_op       (pick_op),
       .lookup_enable (lookup_enable),
       .lookup_set    (lookup_set),
+      .bias_line     (bias_line),
       .pick          (pick),
       .cand_valid    (cand_valid),
       .refused       (refused),

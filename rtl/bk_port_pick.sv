@@ -54,6 +54,7 @@ module bk_port_pick
     output bk_pipe_op_t                                        pick_op       [BK_PIPES],
     output logic        [          BK_PIPES-1:0]               lookup_enable,
     output logic        [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set    [BK_PIPES],
+    output logic        [         BK_LINE_W-1:0]               bias_line     [BK_PIPES],
     output cand_mask_t                                         pick          [BK_PIPES],
     output cand_mask_t                                         cand_valid    [BK_PIPES],
     output cand_mask_t                                         refused       [BK_PIPES],
@@ -335,18 +336,23 @@ module bk_port_pick
     end
   end
 
-  // Tag RAM read, on nets of its own so that the macro pins do not load pick_op. The enable needs only a
-  // live candidate. The set is formed in copies from different registers, the candidates' check registers
-  // and their ops, which synthesis cannot merge, and each copy drives a share of the macros.
+  // Tag RAM and bias table read, on nets of their own so that the macro pins do not load pick_op. The enable
+  // needs only a live candidate. The set is formed in copies from different registers, the candidates' check
+  // registers and their ops, which synthesis cannot merge, and each copy drives a share of the macros. The
+  // bias table line takes its low bits from the check registers too.
   always_comb begin
     for (int p = 0; p < BK_PIPES; p++) begin
       lookup_enable[p] = |(cand_valid[p] & checked_q[p]);
       lookup_set[p] = '0;
+      bias_line[p] = '0;
       for (int i = 0; i < CANDIDATES; i++) begin
         for (int copy = 0; copy < BK_TAG_READ_COPIES; copy++) begin
           logic [BK_SET_W-1:0] set;
           set = (copy % 2 == 0) ? line_q[p][i][BK_SET_W-1:0] : cand_op[p][i].line[BK_SET_W-1:0];
           if (pick[p][i]) lookup_set[p][copy] = lookup_set[p][copy] | set;
+        end
+        if (pick[p][i]) begin
+          bias_line[p] = bias_line[p] | {cand_op[p][i].line[BK_LINE_W-1:HAZARD_LINE_W], line_q[p][i]};
         end
       end
     end
@@ -487,6 +493,9 @@ module bk_port_pick
   assert property (@(posedge clk) disable iff (!rst_n)
     (pick_valid[0] |-> lookup_enable[0] && lookup_set[0] == {BK_TAG_READ_COPIES{pick_op[0].line[BK_SET_W-1:0]}}) and
     (pick_valid[1] |-> lookup_enable[1] && lookup_set[1] == {BK_TAG_READ_COPIES{pick_op[1].line[BK_SET_W-1:0]}}));
+  a_bias_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bias_line[0] == pick_op[0].line) && (bias_line[1] == pick_op[1].line));
   a_pick_line_pipe :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pick_valid[0] |-> !pick_op[0].line[0]) and (pick_valid[1] |-> pick_op[1].line[0]));

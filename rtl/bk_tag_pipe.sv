@@ -17,7 +17,6 @@ module bk_tag_pipe
     /* verilator lint_on UNUSEDSIGNAL */
 
     // bias table, line presented in the arbitration cycle, answer in T1
-    output logic [BK_LINE_W-1:0] bias_line,
     output logic [BK_LINE_W-1:0] bias_t1_line,
     input  logic                 bias_device,
 
@@ -148,8 +147,6 @@ module bk_tag_pipe
   logic tag_write_prev_valid;
   tag_write_t tag_write_prev;
   logic [WAYS-1:0][TAG_W-1:0] tag_row_write;
-
-  assign bias_line = pick_op.line;
 
   logic [BK_TAG_READ_COPIES-1:0][LOCAL_SET_W-1:0] lookup_local_set;
 

@@ -39,6 +39,7 @@ module arb_env
   bk_pipe_op_t pick_op[BK_PIPES];
   logic [BK_PIPES-1:0] lookup_enable;
   logic [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set[BK_PIPES];
+  logic [BK_LINE_W-1:0] bias_line[BK_PIPES];
   logic [BK_PIPES-1:0] picked_valid;
   bk_pipe_op_t picked_op[BK_PIPES];
   logic [CREDIT_W-1:0] credit[BK_PORTS];
@@ -93,6 +94,7 @@ module arb_env
       .pick_op         (pick_op),
       .lookup_enable   (lookup_enable),
       .lookup_set      (lookup_set),
+      .bias_line       (bias_line),
       .picked_valid    (picked_valid),
       .picked_op       (picked_op),
       .credit          (credit),

@@ -52,6 +52,7 @@ module port_env
   bk_pipe_op_t pick_op[BK_PIPES];
   logic [BK_PIPES-1:0] lookup_enable;
   logic [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set[BK_PIPES];
+  logic [BK_LINE_W-1:0] bias_line[BK_PIPES];
   logic fill_book_valid;
   bk_fill_book_t fill_book;
   logic fill_book_ready;
@@ -108,6 +109,7 @@ module port_env
       .pick_op        (pick_op),
       .lookup_enable  (lookup_enable),
       .lookup_set     (lookup_set),
+      .bias_line      (bias_line),
       .fill_book_valid(fill_book_valid),
       .fill_book      (fill_book_shown),
       .fill_book_ready(fill_book_ready),
@@ -943,6 +945,7 @@ module port_env
                    op.replay);
         end
         if (op.line[0] != p[0]) fail("pick on the wrong pipe");
+        if (bias_line[p] !== op.line) fail("bias table read with another line than the pick's");
         reads = (op.kind != BK_KIND_MAINT) && (op.kind != BK_KIND_FLIP);
 
         // the granted source must match the pick

@@ -30,7 +30,6 @@ module tag_pipe_env
   bk_pipe_op_t                           pick_op;
   logic                                  lookup_enable;
   logic             [BK_TAG_READ_COPIES-1:0][BK_SET_W-1:0] lookup_set;
-  logic             [     BK_LINE_W-1:0] bias_line;
   logic             [     BK_LINE_W-1:0] bias_t1_line;
   logic                                  bias_device;
   logic                                  flip_active;
@@ -98,7 +97,6 @@ module tag_pipe_env
       .pick_op           (pick_op),
       .lookup_enable     (lookup_enable),
       .lookup_set        (lookup_set),
-      .bias_line         (bias_line),
       .bias_t1_line      (bias_t1_line),
       .bias_device       (bias_device),
       .flip_active       (flip_active),
@@ -1396,7 +1394,6 @@ module tag_pipe_env
       end
 
       compare(expected);
-      if (bias_line !== pick_op.line && pick_valid) fail("bias_line");
       if (bias_t1_line !== t1_op.line && t1_valid) fail("bias_t1_line");
       if (t2_valid && vb_look_line !== t2_op.line) fail("vb_look_line");
       if (wo_look_valid !== (t2_valid && t2_op.kind == BK_KIND_REQ)) fail("wo_look_valid");
