@@ -166,8 +166,30 @@ module bk_port_pick
     end
   end
 
-  // credit case of each port
-  logic [CREDIT_CASES-1:0] credit_case[BK_PORTS];
+  // Credit case of each port, for the fill return offered on it and not. What the previous picks took on the
+  // port is registered decoded, because pick_q drives too many checks to reach the credit case in time.
+  localparam int unsigned OUTCOME_PAIRS = PICK_OUTCOMES * PICK_OUTCOMES;
+
+  logic [CREDIT_CASES-1:0] credit_case[BK_PORTS][2];
+  logic [OUTCOME_PAIRS-1:0] outcome_pair[BK_PORTS];
+  logic [OUTCOME_PAIRS-1:0] outcome_pair_q[BK_PORTS];
+
+  function automatic logic [OUTCOME_PAIRS-1:0] outcome_pair_of(input cand_mask_t picked[BK_PIPES],
+                                                               input int unsigned port);
+    logic [PICK_OUTCOMES-1:0] outcome[BK_PIPES];
+    logic [OUTCOME_PAIRS-1:0] pair;
+    for (int p = 0; p < BK_PIPES; p++) begin
+      outcome[p][1] = picked[p][C_REP+port];
+      outcome[p][2] = picked[p][C_NEW+port];
+      outcome[p][0] = !(outcome[p][1] || outcome[p][2]);
+    end
+    for (int o0 = 0; o0 < PICK_OUTCOMES; o0++) begin
+      for (int o1 = 0; o1 < PICK_OUTCOMES; o1++) begin
+        pair[o0*PICK_OUTCOMES+o1] = outcome[0][o0] && outcome[1][o1];
+      end
+    end
+    return pair;
+  endfunction
 
   // the case is selected first, which spreads the load of the late case bits over few gates
   function automatic logic fits(input credit_fit_t fit, input logic [CREDIT_CASES-1:0] case_hot,
@@ -181,25 +203,24 @@ module bk_port_pick
 
   always_comb begin
     for (int q = 0; q < BK_PORTS; q++) begin
-      logic [PICK_OUTCOMES-1:0] outcome[BK_PIPES];
-      for (int p = 0; p < BK_PIPES; p++) begin
-        outcome[p][1] = pick_q[p][C_REP+q];
-        outcome[p][2] = pick_q[p][C_NEW+q];
-        outcome[p][0] = !(outcome[p][1] || outcome[p][2]);
-      end
-      for (int f = 0; f < 2; f++) begin
-        for (int o0 = 0; o0 < PICK_OUTCOMES; o0++) begin
-          for (int o1 = 0; o1 < PICK_OUTCOMES; o1++) begin
-            credit_case[q][(f*PICK_OUTCOMES+o0)*PICK_OUTCOMES+o1] =
-                (fill_ret_offer[q] == 1'(f)) && outcome[0][o0] && outcome[1][o1];
+      outcome_pair[q] = outcome_pair_of(pick, q);
+      for (int offered = 0; offered < 2; offered++) begin
+        for (int f = 0; f < 2; f++) begin
+          for (int pair = 0; pair < OUTCOME_PAIRS; pair++) begin
+            credit_case[q][offered][f*OUTCOME_PAIRS+pair] = (offered == f) && outcome_pair_q[q][pair];
           end
         end
       end
     end
   end
 
-  // corrections for the previous picks and the offered fill
+  // Corrections for the previous picks and the offered fill. Every check but the fill's is formed from
+  // registers, for the fill return offered on the candidate's port and not, and the offer only selects and
+  // masks, which keeps the fill booking input off the long checks. An operation of the other classes is held
+  // until it is granted, so the registered stay stands for its valid and the late valid input is left out.
   cand_mask_t cand_ok[BK_PIPES];
+  cand_mask_t early_ok[BK_PIPES][2];
+  cand_mask_t fill_clash[BK_PIPES];
   window_t fill_window;
 
   always_comb begin
@@ -209,22 +230,35 @@ module bk_port_pick
     for (int p = 0; p < BK_PIPES; p++) begin
       for (int i = 0; i < CANDIDATES; i++) begin
         logic live;
+        logic early_slot_ok;
         logic slot_ok;
         logic hazard_ok;
+        logic [1:0] credit_by_offer;
         logic credit_ok;
         logic wait_ok;
-        live = cand_valid[p][i] && checked_q[p][i];
-        slot_ok = slot_q[p][i] && ~|(window_q[p][i] & booked_q) && ~|(window_q[p][i] & fill_window);
+        logic offered;
+        live = (i < C_NEW) ? checked_q[p][i] : cand_valid[p][i] && checked_q[p][i];
+        early_slot_ok = slot_q[p][i] && ~|(window_q[p][i] & booked_q);
+        fill_clash[p][i] = |(window_q[p][i] & fill_window);
+        slot_ok = early_slot_ok && !fill_clash[p][i];
         hazard_ok = clear_q[p][i] && !(|(behind_q[p][i] & pick_q[p]));
-        credit_ok = 1'b1;
+        credit_by_offer = '1;
+        offered = 1'b0;
         wait_ok = 1'b1;
         if (engine_slot(i)) begin
-          credit_ok = fits(credit_q[p][i], credit_case[port_of(i)], back_q[port_of(i)]);
+          for (int f = 0; f < 2; f++) begin
+            credit_by_offer[f] = fits(credit_q[p][i], credit_case[port_of(i)][f], back_q[port_of(i)]);
+          end
+          offered = fill_ret_offer[port_of(i)];
         end
+        credit_ok = credit_by_offer[offered];
         if (i >= C_NEW) begin
           wait_ok = pick_q[p][i] ? wait_q[p][i-C_NEW][1] : wait_q[p][i-C_NEW][0];
         end
-        cand_ok[p][i] = live && slot_ok && hazard_ok && credit_ok && wait_ok;
+        for (int f = 0; f < 2; f++) begin
+          early_ok[p][f][i] = live && early_slot_ok && hazard_ok && credit_by_offer[f] && wait_ok;
+        end
+        cand_ok[p][i] = early_ok[p][offered][i] && !fill_clash[p][i];
         refused[p][i] = live && !slot_ok && credit_ok && hazard_ok;
       end
     end
@@ -390,6 +424,7 @@ module bk_port_pick
       picked_valid <= '0;
       for (int q = 0; q < BK_PORTS; q++) begin
         back_q[q] <= CREDIT_BACKS'(1);
+        outcome_pair_q[q] <= OUTCOME_PAIRS'(1);
       end
       flip_turn_q <= '0;
       lead_q <= 1'b0;
@@ -446,6 +481,7 @@ module bk_port_pick
       picked_valid <= pick_valid;
       for (int q = 0; q < BK_PORTS; q++) begin
         back_q[q] <= CREDIT_BACKS'(1) << credit_back[q];
+        outcome_pair_q[q] <= outcome_pair[q];
       end
     end
   end
@@ -493,9 +529,19 @@ module bk_port_pick
   assert property (@(posedge clk) disable iff (!rst_n)
     (pick_valid[0] |-> lookup_enable[0] && lookup_set[0] == {BK_TAG_READ_COPIES{pick_op[0].line[BK_SET_W-1:0]}}) and
     (pick_valid[1] |-> lookup_enable[1] && lookup_set[1] == {BK_TAG_READ_COPIES{pick_op[1].line[BK_SET_W-1:0]}}));
+  for (genvar q = 0; q < BK_PORTS; q++) begin : g_outcome
+    a_outcome_pair :
+    assert property (@(posedge clk) disable iff (!rst_n) outcome_pair_q[q] == outcome_pair_of(pick_q, q));
+  end
   a_bias_line :
   assert property (@(posedge clk) disable iff (!rst_n)
     (bias_line[0] == pick_op[0].line) && (bias_line[1] == pick_op[1].line));
+  for (genvar p = 0; p < BK_PIPES; p++) begin : g_held
+    for (genvar i = 0; i < C_NEW; i++) begin : g_candidate
+      a_held_until_granted :
+      assert property (@(posedge clk) disable iff (!rst_n) checked_q[p][i] |-> cand_valid[p][i]);
+    end
+  end
   a_pick_line_pipe :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pick_valid[0] |-> !pick_op[0].line[0]) and (pick_valid[1] |-> pick_op[1].line[0]));

@@ -414,11 +414,20 @@ module arb_env
         waited++;
       end
       if (!cap_grant[0]) fail("capture never granted");
+      // a replay is held until it is granted, so it is taken off only after its return slot comes free
+      settle();
+      cap_valid[0] = 1'b0;
+      busy = '0;
+      #1;
+      waited = 0;
+      while (!rep_grant[0][0] && waited < 40) begin
+        settle();
+        waited++;
+      end
+      if (!rep_grant[0][0]) fail("the held-off replay was not granted once its return slot was free");
     end
     settle();
-    cap_valid[0] = 1'b0;
     rep_valid[0] = '0;
-    busy = '0;
     repeat (4) settle();
 
     // A read replay of port 0 on sector 3 meets a return stream and claims. A four-sector store of port 1
