@@ -317,6 +317,9 @@ package bk_pkg;
     logic [BK_SDB_W-1:0]        sdb_slot;
     logic [BK_SNP_ID_W-1:0]     snp_id;
     logic [BK_VICTIM_W-1:0]     victim;
+    // bank of the first booked sector, none without a bank operation, and the way it reads
+    logic [BK_SECTORS-1:0]      first_bank;
+    logic [BK_WAY_W-1:0]        first_way;
   } bk_bank_cmd_t;
 
   // store data read from a port's store-data buffer

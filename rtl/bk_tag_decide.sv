@@ -288,6 +288,8 @@ module bk_tag_decide
     maint_evict   = (maint_evictable != '0) && !maint_blocked;
   end
 
+  logic [BK_SECTORS-1:0] first_booked;
+
   always_comb begin
     bank_cmd_valid = 1'b0;
     bank_cmd = '0;
@@ -548,6 +550,13 @@ module bk_tag_decide
         end
       endcase
     end
+
+    // first access, so that the data array takes its bank address straight from the T3 register
+    first_booked = bank_cmd.booked & (~bank_cmd.booked + BK_SECTORS'(1));
+    if (bank_cmd.op != BK_BANK_NONE) begin
+      bank_cmd.first_bank = first_booked;
+    end
+    bank_cmd.first_way = ((bank_cmd.alt_mask & first_booked) != '0) ? bank_cmd.alt_way : bank_cmd.way;
   end
 
 `ifndef SYNTHESIS

@@ -873,12 +873,26 @@ module tag_pipe_env
   task automatic compare(input expect_t want);
     bk_bank_cmd_t got_cmd;
     bk_bank_cmd_t want_cmd;
+    logic         way_open;
+    int           first;
     if (bank_cmd_valid !== want.bank_cmd_valid) fail($sformatf("bank_cmd_valid %b", bank_cmd_valid));
     if (want.bank_cmd_valid) begin
       got_cmd  = bank_cmd;
       want_cmd = want.bank_cmd;
-      if (want_cmd.hit == '0 && want_cmd.op != BK_BANK_CAPTURE) got_cmd.way = want_cmd.way;
+      way_open = want_cmd.hit == '0 && want_cmd.op != BK_BANK_CAPTURE;
+      if (way_open) got_cmd.way = want_cmd.way;
       if (want_cmd.alt_mask == '0) got_cmd.alt_way = want_cmd.alt_way;
+      // first booked sector of a bank operation, and its way, open where the way is
+      for (int s = BK_SECTORS - 1; s >= 0; s--) begin
+        if (want_cmd.booked[s]) first = s;
+      end
+      want_cmd.first_bank = '0;
+      want_cmd.first_way  = want_cmd.way;
+      if (want_cmd.op != BK_BANK_NONE && want_cmd.booked != '0) begin
+        want_cmd.first_bank[first] = 1'b1;
+        if (want_cmd.alt_mask[first]) want_cmd.first_way = want_cmd.alt_way;
+      end
+      if (want_cmd.first_bank == '0 || (way_open && !want_cmd.alt_mask[first])) got_cmd.first_way = want_cmd.first_way;
       if (got_cmd !== want_cmd) fail($sformatf("bank_cmd %p expected %p", got_cmd, want_cmd));
     end
     if (miss_valid !== want.miss_valid) fail($sformatf("miss_valid %b", miss_valid));
