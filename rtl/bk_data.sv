@@ -59,16 +59,19 @@ module bk_data
   endfunction
 
   // command delay line, stage k serves access k
-  logic         [    Stages-1:0] stage_valid [BK_PIPES];
-  bk_bank_cmd_t                  stage_cmd   [BK_PIPES] [    Stages];
-  logic         [BK_SECTORS-1:0] stage_left  [BK_PIPES] [    Stages];
-  logic         [    Stages-1:1] held_valid  [BK_PIPES];
-  bk_bank_cmd_t                  held_cmd    [BK_PIPES] [1:Stages-1];
-  logic         [BK_SECTORS-1:0] held_left   [BK_PIPES] [1:Stages-1];
-  logic         [BK_SECTORS-1:0] stage_first [BK_PIPES] [    Stages];
-  logic         [    Stages-1:0] access_valid[BK_PIPES];
-  logic         [           1:0] access_bank [BK_PIPES] [    Stages];
-  access_t                       access      [BK_PIPES] [    Stages];
+  logic         [    Stages-1:0] stage_valid    [BK_PIPES];
+  bk_bank_cmd_t                  stage_cmd      [BK_PIPES] [    Stages];
+  logic         [BK_SECTORS-1:0] stage_left     [BK_PIPES] [    Stages];
+  logic         [    Stages-1:1] held_valid     [BK_PIPES];
+  bk_bank_cmd_t                  held_cmd       [BK_PIPES] [1:Stages-1];
+  logic         [BK_SECTORS-1:0] held_left      [BK_PIPES] [1:Stages-1];
+  logic         [    Stages-1:1] held_valid_next[BK_PIPES];
+  logic         [BK_SECTORS-1:0] held_left_next [BK_PIPES] [1:Stages-1];
+  logic         [BK_SECTORS-1:0] held_first_next[BK_PIPES] [1:Stages-1];
+  logic         [BK_SECTORS-1:0] stage_first    [BK_PIPES] [    Stages];
+  logic         [    Stages-1:0] access_valid   [BK_PIPES];
+  logic         [           1:0] access_bank    [BK_PIPES] [    Stages];
+  access_t                       access         [BK_PIPES] [    Stages];
 
   for (genvar p = 0; p < BK_PIPES; p++) begin : g_pipes
     always_comb begin
@@ -82,13 +85,20 @@ module bk_data
       end
     end
 
+    // what each held stage will hold in the next cycle
+    always_comb begin
+      for (int k = 1; k < Stages; k++) begin
+        held_left_next[p][k]  = stage_left[p][k-1] & ~stage_first[p][k-1];
+        held_valid_next[p][k] = stage_valid[p][k-1] && (held_left_next[p][k] != '0);
+        held_first_next[p][k] = held_left_next[p][k] & (~held_left_next[p][k] + BK_SECTORS'(1));
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_valid[p] <= '0;
       end else begin
-        for (int k = 1; k < Stages; k++) begin
-          held_valid[p][k] <= stage_valid[p][k-1] && ((stage_left[p][k-1] & ~stage_first[p][k-1]) != '0);
-        end
+        held_valid[p] <= held_valid_next[p];
       end
     end
 
@@ -97,7 +107,7 @@ module bk_data
       for (int k = 1; k < Stages; k++) begin
         if ((k == 1) ? bank_cmd_valid[p] : stage_valid[p][k-1]) begin
           held_cmd[p][k]  <= stage_cmd[p][k-1];
-          held_left[p][k] <= stage_left[p][k-1] & ~stage_first[p][k-1];
+          held_left[p][k] <= held_left_next[p][k];
         end
       end
     end
@@ -233,31 +243,56 @@ module bk_data
     end
 
     // The macro enable and address take the bookings without the hit and snoop decode, so a booked sector that
-    // missed merely reads the bank in vain. A new command counts only with a bank operation, because flip
-    // probes carry a full mask but book no slot. Only snoops carry an alternate mask.
+    // missed merely reads the bank in vain. The held stages are decoded a cycle ahead into a register, so the
+    // macros see that register, the fill read and the new commands. Bookings are exclusive per bank and cycle
+    // (a_booking_once), so the candidates are or-ed without priority. A new command counts only with a bank
+    // operation, because flip probes carry a full mask but book no slot. Only snoops carry an alternate mask.
+    logic                held_address_enable;
+    logic [    RowW-1:0] held_address_row;
+    logic                held_enable_next;
+    logic [    RowW-1:0] held_row_next;
+    logic [BK_PIPES-1:0] new_select;
+    logic [    RowW-1:0] new_row             [BK_PIPES];
+
     always_comb begin
-      address_enable = fill_read_here;
-      address_row = fill_read_row;
-      for (int k = Stages - 1; k >= 1; k--) begin
-        for (int p = BK_PIPES - 1; p >= 0; p--) begin
-          if (stage_valid[p][k] && stage_first[p][k][b]) begin
-            address_enable = 1'b1;
-            address_row = {
-              SetW'(stage_cmd[p][k].set),
-              WayW'(stage_cmd[p][k].alt_mask[b] ? stage_cmd[p][k].alt_way : stage_cmd[p][k].way)
+      held_enable_next = 1'b0;
+      held_row_next = '0;
+      for (int p = 0; p < BK_PIPES; p++) begin
+        for (int k = 1; k < Stages; k++) begin
+          if (held_valid_next[p][k] && held_first_next[p][k][b]) begin
+            held_enable_next = 1'b1;
+            held_row_next = held_row_next | {
+              SetW'(stage_cmd[p][k-1].set),
+              WayW'(stage_cmd[p][k-1].alt_mask[b] ? stage_cmd[p][k-1].alt_way : stage_cmd[p][k-1].way)
             };
           end
         end
       end
-      for (int p = BK_PIPES - 1; p >= 0; p--) begin
-        if (stage_valid[p][0] && bank_cmd[p].booked[b] &&
-            ((bank_cmd[p].booked & ((BK_SECTORS'(1) << b) - BK_SECTORS'(1))) == '0)) begin
-          address_enable = 1'b1;
-          address_row = {
-            SetW'(bank_cmd[p].set),
-            WayW'(bank_cmd[p].alt_mask[b] ? bank_cmd[p].alt_way : bank_cmd[p].way)
-          };
-        end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_address_enable <= 1'b0;
+      end else begin
+        held_address_enable <= held_enable_next;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      held_address_row <= held_row_next;
+    end
+
+    // first access of a new command, decoded by the tag pipe
+    for (genvar p = 0; p < BK_PIPES; p++) begin : g_new
+      assign new_select[p] = bank_cmd_valid[p] && bank_cmd[p].first_bank[b];
+      assign new_row[p] = {SetW'(bank_cmd[p].set), WayW'(bank_cmd[p].first_way)};
+    end
+
+    always_comb begin
+      address_enable = fill_read_here || held_address_enable || (new_select != '0);
+      address_row = (fill_read_here ? fill_read_row : '0) | (held_address_enable ? held_address_row : '0);
+      for (int p = 0; p < BK_PIPES; p++) begin
+        if (new_select[p]) address_row = address_row | new_row[p];
       end
     end
 
@@ -428,6 +463,29 @@ module bk_data
     end
     a_booking_once :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bookings));
+
+    // the registered address of the held stages against the stages themselves
+    logic            held_booked;
+    logic [RowW-1:0] held_booked_row;
+    always_comb begin
+      held_booked = 1'b0;
+      held_booked_row = '0;
+      for (int p = 0; p < BK_PIPES; p++) begin
+        for (int k = 1; k < Stages; k++) begin
+          if (stage_valid[p][k] && stage_first[p][k][b]) begin
+            held_booked = 1'b1;
+            held_booked_row = {
+              SetW'(stage_cmd[p][k].set),
+              WayW'(stage_cmd[p][k].alt_mask[b] ? stage_cmd[p][k].alt_way : stage_cmd[p][k].way)
+            };
+          end
+        end
+      end
+    end
+    a_held_address :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_banks[b].held_address_enable == held_booked &&
+        (!held_booked || g_banks[b].held_address_row == held_booked_row));
   end
 
   for (genvar q = 0; q < BK_PORTS; q++) begin : g_port_checks
@@ -451,6 +509,19 @@ module bk_data
     a_alt_snoop :
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_cmd_valid[p] && (bank_cmd[p].alt_mask != '0) |-> bank_cmd[p].op == BK_BANK_SNOOP);
+
+    // the first access as the tag pipe decodes it
+    logic [BK_WAY_W-1:0] first_way;
+    always_comb begin
+      first_way = '0;
+      for (int s = 0; s < BK_SECTORS; s++) begin
+        if (stage_first[p][0][s]) first_way = bank_cmd[p].alt_mask[s] ? bank_cmd[p].alt_way : bank_cmd[p].way;
+      end
+    end
+    a_cmd_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_cmd_valid[p] |-> bank_cmd[p].first_bank == (stage_valid[p][0] ? stage_first[p][0] : '0) &&
+        (bank_cmd[p].first_bank == '0 || bank_cmd[p].first_way == first_way));
   end
 `endif
 

@@ -418,6 +418,15 @@ module tb_data;
     cmd.sdb_slot = BK_SDB_W'(random_below(Slots));
     cmd.snp_id = 8'(random32());
     cmd.victim = BK_VICTIM_W'(random32());
+    // the tag pipe names the first booked sector of a bank operation and the way it reads
+    cmd.first_bank = '0;
+    cmd.first_way = BK_WAY_W'(random32());
+    for (int s = BK_SECTORS - 1; s >= 0; s--) begin
+      if (cmd.booked[s] && cmd.op != BK_BANK_NONE) begin
+        cmd.first_bank = BK_SECTORS'(1) << s;
+        cmd.first_way  = cmd.alt_mask[s] ? cmd.alt_way : cmd.way;
+      end
+    end
 
     // slot check, every booked sector as the scheduler would
     k = 0;
@@ -480,6 +489,7 @@ module tb_data;
     cmd.hit = '0;
     cmd.fail = '0;
     cmd.alt_mask = '0;
+    cmd.first_bank = '0;
     bank_cmd_valid[pipe] = 1'b1;
     bank_cmd[pipe] = cmd;
     count_probe++;
