@@ -244,6 +244,14 @@ to a port is registered with the read tag, in one copy per quarter of the sector
 unit drives zero data to a port in a cycle without a read completion. The port's response unit
 relies on this and selects the data bits of the response from registered state alone.
 
+The macro address and enable of each bank are an or of three candidates without priority,
+because bookings are exclusive per bank and cycle: the fill read, the address that the held
+stages of the delay line present, which is decoded a cycle ahead and registered, and the
+new commands of the two pipes. A new command brings, decoded in T2 with the bank command,
+the bank of its first booked sector (none without a bank operation) and the way that access
+reads, with the alternate way of a snoop already selected, so the data unit drives the
+macros from the T3 register without the booking and operation decode.
+
 A read-modify-write merges the old sector with its store data in the merge unit of the
 bank and writes the result ``BK_RMW_LAT`` (5) cycles after its read. The merge unit has
 sixteen 32-bit lanes, each with four register stages. Writes and INT32 adds pass through
@@ -359,6 +367,15 @@ and a waiting request serves no such sector on its own. The freed-entry rotation
 requests with the others, and their replays are exempt like those of the way rule, so they
 merge in their turn. A request parked in T3 is seen by the lookups of the next cycle but one,
 so the ops already in T2 may still merge.
+
+The order lookup is matched a cycle ahead. Each tag pipe presents its T1 operation from a
+copy of its T1 register, and each wait buffer compares it with the lines and sets of its
+entries, counting the entry parked in that cycle, and registers the match. In T2 the match
+is combined with the entries' state as it then stands. The replay unit registers the T1
+fields it needs and leaves out, by a select on the park of T3, the replay that the park ends
+in that cycle. Assertions check that the answer equals a direct lookup of the T2 operation.
+The scheme relies on the pipes never stalling, so that the T2 operation is the T1 operation
+of the cycle before, which an assertion also checks.
 
 A request parks for a way (``BK_WAIT_WAYS``) when its line is absent and every way of the set
 has an active entry. The order lookup in T2 also reports whether any wait buffer of the pipe
@@ -635,6 +652,15 @@ a cycle ahead from registered state and freezes it into the host or the memory s
 sectors into host write-back flits and AXI write beats and drives the tracker
 (``bk_evict_track``), which also raises error 8 with the line's address on a failed B.
 
+The victim buffer and tracker lookups are matched a cycle ahead against the line of the T1
+operation, and the match is registered. An entry allocated in that cycle, in the buffer or
+in a tracker, takes the compare of its new line, one compare per allocation port, and in T2
+the registered match is combined with the entry state of that cycle, so the answer equals
+that of a direct compare of the T2 line. The flip drain flags of the buffer and the
+trackers are registered and include the allocations of the cycle they are formed in. A
+flip reads as busy in its first cycle, before a flag formed for its page exists, and the
+flag clears a cycle after the last entry of the page leaves.
+
 The tracker reports one error a cycle. Error 8 is reported two cycles after its B and never
 waits. Error 3, an unexpected write-back acknowledge, always has the same record, so the
 error 3 records that meet an error 8 are only counted and are reported in the following cycles
@@ -645,8 +671,10 @@ Device memory
 -------------
 
 ``bk_mem_axi_rd`` turns each sector request of the MSHR file into one AR, one per cycle,
-with the MSHR index as id. The AR is formed from the MSHR file's request register without a
-register of its own. A queue of four bursts per id holds the first sector and the
+with the MSHR index as id. The AR is formed from the MSHR file's request register, and a
+request that AR does not take at once waits in a skid register that drives AR until its
+handshake, so the request ready depends on that register alone. Each id counts its open
+bursts as a thermometer code whose top bit is its full flag. A queue of four bursts per id holds the first sector and the
 requested mask of every open burst, so the beats of each id are matched in order while
 different ids interleave freely. Beats of sectors that were not requested are dropped
 together with their response. An R beat is taken whenever the fill register is free, so
@@ -669,7 +697,9 @@ Bias and maintenance
 --------------------
 
 Each pipe reads its own copy of the bias table in T1. The row address comes from the pick,
-and the column select and the window compare from the pipe's T1 line. A flip writes both copies in
+which the port unit drives to the memory unit directly, and the column select and the window
+compare are registered from the same line, so the answer leaves from registers and the macro
+output. A flip writes both copies in
 arbitration slots that the arbiters grant to the flip sequencer: a flip operation with an
 empty sector mask reaches the tag pipe as a no-op, and the bias table uses its cycle to
 write instead of read. The sequencer first reads the page's row through such a slot, so a
@@ -700,7 +730,10 @@ active and evict the lines as they retire. Holding only the active lines would n
 port that streams misses over more lines of the set than it has ways keeps making new lines
 active. A probe that is refused for want of a victim entry keeps the hold, because the held set
 may hold the dirty line that waits for the entry. The line range compare of the request is made
-in T1 and registered.
+in T1 and registered. The tag pipe compares against a copy of the range registered a cycle
+late, which is current wherever it is read, because software writes the range only while
+maintenance is idle and only probes and held sets read the compares, during a walk.
+Assertions check that.
 
 Requests parked on a hold wake when the walker's ``hold_wait`` level falls. It is high while
 either pipe holds a set and low for one cycle after every release, so a set released in one pipe
