@@ -26,15 +26,24 @@ These items are open in release 1.0. Figures name the make target that measured 
        the next, because high fan-out nets are buffered differently.
    * - sign-off layout by unit
      - ``make pnr`` lays out the units one at a time at full size. ``bk_regs``, ``bk_maint``,
-       ``bk_rst_sync`` and ``bk_host`` meet setup and hold at both corners, with every net
-       routed and no DRC violation, and their routed netlists are proved equal to their RTL.
-       ``bk_evict`` misses setup at the slow corner by 280.3 ps and ``bk_mshr`` by 144.6 ps,
-       the better of two layouts each. Their worst paths run from input to output through the
-       victim buffer, tracker and wait-order lookups that the tag pipe reads in T2
-       (``vb_look_line`` to ``vb_look``, ``flip_page`` to ``flip_page_busy``, ``wo_look_op`` to
-       ``wo_conflict``), which the rule of 40 % of the cycle for each side of a port between
-       units leaves 375 ps. Both routed netlists are proved equal to their RTL. ``bk_mem``,
-       both tag pipes, ``bk_data`` and ``bk_port`` have not been laid out.
+       ``bk_rst_sync``, ``bk_host``, ``bk_mem`` and ``bk_evict`` meet setup and hold at both
+       corners, with every net routed and no DRC violation, and their routed netlists are
+       proved equal to their RTL. After two layouts each, these misses remain, each given with
+       its best figure. ``bk_mshr`` misses setup at the slow corner by 6.8 ps (the admission
+       check from a new miss, on the RTL of the registered order lookup with the miss at 40 %
+       of the cycle) and by 32.7 ps on this RTL (the memory unit's request ready into the send
+       register, and the park of T3 into the ready flags of a wait buffer). ``bk_tag_pipe``
+       (PIPE=0) misses by 48.5 ps at the slow corner and 25.4 ps at the fast corner on an RTL
+       whose pick still passed through it into the bias table address, which this RTL no
+       longer has, and by 5.1 ps on the tag RAM address from the pick, where the input buffer
+       is followed by about 290 ps of hold buffers. The tag pipe of this RTL and the second
+       tag pipe (PIPE=1) have not been laid out. ``bk_data`` missed setup at the slow
+       corner by 402.3 ps on its first layout (the bank command into the macro address and
+       enable, before the bank address select), and its layout of this RTL left 180 router
+       DRC violations (96 shorts, the rest spacing), with the read data of a bank into the
+       port return at -709.7 ps after global routing. ``bk_port`` has no finished layout: the
+       first stopped at pin placement, which the flow configuration now mends, and the layout
+       of this RTL had not ended when this list was written.
    * - port clock latency in the repair
      - The timer applies the port clock's early and late latency by the clock's role in a
        check, not by corner, so the repair after the clock tree works with the slow corner's
@@ -45,22 +54,48 @@ These items are open in release 1.0. Figures name the make target that measured 
        report times each corner with that corner's own arrival, which gives the figures that
        sign-off judges.
    * - port budgets between units
-     - Each side of a port between two units gets 40 % of the cycle by rule. The budgets
-       are not taken from the boundary slacks of a ``make synth`` run of the full design, and
-       two units that both spend their share leave 375 ps too little, so the unit layouts do
-       not prove the paths between units.
+     - Each side of a port between two units gets 40 % of the cycle by rule, except the short
+       wires, whose two sides add up to one cycle. The budgets are not taken from the boundary
+       slacks of a ``make synth`` run of the full design, and two units that both spend their
+       share of another port leave 375 ps too little, so the unit layouts do not prove those
+       paths between units. The hold repair pads inputs against a minimum input delay of
+       40 ps, which on the tag RAM address of the tag pipe takes about 290 ps of the short
+       side's fifth of the cycle.
+   * - lookups a cycle ahead
+     - The order lookup of the MSHR file and the victim buffer and tracker lookups are matched
+       against the T1 operation and registered, which holds only while the pipes never stall.
+       Assertions check it in simulation, and no proof covers the registered answers except
+       the order lookup's replay proof. The bank address select of the data array relies on
+       bookings being exclusive per bank and cycle, which an assertion checks in simulation
+       only.
    * - gate-level random test
      - ``make gls`` runs ``rand_init`` (the random test ``rand_long``, 2,000 cycles) after
        ``smoke`` and ``basic_rw``, on the netlists of both instances from unknown state. It has
        not been run on this RTL, so the gate-level figures of the results are of earlier RTL.
    * - figures of the earlier RTL
-     - The synthesis figures of bk_cache, the sign-off layouts of ``bk_regs``, ``bk_maint``,
-       ``bk_rst_sync``, ``bk_host``, ``bk_evict`` and ``bk_mshr`` and the test figures are of
-       this RTL (the bk_cache logic that synthesis reads did not change after them), and so
-       are the synthesis and test figures of bk_home. The layout of the reduced build, ``make eqcheck``, ``make
-       gls``, ``make coverage`` and the full-size Murphi runs were not repeated, so their
-       figures are of earlier RTL. The tag pipeline model does not yet cover the hold-back of
-       merges behind a device fill in flight.
+     - The test figures and the sign-off layouts of ``bk_mem`` and ``bk_mshr`` are of this
+       RTL, and so are the synthesis and test figures of bk_home. The layouts of ``bk_regs``,
+       ``bk_maint``, ``bk_rst_sync`` and ``bk_host`` are of earlier RTL of those units, whose
+       logic did not change since, the layout of ``bk_evict`` is of its present logic before
+       the tag pipe's copies of the T1 operation, and the tag pipe row is of earlier RTL. The
+       synthesis figures of the whole bk_cache (``make synth``), the layout of the reduced
+       build, ``make eqcheck``, ``make gls``, ``make coverage`` and the full-size Murphi runs
+       were not repeated after the timing changes of the lookups, the bank address and the
+       memory unit's ready, so their figures are of earlier RTL. The tag pipeline model does
+       not yet cover the hold-back of merges behind a device fill in flight.
+   * - limits of the sweep tests
+     - The eviction sweeps (``edge_*``) see the victim choice, the capture reads and the
+       freeing of a victim entry only through their effect at the ports, so they cover those
+       events by running every cycle after the trigger. Under streaming the write-back moves
+       from round to round, and ``edge_stream_snoop`` reports the one to three cycles it
+       missed per variant without failing. A read accepted in the first cycle after a flip
+       command's APB transfer is not checked, because the specification gives no latency for
+       the start of a flip. The rounds use a 12-cycle host round trip and a 16-cycle memory
+       latency, one snoop at a time, and the default configuration runs part of the variants.
+       ``order_mshr_sweep`` checks data and the completion bound but not that a freed entry
+       goes to a waiting request before a new miss, which the ports do not show, and in
+       ``order_stream_sweep`` the place of each fill against the streaming is left to random
+       traffic.
    * - completion bound
      - The bound rests on four rules: a freed MSHR goes to a parked request before any new
        miss, only a waiter in its turn adds a sector to an entry while a request waits for

@@ -270,6 +270,32 @@ Directed tests
      - request presented in the first cycle after initialization, STATUS read during it
    * - ``rand_init``
      - random initial state of both instances, then random traffic
+   * - ``edge_evict_host``, ``edge_evict_device``
+     - a read miss that must evict a line with two dirty sectors, and a read, write or add
+       of an evicted or another sector placed one cycle later each round, from one port and
+       from three, until past the write-back's release
+   * - ``edge_snoop``, ``edge_stream_snoop``
+     - the same eviction with a snoop of the sector or the line swept across it, without
+       and with full-line streaming on all four ports
+   * - ``edge_flip``
+     - flips of the evicted line's page swept across the eviction and its write, both
+       directions, with a host snoop after each flip to host bias
+   * - ``order_fill_sweep``, ``order_hold_sweep``
+     - requests of one port to a sector swept across the fill of an earlier miss to it,
+       without and with the port's responses held
+   * - ``order_mshr_sweep``
+     - a new miss, store and read swept across the first retirement of a full MSHR file
+   * - ``order_ar_sweep``
+     - device-bias misses with the AR channel held and released at every offset, R beats
+       back to back and out of order
+   * - ``order_stream_sweep``
+     - host and device fills at spacings of 1 to 8 cycles under full-line streaming
+   * - ``order_flip_sweep``
+     - flips of a page started at every offset from the acceptance of misses to it
+
+The sweep tests fail when an offset of their window was never reached, so a timing change
+cannot move them off their corner unnoticed. The ``edge_*`` tests also run in the reduced
+configuration (``_small``).
 
 Random tests
 ~~~~~~~~~~~~
