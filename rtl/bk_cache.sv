@@ -662,6 +662,27 @@ module bk_cache
         (maint_hold_valid[pipe] && maint_hold_set[pipe] == park[pipe].op.line[bk_clog2(CFG.sets)-1:0])
         || !maint_hold_wait);
   end
+
+  // the memory unit answers for the line of the last pick, which the tag pipe holds in T1
+  for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_bias_checks
+    logic picked;
+    logic [BK_LINE_W-1:0] picked_line;
+
+    always_ff @(posedge clk or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        picked <= 1'b0;
+      end else begin
+        picked <= pick_valid[pipe];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      picked_line <= bias_line[pipe];
+    end
+
+    bias_line_follows :
+    assert property (@(posedge clk) disable iff (!rst_sync_n) picked |-> bias_t1_line[pipe] == picked_line);
+  end
 `endif
 
 endmodule

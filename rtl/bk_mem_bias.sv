@@ -128,16 +128,6 @@ module bk_mem_bias
 `ifndef SYNTHESIS
   no_write_during_init :
   assert property (@(posedge clk) disable iff (!rst_n) init_active |-> table_write == '0);
-  for (genvar pipe = 0; pipe < BK_PIPES; pipe++) begin : g_t1_line
-    logic [BK_LINE_W-1:0] lookup_line;
-    logic [BK_LINE_W-1:0] t1_line;
-
-    assign lookup_line = bias_line[pipe];
-    assign t1_line = bias_t1_line[pipe];
-
-    t1_line_follows :
-    assert property (@(posedge clk) disable iff (!rst_n) t1_line === $past(lookup_line));
-  end
 `endif
 
 endmodule
