@@ -41,9 +41,10 @@ These items are open in release 1.0. Figures name the make target that measured 
        corner by 402.3 ps on its first layout (the bank command into the macro address and
        enable, before the bank address select), and its layout of this RTL left 180 router
        DRC violations (96 shorts, the rest spacing), with the read data of a bank into the
-       port return at -709.7 ps after global routing. ``bk_port`` has no finished layout: the
-       first stopped at pin placement, which the flow configuration now mends, and the layout
-       of this RTL had not ended when this list was written.
+       port return at -709.7 ps after global routing. ``bk_port`` misses setup at the slow corner by
+       61.7 ps on the layout of this RTL (the replay operation input into the registered
+       checks of the arbiter), with every net routed, no DRC violation and its netlist proved;
+       its first layout stopped at pin placement, which the flow configuration now mends.
    * - port clock latency in the repair
      - The timer applies the port clock's early and late latency by the clock's role in a
        check, not by corner, so the repair after the clock tree works with the slow corner's
